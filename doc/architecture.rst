@@ -264,3 +264,41 @@ The dispatcher writes one order entry per dispatched code block (its core) and
 one job marker per job, in dispatch order, into a FIFO that
 ``nrv_reassembly`` reads. ``nrv_reassembly`` drives ``nrv_seg_rx``, the
 decoded-TB write client of the DMA engine and the decode completion port.
+
+Decoding algorithm
+------------------
+
+The decoder is layered offset min-sum in the fixed-point formats below. The
+result of a code block depends only on its LLRs, its parameters and the layer
+order of its base graph, never on timing, because the column scoreboard makes
+the overlapped pipeline equal to processing the layers one after the other.
+
+1. Each combined LLR ``x`` (-127 to 127) becomes a channel LLR
+   ``L = sat31(x >>> shift)``, an arithmetic right shift followed by saturation
+   to -31..31. Filler positions load as +31 whatever the shift. Punctured
+   positions and positions at or above Ncb arrive as zero.
+2. Every posterior starts as its channel LLR, and every check-to-variable
+   message R starts as zero.
+3. Layers are the base-graph rows, taken in the layer order of the graph. For
+   an edge of layer ``l`` on column ``c`` with shift ``s = V mod Zc``, check
+   lane ``i`` meets variable ``(i + s) mod Zc`` of column ``c``.
+4. In a layer, every edge forms ``Q = sat255(P - R_old)``, with magnitude
+   ``m = min(|Q|, 31)`` and sign bit ``Q < 0``. The layer keeps min1, min2, the
+   index of min1 and the XOR of the sign bits over its edges.
+5. Every edge then receives ``R_new = (-1)^(S xor s) * max(m' - offset, 0)``,
+   where ``S`` is the XOR of all sign bits, ``s`` is the edge's own sign bit and
+   ``m'`` is min2 for the edge that holds min1 and min1 for the others. The
+   posterior becomes ``P = sat255(Q + R_new)``, and ``R_new`` replaces
+   ``R_old`` for the next iteration.
+6. The hard decision of a posterior is one when it is negative.
+7. During an iteration every layer forms, per lane below Zc, the XOR of the
+   hard decisions of the posteriors it reads, and every write compares the sign
+   of the new posterior with the sign read. The code block has converged after
+   the iteration when every layer's XOR is zero and no sign changed.
+8. With early termination on, decoding stops after the first converged
+   iteration. With it off, the code block runs exactly its maximum number of
+   iterations and reports the flag of the last one.
+9. The output is the hard decision of the first K' positions.
+
+Ties between equal magnitudes need no rule, because equal min1 and min2 give
+every edge the same magnitude.
