@@ -147,3 +147,235 @@ Phase       Transfer
 5           TB read
 6           output write
 ==========  ===================
+
+Top-level ports
+---------------
+
+Both tops run on one clock and one synchronous active-low reset. The lookaside
+top (``nrv_ldpc_lookaside_top``) and the inline top (``nrv_ldpc_inline_top``)
+take the parameter ``NRV_LANES`` (``LANES``), which sets the largest lifting
+size the build decodes.
+
+=====================  =====  =====  ====================================================
+Port                   Dir    Width  Meaning
+=====================  =====  =====  ====================================================
+clk                    in     1      450 MHz clock
+rst_n                  in     1      synchronous reset, active low
+s_axil_awvalid         in     1      AXI4-Lite register port, write address
+s_axil_awready         out    1
+s_axil_awaddr          in     12     byte address, bits 1:0 ignored
+s_axil_awprot          in     3      ignored
+s_axil_wvalid          in     1      write data
+s_axil_wready          out    1
+s_axil_wdata           in     32
+s_axil_wstrb           in     4      a byte lane without its strobe keeps its value
+s_axil_bvalid          out    1      write response, always OKAY
+s_axil_bready          in     1
+s_axil_bresp           out    2
+s_axil_arvalid         in     1      read address
+s_axil_arready         out    1
+s_axil_araddr          in     12
+s_axil_arprot          in     3      ignored
+s_axil_rvalid          out    1      read data, always OKAY, unmapped addresses read 0
+s_axil_rready          in     1
+s_axil_rdata           out    32
+s_axil_rresp           out    2
+m_axi_aw*              out           AXI4 write address: awid (4), awaddr (64), awlen (8),
+                                     awsize (3, always 6), awburst (2, always INCR),
+                                     awcache (4, 0011), awprot (3, 000), awvalid, awready in
+m_axi_w*               out           wdata (512), wstrb (64), wlast, wvalid, wready in
+m_axi_b*               in            bid (4), bresp (2), bvalid, bready out
+m_axi_ar*              out           arid (4), araddr (64), arlen (8), arsize (3),
+                                     arburst (2), arcache (4), arprot (3), arvalid,
+                                     arready in
+m_axi_r*               in            rid (4), rdata (512), rresp (2), rlast, rvalid,
+                                     rready out
+irq                    out    1      level interrupt, OR of the enabled status bits
+=====================  =====  =====  ====================================================
+
+The inline top has the same register and AXI4 ports, and these streams in
+addition:
+
+=====================  =====  =====  ====================================================
+Port                   Dir    Width  Meaning
+=====================  =====  =====  ====================================================
+s_axis_soft_tvalid     in     1      soft bits, 64 a beat
+s_axis_soft_tready     out    1
+s_axis_soft_tdata      in     512    soft bit ``i`` of the beat in byte ``i``
+s_axis_soft_tkeep      in     64     ignored except on the TLAST beat
+s_axis_soft_tlast      in     1      last beat of a TB
+s_axis_soft_tuser      in     16     the command tag of the TB, on every beat
+m_axis_dec_tvalid      out    1      decoded TB bytes, 32 a beat
+m_axis_dec_tready      in     1
+m_axis_dec_tdata       out    256    byte ``i`` of the beat in bits ``8i+7`` to ``8i``
+m_axis_dec_tkeep       out    32     leading bytes valid, zero on a beat without payload
+m_axis_dec_tlast       out    1      last beat of a command
+m_axis_dec_tuser       out    64     status sideband, valid on the TLAST beat
+=====================  =====  =====  ====================================================
+
+The status sideband carries the tag (bits 15:0), the status (23:16),
+tb_crc_ok (24), the phase (31:28), C (38:32), fail_count (46:40), iter_min
+(55:48) and iter_max (63:56), with the meanings of the completion record.
+
+Registers
+---------
+
+The register port is 32 bits wide. Read-only fields ignore writes, and writes
+to unmapped addresses are ignored.
+
+======  =================  ======  ===================================================
+Offset  Register           Access  Contents
+======  =================  ======  ===================================================
+0x000   ID                 RO      0x4E52564C
+0x004   VERSION            RO      0x00010000
+0x008   CAPS               RO      [8:0] lane count, [16] encoder present,
+                                   [17] inline variant, [27:24] number of rings
+0x010   IRQ_STATUS         W1C     [7:0] ring n wrote a completion record,
+                                   [15:8] ring n entered the error state,
+                                   [16] inline command dropped on a full FIFO
+0x014   IRQ_ENABLE         RW      same layout as IRQ_STATUS
+0x020   STAT_JOBS          RO      completed jobs
+0x024   STAT_CBS           RO      decoded code blocks
+0x028   STAT_CB_FAIL       RO      decoded code blocks that were not good
+0x02C   STAT_ITERS         RO      iterations of all decoded code blocks
+0x030   STAT_ERRORS        RO      jobs completed with a status other than ok
+======  =================  ======  ===================================================
+
+Statistics counters are 32 bits, wrap, and clear on reset. Ring ``n`` (0 to 7)
+has its registers at ``0x100 + 0x40 n``.
+
+======  =================  ======  ===================================================
+Offset  Register           Access  Contents
+======  =================  ======  ===================================================
+0x00    DESC_LO            RW      descriptor ring base, bits 31:6 (bits 5:0 read 0)
+0x04    DESC_HI            RW      descriptor ring base, bits 63:32
+0x08    SIZE               RW      [3:0] log2 of the entry count, 1 to 15
+0x0C    HEAD               RW      [15:0] descriptors posted by software
+0x10    TAIL               RO      [15:0] descriptors taken by the block
+0x14    CPL_LO             RW      completion ring base, bits 31:6
+0x18    CPL_HI             RW      completion ring base, bits 63:32
+0x1C    CPL_HEAD           RO      [15:0] completion records written
+0x20    CPL_TAIL           RW      [15:0] completion records consumed by software
+0x24    CTRL               RW      [0] enable, [1] type (0 decode, 1 encode),
+                                   [6:4] priority (7 highest), [8] abort and [9] flush
+                                   (write 1, read 0)
+0x28    STATUS             RO      [1:0] state (0 idle, 1 running, 2 stopped,
+                                   3 error), [4] jobs in flight, [11:8] error cause
+                                   (1 descriptor fetch, 2 completion write)
+0x2C    ERR_SLOT           RO      [15:0] descriptor index of the failed transfer
+0x30    ERR_INFO           RO      [1:0] the failing RRESP or BRESP
+======  =================  ======  ===================================================
+
+SIZE, DESC and CPL must only be written while the ring is idle or stopped.
+Inline command registers:
+
+======  =================  ======  ===================================================
+Offset  Register           Access  Contents
+======  =================  ======  ===================================================
+0x400   CMD_WORD0..15      RW      the 16 words of a decode command
+0x440   CMD_PUSH           WO      any write pushes the 16 words as one command
+0x444   CMD_STATUS         RO      [4:0] commands queued, [8] full
+======  =================  ======  ===================================================
+
+Rings
+-----
+
+HEAD, TAIL, CPL_HEAD and CPL_TAIL are free-running 16-bit counts, and entry
+``i`` of a ring is at slot ``i mod 2^SIZE``. Descriptor ``i`` is at
+``DESC + 64 slot`` and its completion record is written at ``CPL + 64 slot``,
+so every record goes to the slot of its own descriptor. Software posts
+descriptors by writing them to memory and then advancing HEAD, never by more
+than the ring size past CPL_TAIL.
+
+While a ring is running, the block takes descriptor ``TAIL`` when
+``HEAD - TAIL`` is nonzero and ``TAIL - CPL_TAIL`` is below the ring size,
+which reserves the completion slot. Among the rings with a descriptor to take,
+the decode path serves the highest priority of the decode rings first and
+rotates among rings of equal priority, and the encode path does the same for
+encode rings. Records of one ring are written in descriptor order. CPL_HEAD
+advances, and the ring's IRQ_STATUS bit is set, only after the record's write
+has its B response.
+
+Writing CTRL with enable 0 stops the ring: it takes no further descriptor, and
+the jobs it holds complete normally. Abort ends every job of the ring that has
+been taken: each completes in its turn with status aborted, and the ring stops.
+The HARQ buffers and output buffers of an aborted job are undefined. Flush
+applies to a stopped ring: every descriptor between TAIL and HEAD is read (for
+its tag and cookie) and completes with status flushed, without moving data.
+
+A descriptor fetch that returns an error puts the ring in the error state with
+the descriptor's index in ERR_SLOT, and TAIL is not advanced past it. A
+completion write that returns an error also puts the ring in the error state,
+with the index of that record in ERR_SLOT. The ring takes no further
+descriptor, jobs already taken run to completion, and their records are held.
+When software enables the ring again, the failed record and the held records
+are written in order, and fetching continues at TAIL, which is the first
+descriptor never taken. No job ever runs twice.
+
+Memory ordering
+---------------
+
+* A completion record is written only after every write of its job has its B
+  response, and CPL_HEAD and IRQ_STATUS change only after the record's own B
+  response.
+* A HARQ fetch is issued only after every earlier HARQ write-back of the same
+  decode path has its B response. Two jobs that use one HARQ buffer therefore
+  combine in the order in which the decode path took them, which for one ring
+  is descriptor order.
+* A read or write that returns SLVERR or DECERR marks its job failed. Its
+  remaining work is dropped, bursts already issued still complete, and the job
+  completes with the DMA error status and the phase of the transfer. The next
+  job on the ring runs normally.
+* No burst crosses a 4 KB boundary. Reads are issued only when their data can
+  be accepted, so RREADY is held high by every client.
+
+Where requests meet
+-------------------
+
+* A register read and write accepted in the same cycle are performed write
+  first only if they address different registers. On the same register, the
+  read returns the value before the write.
+* A HEAD write that races with a descriptor fetch is safe, because the block
+  samples HEAD once per decision.
+* An abort that meets a job whose record has already been raised leaves that
+  job's status unchanged. Every later job of the ring completes as aborted.
+* Jobs of different rings complete in the order their paths finish them.
+  There is no order between the decode and encode paths.
+
+Inline variant
+--------------
+
+Commands have the layout of a decode descriptor, and their in_addr and
+out_addr are ignored. The tag of each command must be one more (modulo 2^16)
+than the tag of the command pushed before it, and the soft bits of a TB carry
+that tag in TUSER on every beat. The block takes the TB's G soft bits from
+the stream, and TLAST marks its last beat.
+
+* While no command is queued the soft-bit stream is stalled.
+* A TB whose tag equals the tag of the oldest queued command belongs to it.
+* A TB whose tag is older (``head - tag`` between 1 and 32767 modulo 2^16) is
+  dropped up to its TLAST.
+* A TB whose tag is newer completes the oldest command with status sequence
+  error and no data, and is then matched against the next command.
+* A TB whose TLAST comes before G soft bits is padded with zero LLRs, and one
+  with more beats has them dropped up to TLAST. Both decode and complete with
+  status length error.
+
+Every command ends with exactly one TLAST beat on ``m_axis_dec``, which
+carries its tag and status. A command with payload sends its A/8 bytes and
+sets TLAST on the last of them. A command without payload (parameter error,
+sequence error, or a HARQ error found before any byte was sent) sends one
+beat with TKEEP all zero. Backpressure on the output stream stalls reassembly,
+then the cores, then the soft-bit stream.
+
+Reset
+-----
+
+A reset clears all control state, drops every job, leaves every ring idle and
+empties the command FIFO. Registers return to their reset values (zero except
+ID, VERSION and CAPS). While ``rst_n`` is low, and until the first rising edge
+of ``clk`` that samples it high, every VALID and READY output is low and no
+port accepts a transfer. An access presented in the first cycle after that
+edge is accepted normally. The AXI peers must be reset together with the
+block, as AMBA requires, because a transfer cut by the reset is not
+completed.
