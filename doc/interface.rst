@@ -332,9 +332,8 @@ Memory ordering
 Where requests meet
 -------------------
 
-* A register read and write accepted in the same cycle are performed write
-  first only if they address different registers. On the same register, the
-  read returns the value before the write.
+* When a register read and a register write are accepted in the same cycle,
+  the read returns the value from before the write.
 * A HEAD write that races with a descriptor fetch is safe, because the block
   samples HEAD once per decision.
 * An abort that meets a job whose record has already been raised leaves that

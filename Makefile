@@ -1,0 +1,69 @@
+# Narva-LDPC build and verification
+
+SHELL := /bin/bash
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILDS ?= lookaside inline
+LANES_PNR ?= 16
+
+TOP_lookaside := nrv_ldpc_lookaside_top
+TOP_inline := nrv_ldpc_inline_top
+TOP_core := nrv_dec_core
+
+export TMPDIR := /tmp
+export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
+
+.PHONY: all lint test elab fer fer-short synth pnr formal mutants coverage clean gen
+
+all: lint test elab
+
+# Generated constant tables
+gen:
+	$(PYTHON) scripts/gen_bg_rom.py rtl/core/nrv_bg_rom.v
+	$(PYTHON) scripts/gen_schedule.py
+
+# Verilator -Wall and slang on every shipped build
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint: verilator $$build"; \
+	  verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$$build.f \
+	    --top-module $(TOP_$$build); \
+	  echo "lint: verilator $$build with checkers"; \
+	  verilator --lint-only -Wall -Wno-fatal -Irtl/common rtl/lint_waivers.vlt -f rtl/$$build.f \
+	    -f rtl/sva.f --top-module $(TOP_$$build) 2>&1 | { grep -E "%Error" && exit 1 || true; }; \
+	  echo "lint: slang $$build"; \
+	  slang -q -Irtl/common -f rtl/$$build.f --top $(TOP_$$build); \
+	done
+	@echo "lint: passed"
+
+# Self-checking unit and top-level tests
+test:
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
+
+# Yosys reads each build and rejects latches, loops, undriven and multiply driven nets
+elab:
+	@set -e; mkdir -p build/elab; for build in $(BUILDS); do \
+	  echo "elab: $$build"; \
+	  yosys -q -l build/elab/$$build.log -p "read_slang -Irtl/common -f rtl/$$build.f --top $(TOP_$$build); \
+	    hierarchy -check -top $(TOP_$$build); proc; flatten; opt_clean; check -assert -nolatches"; \
+	done
+	@echo "elab: passed"
+
+# Frame error rate of the fixed-point model against the floating-point peer
+fer:
+	$(PYTHON) dv/fer.py
+
+formal:
+	@set -e; for job in formal/*.sby; do echo "formal: $$job"; sby -f -d build/formal/$$(basename $$job .sby) $$job; done
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr LANES=$(LANES_PNR)
+
+clean:
+	rm -rf build
