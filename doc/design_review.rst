@@ -1,0 +1,109 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who saw only the requirements and the plan. They worked concrete cases
+through it and reported faults they could show. A second reading of the plan
+added the inline and restart cases at the end of the table. Each row gives
+the failing case, its severity, the fix made in the plan and the test or run
+that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Under repetition (BG2, A = 24, Zc = 7, Ncb = 350, F = 30, Qm = 2,
+       E = 640, and A = 152, Zc = 28, E = 2 (Ncb - F)) two interleaver rows
+       update the same soft-buffer word within the read-modify-write latency,
+       and one copy of every soft bit is lost.
+     - high
+     - The soft-buffer pipeline forwards its adder output to a following
+       update of the same word.
+     - TESTS-ROW-1
+   * - 2
+     - A gather run that crosses the filler gap or the Ncb wrap (rv3,
+       k0 = 301, Ncb = 350) needs two words of one soft-buffer bank at once.
+     - high
+     - Gather registers flush early at the filler gap and at the wrap.
+     - TESTS-ROW-2
+   * - 3
+     - With early termination off, a BG2 Zc 52 code block that starts while a
+       BG1 Zc 384 block drains on the same core stalls on the old block's
+       pending column and takes its posterior. Layer-written flags and the
+       convergence state leak the same way.
+     - high
+     - Scoreboard marks, forwarded values, layer-written flags and
+       convergence state carry the hard-decision slot of their code block.
+     - TESTS-ROW-3
+   * - 4
+     - A job with a parameter error, or with a DMA error before its first code
+       block, completes long before the job ahead of it on its ring. An
+       aborted TB has no end marker, so reassembly can wait forever.
+     - medium
+     - The dispatcher puts a job marker with the dispatched count into the
+       dispatch order, and reassembly alone raises decode completions.
+     - TESTS-ROW-4
+   * - 5
+     - A completion write fails while the next job of the ring decodes.
+       Writing its record breaks the order, dropping it loses a job, and
+       running it again combines its soft bits into the HARQ buffer twice.
+     - medium
+     - Superseded by row 11.
+     - TESTS-ROW-5
+   * - 6
+     - Inline: a TB arrives without TLAST, so every later TB is decoded with
+       the wrong command and reported as good.
+     - high
+     - Every soft-bit beat carries the command tag, and a mismatch completes
+       the command with a sequence error and realigns the stream.
+     - TESTS-ROW-6
+   * - 7
+     - A filler LLR of +127 shifted by 3 gives 15 and by 7 gives 0, so the
+       known filler bits become weak or erased.
+     - medium
+     - The core loads filler positions as +31 whatever the shift.
+     - TESTS-ROW-7
+   * - 8
+     - A BG1 budget of 372 cycles per iteration is 84.95 % utilization,
+       below the 85 % target.
+     - medium
+     - The budget is 371 cycles.
+     - TESTS-ROW-8
+   * - 9
+     - A 32-entry Q buffer cannot hold two overlapping degree-19 BG1 rows, and
+       two check-node states leave BG2 almost no slack.
+     - medium
+     - The Q buffer has 64 entries, freed as their writes are formed, and the
+       core keeps three check-node states in flight.
+     - TESTS-ROW-9
+   * - 10
+     - Inline: soft bits that arrive a few cycles before their command are
+       dropped as unmatched, and the command then fails on the next TB. With
+       a parameter-error command ahead, the two tag rules disagree.
+     - high
+     - Tags are consecutive. The stream stalls while no command is queued, a
+       TB older than the oldest command is dropped, and the oldest command
+       fails with a sequence error only when the TB is newer.
+     - TESTS-ROW-10
+   * - 11
+     - After a completion-write error, restarting at the failed descriptor
+       runs a finished retransmission again and adds its soft bits to the
+       HARQ buffer a second time.
+     - high
+     - Jobs already taken run to completion with their records held. On
+       re-enable the failed and held records are written and fetching resumes
+       at the first descriptor never taken.
+     - TESTS-ROW-11
+   * - 12
+     - Inline: a command that fails without payload has no beat to carry its
+       status, so a receiver that counts one status per command loses step.
+     - medium
+     - Every command ends with exactly one TLAST beat carrying its tag and
+       status, with TKEEP all zero when there is no payload.
+     - TESTS-ROW-12
