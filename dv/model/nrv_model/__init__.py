@@ -1,0 +1,1 @@
+"""Narva-LDPC reference model."""
