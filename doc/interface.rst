@@ -236,7 +236,7 @@ Offset  Register           Access  Contents
 0x014   IRQ_ENABLE         RW      same layout as IRQ_STATUS
 0x020   STAT_JOBS          RO      completed jobs
 0x024   STAT_CBS           RO      decoded code blocks
-0x028   STAT_CB_FAIL       RO      decoded code blocks that were not good
+0x028   STAT_CB_FAIL       RO      decoded code blocks that did not converge
 0x02C   STAT_ITERS         RO      iterations of all decoded code blocks
 0x030   STAT_ERRORS        RO      jobs completed with a status other than ok
 ======  =================  ======  ===================================================
