@@ -39,23 +39,23 @@ module nrv_cyclic_shift #(
   endgenerate
 
   // Pipeline registers
-  reg [   VEC_W-1:0] down_stage1_reg;
-  reg [   VEC_W-1:0] up_stage1_reg;
-  reg [AMOUNT_W-1:0] down_amount1_reg;
-  reg [AMOUNT_W-1:0] up_amount1_reg;
-  reg [   VEC_W-1:0] down_stage2_reg;
-  reg [   VEC_W-1:0] up_stage2_reg;
-  reg [AMOUNT_W-1:0] down_amount2_reg;
-  reg [AMOUNT_W-1:0] up_amount2_reg;
-  reg [   VEC_W-1:0] out_data_reg;
+  reg  [   VEC_W-1:0] down_stage1_reg;
+  reg  [   VEC_W-1:0] up_stage1_reg;
+  reg  [AMOUNT_W-1:0] down_amount1_reg;
+  reg  [AMOUNT_W-1:0] up_amount1_reg;
+  reg  [   VEC_W-1:0] down_stage2_reg;
+  reg  [   VEC_W-1:0] up_stage2_reg;
+  reg  [AMOUNT_W-1:0] down_amount2_reg;
+  reg  [AMOUNT_W-1:0] up_amount2_reg;
+  reg  [   VEC_W-1:0] out_data_reg;
 
   // Level inputs and outputs, three levels per stage
-  wire [   VEC_W-1:0] down_level_in  [0:LEVELS-1];
-  wire [   VEC_W-1:0] down_level_out [0:LEVELS-1];
-  wire [   VEC_W-1:0] up_level_in    [0:LEVELS-1];
-  wire [   VEC_W-1:0] up_level_out   [0:LEVELS-1];
-  wire [AMOUNT_W-1:0] down_level_amt [0:LEVELS-1];
-  wire [AMOUNT_W-1:0] up_level_amt   [0:LEVELS-1];
+  wire [   VEC_W-1:0] down_level_in    [0:LEVELS-1];
+  wire [   VEC_W-1:0] down_level_out   [0:LEVELS-1];
+  wire [   VEC_W-1:0] up_level_in      [0:LEVELS-1];
+  wire [   VEC_W-1:0] up_level_out     [0:LEVELS-1];
+  wire [AMOUNT_W-1:0] down_level_amt   [0:LEVELS-1];
+  wire [AMOUNT_W-1:0] up_level_amt     [0:LEVELS-1];
 
   genvar level;
   generate

@@ -15,6 +15,7 @@ LATENCY = 3
 
 # Lifting sizes of TS 38.212 Table 5.3.2-1
 LIFTING_SIZES = sorted(a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if a << j <= 384)
+assert len(LIFTING_SIZES) == 51
 
 
 def rotate(lanes, zc, shift):

@@ -1,0 +1,324 @@
+// Decoder hard-decision output
+
+`include "nrv_defs.vh"
+
+module nrv_dec_output #(
+    parameter LANES = `NRV_LANES
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  hd_wr_en,
+    input  wire                  hd_wr_slot,
+    input  wire [           4:0] hd_wr_col,
+    input  wire [     LANES-1:0] hd_wr_data,
+    input  wire [           8:0] hd_wr_shift,
+    input  wire                  hd_commit_valid,
+    input  wire                  hd_commit_slot,
+    input  wire [`NRV_CBR_W-1:0] hd_commit_result,
+    input  wire [          13:0] hd_commit_kprime,
+    input  wire [           8:0] hd_commit_zc,
+    output wire                  m_hd_valid,
+    input  wire                  m_hd_ready,
+    output wire [ `NRV_HD_W-1:0] m_hd_data,
+    output wire                  m_hd_last,
+    output wire [`NRV_CBR_W-1:0] m_hd_result,
+    output wire [           1:0] slot_free
+);
+
+  localparam HD_W = `NRV_HD_W;
+  localparam ZC_W = `NRV_ZC_W;
+  localparam SHIFT_W = `NRV_SHIFT_W;
+  localparam K_W = `NRV_K_W;
+  localparam CBR_W = `NRV_CBR_W;
+  localparam COL_W = 5;
+  localparam ADDR_W = COL_W + 1;
+  localparam WORD_W = LANES + SHIFT_W;
+  localparam ACC_W = LANES + HD_W - 1;
+  localparam FILL_W = 10;
+  localparam OFFSET_W = 6;
+  // Eight entries cover the seven-cycle loop from a column read to its pop, which
+  // keeps Zc 64 at one beat per cycle.
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_ADDR_W = 3;
+
+  localparam ST_IDLE = 2'd0;
+  localparam ST_RUN = 2'd1;
+  localparam ST_ABORT = 2'd2;
+
+  // Slot state and commit order
+  reg [1:0] busy_reg;
+  reg [CBR_W-1:0] result_reg[0:1];
+  reg [K_W-1:0] kprime_reg[0:1];
+  reg [ZC_W-1:0] zc_reg[0:1];
+  reg [1:0] order_reg;
+  reg [1:0] order_count_reg;
+
+  reg [1:0] state_reg;
+  reg [COL_W-1:0] rd_col_reg;
+  reg [K_W-1:0] rd_pos_reg;
+  reg [QUEUE_ADDR_W:0] outstanding_reg;
+  reg rd_valid_reg;
+  reg prep_valid_reg;
+  reg [LANES-1:0] prep_data_reg;
+  reg [SHIFT_W-1:0] prep_amount_reg;
+  reg [2:0] rotate_valid_reg;
+  reg [ACC_W-1:0] acc_reg;
+  reg [FILL_W-1:0] fill_reg;
+  reg [K_W-1:0] bits_left_reg;
+
+  reg m_hd_valid_reg;
+  reg [HD_W-1:0] m_hd_data_reg;
+  reg m_hd_last_reg;
+  reg [CBR_W-1:0] m_hd_result_reg;
+  reg out_slot_reg;
+
+  wire head_valid = (order_count_reg != 2'd0);
+  wire head_slot = order_reg[0];
+  wire [ZC_W-1:0] zc = zc_reg[head_slot];
+  wire [K_W-1:0] kprime = kprime_reg[head_slot];
+  wire [CBR_W-1:0] result = result_reg[head_slot];
+  wire out_ready = !m_hd_valid_reg || m_hd_ready;
+  wire leave_last = m_hd_valid_reg && m_hd_ready && m_hd_last_reg;
+
+  // Column read issue, limited by the space left in the column queue
+  wire reads_done = (rd_pos_reg >= kprime);
+  wire                rd_issue = (state_reg == ST_RUN) && !reads_done &&
+      (outstanding_reg != QUEUE_DEPTH[QUEUE_ADDR_W:0]);
+  wire [WORD_W-1:0] ram_rd_data;
+
+  nrv_ram_1r1w #(
+      .WIDTH (WORD_W),
+      .DEPTH (1 << ADDR_W),
+      .ADDR_W(ADDR_W)
+  ) u_slots (
+      .clk    (clk),
+      .wr_en  (hd_wr_en),
+      .wr_addr({hd_wr_slot, hd_wr_col}),
+      .wr_data({hd_wr_shift, hd_wr_data}),
+      .rd_en  (rd_issue),
+      .rd_addr({head_slot, rd_col_reg}),
+      .rd_data(ram_rd_data)
+  );
+
+  // Undo the frame shift of the column
+  wire [SHIFT_W-1:0] frame_shift = ram_rd_data[WORD_W-1:LANES];
+  wire [SHIFT_W-1:0] back_amount = (frame_shift == {SHIFT_W{1'b0}}) ? {SHIFT_W{1'b0}} : zc - frame_shift;
+
+  always @(posedge clk) begin
+    if (rd_valid_reg) begin
+      prep_data_reg   <= ram_rd_data[LANES-1:0];
+      prep_amount_reg <= back_amount;
+    end
+  end
+
+  wire [LANES-1:0] natural_col;
+
+  nrv_cyclic_shift #(
+      .LANES (LANES),
+      .LANE_W(1)
+  ) u_rotate (
+      .clk     (clk),
+      .en      (1'b1),
+      .in_data (prep_data_reg),
+      .zc      (zc),
+      .shift   (prep_amount_reg),
+      .out_data(natural_col)
+  );
+
+  // Column queue, which the read credit keeps from overflowing
+  wire                  col_valid;
+  wire [     LANES-1:0] col_data;
+  wire                  col_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  queue_ready;
+  wire [QUEUE_ADDR_W:0] queue_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nrv_fifo #(
+      .WIDTH (LANES),
+      .DEPTH (QUEUE_DEPTH),
+      .ADDR_W(QUEUE_ADDR_W)
+  ) u_col_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rotate_valid_reg[2]),
+      .s_ready(queue_ready),
+      .s_data (natural_col),
+      .m_valid(col_valid),
+      .m_ready(col_pop),
+      .m_data (col_data),
+      .level  (queue_level)
+  );
+
+  // Gearbox from Zc-bit columns to 64-bit words
+  wire [FILL_W-1:0] zc_fill = {{(FILL_W - ZC_W) {1'b0}}, zc};
+  wire [FILL_W-1:0] bits_left_fill = (bits_left_reg >= HD_W) ? HD_W[FILL_W-1:0] : bits_left_reg[FILL_W-1:0];
+  wire can_append = (state_reg == ST_RUN) && col_valid && (fill_reg < HD_W);
+  wire [FILL_W-1:0] appended_fill = fill_reg + (can_append ? zc_fill : {FILL_W{1'b0}});
+  wire word_ready = (state_reg == ST_RUN) && (appended_fill >= bits_left_fill);
+  wire last_word = (bits_left_reg <= HD_W);
+  wire emit = word_ready && out_ready;
+  assign col_pop = can_append && (!word_ready || out_ready);
+
+  wire [FILL_W-1:0] fill_taken = fill_reg + (col_pop ? zc_fill : {FILL_W{1'b0}});
+  wire [ACC_W-1:0] col_wide = {{(ACC_W - LANES) {1'b0}}, col_data};
+  wire [ ACC_W-1:0] combined = acc_reg | (col_pop ? (col_wide << fill_reg[OFFSET_W-1:0]) : {ACC_W{1'b0}});
+
+  // Clear stream bits past K' and put each byte most significant bit first
+  wire [  HD_W-1:0] keep_mask = last_word ? ~({HD_W{1'b1}} << bits_left_reg[OFFSET_W:0]) : {HD_W{1'b1}};
+  wire [HD_W-1:0] stream_word = combined[HD_W-1:0] & keep_mask;
+  wire [HD_W-1:0] packed_word;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < HD_W; bit_index = bit_index + 1) begin : g_pack
+      assign packed_word[8*(bit_index/8)+7-(bit_index%8)] = stream_word[bit_index];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || state_reg == ST_IDLE) begin
+      acc_reg       <= {ACC_W{1'b0}};
+      fill_reg      <= {FILL_W{1'b0}};
+      bits_left_reg <= kprime;
+    end else if (state_reg == ST_RUN) begin
+      acc_reg  <= emit ? (combined >> HD_W) : combined;
+      fill_reg <= fill_taken - (emit ? HD_W[FILL_W-1:0] : {FILL_W{1'b0}});
+      if (emit) bits_left_reg <= bits_left_reg - HD_W[K_W-1:0];
+    end
+  end
+
+  // Read position and pipeline valids
+  always @(posedge clk) begin
+    if (!rst_n || state_reg == ST_IDLE) begin
+      rd_col_reg <= {COL_W{1'b0}};
+      rd_pos_reg <= {K_W{1'b0}};
+    end else if (rd_issue) begin
+      rd_col_reg <= rd_col_reg + 1'b1;
+      rd_pos_reg <= rd_pos_reg + {{(K_W - ZC_W) {1'b0}}, zc};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg     <= 1'b0;
+      prep_valid_reg   <= 1'b0;
+      rotate_valid_reg <= 3'd0;
+      outstanding_reg  <= {(QUEUE_ADDR_W + 1) {1'b0}};
+    end else begin
+      rd_valid_reg     <= rd_issue;
+      prep_valid_reg   <= rd_valid_reg;
+      rotate_valid_reg <= {rotate_valid_reg[1:0], prep_valid_reg};
+      if (rd_issue && !col_pop) outstanding_reg <= outstanding_reg + 1'b1;
+      else if (col_pop && !rd_issue) outstanding_reg <= outstanding_reg - 1'b1;
+    end
+  end
+
+  // Drain sequence
+  wire abort_beat = (state_reg == ST_ABORT) && out_ready;
+  wire block_done = abort_beat || (emit && last_word);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (head_valid) state_reg <= result[`NRV_CBR_ABORTED] ? ST_ABORT : ST_RUN;
+        end
+        default: begin
+          if (block_done) state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Output register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_hd_valid_reg <= 1'b0;
+    end else if (emit || abort_beat) begin
+      m_hd_valid_reg <= 1'b1;
+    end else if (m_hd_ready) begin
+      m_hd_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_hd_last_reg <= 1'b0;
+      out_slot_reg  <= 1'b0;
+    end else if (emit || abort_beat) begin
+      m_hd_last_reg <= block_done;
+      out_slot_reg  <= head_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit || abort_beat) begin
+      m_hd_data_reg   <= abort_beat ? {HD_W{1'b0}} : packed_word;
+      m_hd_result_reg <= result;
+    end
+  end
+
+  assign m_hd_valid  = m_hd_valid_reg;
+  assign m_hd_data   = m_hd_data_reg;
+  assign m_hd_last   = m_hd_last_reg;
+  assign m_hd_result = m_hd_result_reg;
+
+  // Commit order queue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_reg       <= 2'd0;
+      order_count_reg <= 2'd0;
+    end else begin
+      case ({
+        hd_commit_valid, block_done
+      })
+        2'b10: begin
+          order_reg[order_count_reg[0]] <= hd_commit_slot;
+          order_count_reg <= order_count_reg + 1'b1;
+        end
+        2'b01: begin
+          order_reg[0] <= order_reg[1];
+          order_count_reg <= order_count_reg - 1'b1;
+        end
+        2'b11: begin
+          order_reg[0] <= (order_count_reg == 2'd1) ? hd_commit_slot : order_reg[1];
+          order_reg[1] <= hd_commit_slot;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hd_commit_valid) begin
+      result_reg[hd_commit_slot] <= hd_commit_result;
+      kprime_reg[hd_commit_slot] <= hd_commit_kprime;
+      zc_reg[hd_commit_slot]     <= hd_commit_zc;
+    end
+  end
+
+  // Slot occupancy
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+      wire claim = (hd_wr_en && hd_wr_slot == slot) || (hd_commit_valid && hd_commit_slot == slot);
+      wire leave = leave_last && out_slot_reg == slot;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          busy_reg[slot] <= 1'b0;
+        end else if (leave) begin
+          busy_reg[slot] <= 1'b0;
+        end else if (claim) begin
+          busy_reg[slot] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  assign slot_free = ~busy_reg;
+
+endmodule
