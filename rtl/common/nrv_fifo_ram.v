@@ -25,7 +25,10 @@ module nrv_fifo_ram #(
 
   wire [ WIDTH-1:0] ram_rd_data;
   wire [       2:0] out_level;
+  // The read credit check keeps the output buffer from overflowing, so its ready is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   wire              out_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire              push = s_valid && s_ready;
   wire              ram_rd = (count_reg != {(ADDR_W + 1) {1'b0}}) &&

@@ -1,0 +1,417 @@
+"""Register file and job queue tests with path stand-ins and a memory model."""
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+from nrv_sim import run  # noqa: E402
+from tb.clock import reset, start_clock, start_watchdog  # noqa: E402
+
+from jq_tb import (OP_DECODE, OP_ENCODE, REG_CAPS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STAT_CB_FAIL,  # noqa: E402
+                   REG_STAT_CBS, REG_STAT_ERRORS, REG_STAT_ITERS, REG_STAT_JOBS, REG_VERSION, RING_CPL_HEAD,
+                   RING_CPL_TAIL, RING_CTRL, RING_DESC_LO, RING_ERR_INFO, RING_ERR_SLOT, RING_HEAD, RING_SIZE,
+                   RING_STATUS, RING_TAIL, ST_ABORTED, ST_DMA_RD_ERR, ST_FLUSHED, ST_OK, ST_PARAM_ERR,
+                   STATE_ERROR, STATE_RUNNING, STATE_STOPPED, JobQueueBench, RingSoftware, ring_reg)
+from dma_tb import DECERR, SLVERR  # noqa: E402  (found through jq_tb)
+
+
+async def start(dut, seed, cycles, name, **model_args):
+    clk = start_clock(dut)
+    start_watchdog(clk, cycles, name)
+    rng = random.Random(seed)
+    bench = JobQueueBench(dut, clk, rng, **model_args)
+    bench.idle_inputs()
+    await reset(dut, clk)
+    bench.start()
+    return bench
+
+
+async def drain(bench, rings, limit, statuses=None):
+    """Consume records until every posted descriptor of the rings has completed."""
+    for _ in range(limit // 50):
+        for ring in rings:
+            await ring.consume(statuses.setdefault(ring.ring, []) if statuses is not None else None)
+        if all(not ring.expected for ring in rings):
+            return
+        for _ in range(50):
+            await RisingEdge(bench.clk)
+    raise AssertionError("records missing: " + ", ".join(f"ring {r.ring}: {sorted(r.expected)[:4]}" for r in rings
+                                                          if r.expected))
+
+
+def check_once(bench, rings):
+    seen = bench.dec.seen + bench.enc.seen
+    keys = [(ring, index) for ring, index, _ in seen]
+    assert len(keys) == len(set(keys)), "a job was handed to a path twice"
+    for ring, _, tag in seen:
+        assert tag >> 12 == ring
+
+
+@cocotb.test()
+async def jq_registers(dut):
+    """Identification, read-write registers with strobes, read-only fields and W1C status."""
+    bench = await start(dut, 21, 20000, "jq_registers")
+    assert await bench.read(REG_ID) == 0x4E52564C
+    assert await bench.read(REG_VERSION) == 0x00010000
+    caps = await bench.read(REG_CAPS)
+    assert caps & 0x1FF == 384 and (caps >> 16) & 1 == 1 and (caps >> 17) & 1 == 0 and (caps >> 24) & 0xF == 8
+    dut._log.info("registers: ID, VERSION and CAPS %#x read back", caps)
+    for ring in (0, 5, 7):
+        await bench.write(ring_reg(ring, RING_DESC_LO), 0x12345678)
+        assert await bench.read(ring_reg(ring, RING_DESC_LO)) == 0x12345640
+        await bench.write(ring_reg(ring, RING_HEAD), 0xABCD1234, strb=0x1)
+        assert await bench.read(ring_reg(ring, RING_HEAD)) == 0x0034
+        await bench.write(ring_reg(ring, RING_HEAD), 0xABCD5678, strb=0x2)
+        assert await bench.read(ring_reg(ring, RING_HEAD)) == 0x5634
+        await bench.write(ring_reg(ring, RING_SIZE), 0xFFFFFFF7)
+        assert await bench.read(ring_reg(ring, RING_SIZE)) == 7
+        await bench.write(ring_reg(ring, RING_TAIL), 0x55)
+        assert await bench.read(ring_reg(ring, RING_TAIL)) == 0
+        await bench.write(ring_reg(ring, RING_CTRL), 0x70)
+        assert await bench.read(ring_reg(ring, RING_CTRL)) == 0x70
+        await bench.write(ring_reg(ring, RING_CPL_TAIL), 0x1_0002)
+        assert await bench.read(ring_reg(ring, RING_CPL_TAIL)) == 2
+        await bench.write(ring_reg(ring, RING_HEAD), 0)
+        await bench.write(ring_reg(ring, RING_CPL_TAIL), 0)
+    dut._log.info("registers: ring registers honour strobes and read-only fields")
+    await bench.write(REG_ID, 0)
+    assert await bench.read(REG_ID) == 0x4E52564C
+    for addr in (0x00C, 0x034, 0x0FC, 0x134, 0x300, 0x400, 0x444, 0xFFC):
+        assert await bench.read(addr) == 0, f"unmapped {addr:#x} reads non-zero"
+    await bench.write(REG_IRQ_ENABLE, 0xFFFFFFFF)
+    assert await bench.read(REG_IRQ_ENABLE) == 0x1FFFF
+    await bench.write(REG_STAT_JOBS, 5)
+    assert await bench.read(REG_STAT_JOBS) == 0
+    bench.stat_pulse(1, 3)
+    bench.stat_pulse(0, 20)
+    bench.stat_pulse(1, 7)
+    for _ in range(10):
+        await RisingEdge(bench.clk)
+    cbs = await bench.read(REG_STAT_CBS)
+    fails = await bench.read(REG_STAT_CB_FAIL)
+    iters = await bench.read(REG_STAT_ITERS)
+    assert [cbs, fails, iters] == bench.cb_expected, f"statistics {cbs} {fails} {iters}"
+    dut._log.info("registers: unmapped reads zero, statistics %d %d %d", cbs, fails, iters)
+
+
+@cocotb.test()
+async def jq_traffic(dut):
+    """Six rings of both types, random latency and backpressure, wrapping rings, records checked."""
+    bench = await start(dut, 22, 400000, "jq_traffic")
+    rng = bench.rng
+    bench.dec.status_for = lambda tag: ST_DMA_RD_ERR if tag % 7 == 3 else ST_OK
+    rings = [RingSoftware(bench, 0, 3, OP_DECODE, 2), RingSoftware(bench, 1, 2, OP_DECODE, 2),
+             RingSoftware(bench, 2, 4, OP_DECODE, 5), RingSoftware(bench, 3, 3, OP_ENCODE, 1),
+             RingSoftware(bench, 6, 1, OP_ENCODE, 1), RingSoftware(bench, 7, 5, OP_DECODE, 0)]
+    for ring in rings:
+        await ring.setup()
+    await bench.write(REG_IRQ_ENABLE, 0xFF)
+    total = {ring.ring: 0 for ring in rings}
+    statuses = {}
+    target = 40
+    while any(total[r.ring] < target for r in rings):
+        for ring in rings:
+            count = min(ring.room(), target - total[ring.ring], rng.randint(0, 4))
+            if count:
+                await ring.post(count)
+                total[ring.ring] += count
+            if rng.random() < 0.5:
+                await ring.consume(statuses.setdefault(ring.ring, []))
+        if dut.irq.value:
+            status = await bench.read(REG_IRQ_STATUS)
+            await bench.write(REG_IRQ_STATUS, status)
+    await drain(bench, rings, 100000, statuses)
+    check_once(bench, rings)
+    errors = 0
+    for ring in rings:
+        indexes = [index for index, _ in statuses[ring.ring]]
+        assert indexes == list(range(target)), f"ring {ring.ring} records out of order"
+        for index, status in statuses[ring.ring]:
+            tag = (ring.ring << 12) | index
+            want = ST_DMA_RD_ERR if ring.opcode == OP_DECODE and tag % 7 == 3 else ST_OK
+            assert status == want
+            errors += status != ST_OK
+    jobs = await bench.read(REG_STAT_JOBS)
+    assert jobs == target * len(rings), f"STAT_JOBS {jobs}"
+    assert await bench.read(REG_STAT_ERRORS) == errors
+    dut._log.info("traffic: %d jobs over %d rings in %d cycles, %d with an error status", jobs, len(rings),
+                  bench.cycle, errors)
+
+
+@cocotb.test()
+async def jq_priority(dut):
+    """Higher-priority rings are served first and equal priorities take turns."""
+    bench = await start(dut, 23, 100000, "jq_priority")
+    bench.dec.stalled = True
+    low = RingSoftware(bench, 1, 4, OP_DECODE, 1)
+    high_a = RingSoftware(bench, 4, 4, OP_DECODE, 6)
+    high_b = RingSoftware(bench, 5, 4, OP_DECODE, 6)
+    for ring in (low, high_a, high_b):
+        await ring.setup()
+        await ring.post(6)
+    for _ in range(300):
+        await RisingEdge(bench.clk)
+    bench.dec.stalled = False
+    bench.dec.p_ready = 1.0
+    await drain(bench, [low, high_a, high_b], 50000)
+    order = [ring for ring, _, _ in bench.dec.seen]
+    dut._log.info("priority: decode path took rings %s", order)
+    assert order.count(1) == 6 and order.count(4) == 6 and order.count(5) == 6
+    early = order[:2]
+    rest = order[2:]
+    last_high = max(k for k, ring in enumerate(rest) if ring != 1)
+    assert all(ring != 1 for ring in rest[:last_high + 1]), "low-priority ring served before a high one"
+    highs = [ring for ring in order if ring in (4, 5)]
+    longest = run_length = 1
+    for previous, current in zip(highs, highs[1:]):
+        run_length = run_length + 1 if current == previous else 1
+        longest = max(longest, run_length)
+    assert longest <= 2, f"equal priorities do not alternate: {highs}"
+    assert early.count(1) <= 2
+
+
+@cocotb.test()
+async def jq_abort(dut):
+    """Abort with jobs in the path and in the queue, then re-enable and finish the ring."""
+    bench = await start(dut, 24, 150000, "jq_abort")
+    bench.dec.latency = (300, 400)
+    ring = RingSoftware(bench, 2, 4, OP_DECODE, 3)
+    other = RingSoftware(bench, 3, 4, OP_ENCODE, 3)
+    await ring.setup()
+    await other.setup()
+    await ring.post(12)
+    await other.post(5)
+    await bench.wait_until(lambda: len(bench.dec.seen) >= 3, 5000, "three jobs in the decode path")
+    await ring.abort()
+    await bench.wait_until(lambda: 2 in bench.aborts, 100, "abort pulse")
+    dut._log.info("abort: pulse seen with %d jobs taken", len(bench.dec.seen))
+    statuses = {}
+    for _ in range(200):
+        await ring.consume(statuses.setdefault(2, []))
+        tail = await ring.read(RING_TAIL)
+        if ring.cpl_tail == tail:
+            break
+        for _ in range(50):
+            await RisingEdge(bench.clk)
+    status = await ring.read(RING_STATUS)
+    tail = await ring.read(RING_TAIL)
+    assert status & 3 == STATE_STOPPED, f"STATUS {status:#x}"
+    assert 3 <= tail < 12
+    aborted = [s for _, s in statuses[2]]
+    dut._log.info("abort: %d jobs taken before the abort, statuses %s", tail, aborted)
+    assert aborted.count(ST_ABORTED) >= 1 and set(aborted) <= {ST_OK, ST_ABORTED}
+    first_aborted = aborted.index(ST_ABORTED)
+    assert all(s == ST_ABORTED for s in aborted[first_aborted:]), "a job after an aborted one completed normally"
+
+    # Nothing more is taken until the ring is enabled again
+    seen = len(bench.dec.seen)
+    for _ in range(500):
+        await RisingEdge(bench.clk)
+    assert len(bench.dec.seen) == seen and await ring.read(RING_TAIL) == tail
+    bench.dec.latency = (5, 40)
+    await ring.enable()
+    await drain(bench, [ring, other], 50000, statuses)
+    assert [s for _, s in statuses[2][len(aborted):]] == [ST_OK] * (12 - tail)
+    check_once(bench, [ring, other])
+    dut._log.info("abort: ring finished after re-enable")
+
+
+@cocotb.test()
+async def jq_abort_queued(dut):
+    """Abort while jobs wait in the queue for a busy path: queued jobs complete as aborted without running."""
+    bench = await start(dut, 30, 80000, "jq_abort_queued")
+    bench.dec.latency = (1000, 1200)
+    ring = RingSoftware(bench, 5, 4, OP_DECODE, 0)
+    await ring.setup()
+    await ring.post(8)
+    await bench.wait_until(lambda: len(bench.dec.seen) >= 2, 5000, "two jobs in the decode path")
+    bench.dec.p_ready = 0.0
+    for _ in range(200):
+        await RisingEdge(bench.clk)
+    in_path = len(bench.dec.seen)
+    taken = await ring.read(RING_TAIL)
+    dut._log.info("abort queued: %d jobs in the path, %d taken", in_path, taken)
+    assert taken == in_path + 2, "the queue did not hold two prefetched jobs"
+
+    # The job already offered to the path goes there, the one behind it never does
+    await ring.abort()
+    bench.dec.p_ready = 1.0
+    statuses = {}
+    for _ in range(100):
+        await ring.consume(statuses.setdefault(5, []))
+        if ring.cpl_tail == taken:
+            break
+        for _ in range(50):
+            await RisingEdge(bench.clk)
+    assert [s for _, s in statuses[5]] == [ST_ABORTED] * taken
+    assert len(bench.dec.seen) == in_path + 1, "a queued job reached the path after the abort"
+    await ring.enable()
+    await drain(bench, [ring], 30000, statuses)
+    assert [s for _, s in statuses[5]] == [ST_ABORTED] * taken + [ST_OK] * (8 - taken)
+    check_once(bench, [ring])
+    dut._log.info("abort queued: %d aborted, one of them by the queue, the rest ran after re-enable", taken)
+
+
+@cocotb.test()
+async def jq_flush(dut):
+    """Flush of a stopped ring completes every posted descriptor without running it."""
+    bench = await start(dut, 25, 60000, "jq_flush")
+    ring = RingSoftware(bench, 4, 3, OP_ENCODE, 0)
+    await ring.setup()
+    await ring.post(3)
+    statuses = {}
+    await drain(bench, [ring], 10000, statuses)
+    await ring.stop()
+    await ring.post(5)
+    for _ in range(300):
+        await RisingEdge(bench.clk)
+    assert await ring.read(RING_TAIL) == 3
+    await ring.flush()
+    await drain(bench, [ring], 20000, statuses)
+    assert [s for _, s in statuses[4]] == [ST_OK] * 3 + [ST_FLUSHED] * 5
+    assert len(bench.enc.seen) == 3
+    assert await ring.read(RING_TAIL) == 8 and (await ring.read(RING_STATUS)) & 3 == STATE_STOPPED
+    dut._log.info("flush: five descriptors completed as flushed, none ran")
+
+
+@cocotb.test()
+async def jq_fetch_error(dut):
+    """A descriptor fetch error stops the ring at that descriptor and it restarts there."""
+    bench = await start(dut, 26, 80000, "jq_fetch_error")
+    ring = RingSoftware(bench, 0, 4, OP_DECODE, 0)
+    await ring.setup()
+    await bench.write(REG_IRQ_ENABLE, 0xFF00)
+    error = (ring.desc_base + 64 * 3, ring.desc_base + 64 * 4, DECERR)
+    bench.mem.errors.append(error)
+    await ring.post(6)
+    await bench.wait_until(lambda: dut.irq.value == 1, 10000, "error interrupt")
+    status = await ring.read(RING_STATUS)
+    assert status & 3 == STATE_ERROR and (status >> 8) & 0xF == 1, f"STATUS {status:#x}"
+    assert await ring.read(RING_ERR_SLOT) == 3 and await ring.read(RING_TAIL) == 3
+    assert await ring.read(RING_ERR_INFO) != 0
+    assert (await bench.read(REG_IRQ_STATUS)) & 0xFF00 == 0x0100
+    dut._log.info("fetch error: ring stopped at descriptor 3")
+    await bench.write(REG_IRQ_STATUS, 0x0100)
+    assert not dut.irq.value
+    bench.mem.errors.remove(error)
+    await ring.enable()
+    await drain(bench, [ring], 30000)
+    assert [index for _, index, _ in bench.dec.seen] == list(range(6))
+    dut._log.info("fetch error: restart at descriptor 3, every job ran once")
+
+
+@cocotb.test()
+async def jq_completion_error(dut):
+    """A record write error holds records until re-enable, then writes them in order."""
+    bench = await start(dut, 27, 120000, "jq_completion_error")
+    bench.dec.latency = (100, 150)
+    ring = RingSoftware(bench, 1, 4, OP_DECODE, 0)
+    await ring.setup()
+    await bench.write(REG_IRQ_ENABLE, 0xFF00)
+    error = (ring.cpl_base + 64 * 2, ring.cpl_base + 64 * 3, SLVERR)
+    bench.mem.errors.append(error)
+    await ring.post(14)
+    await bench.wait_until(lambda: dut.irq.value == 1, 10000, "error interrupt")
+    status = await ring.read(RING_STATUS)
+    assert status & 3 == STATE_ERROR and (status >> 8) & 0xF == 2, f"STATUS {status:#x}"
+    assert await ring.read(RING_ERR_SLOT) == 2 and await ring.read(RING_CPL_HEAD) == 2
+    taken = await ring.read(RING_TAIL)
+    dut._log.info("completion error: record 2 failed with %d descriptors taken", taken)
+    assert taken < 14
+
+    # Jobs already taken finish, their records are held
+    await bench.wait_until(lambda: not bench.dec.inflight, 20000, "taken jobs to finish")
+    for _ in range(500):
+        await RisingEdge(bench.clk)
+    assert await ring.read(RING_CPL_HEAD) == 2 and await ring.read(RING_TAIL) == taken
+    assert len(bench.dec.seen) == taken
+    bench.mem.errors.remove(error)
+    statuses = {}
+    await ring.enable()
+    await drain(bench, [ring], 30000, statuses)
+    assert [index for index, _ in statuses[1]] == list(range(14))
+    assert all(s == ST_OK for _, s in statuses[1])
+    assert [index for _, index, _ in bench.dec.seen] == list(range(14)), "a job ran twice"
+    dut._log.info("completion error: held records written in order, fetching resumed at %d", taken)
+
+
+@cocotb.test()
+async def jq_wrong_opcode(dut):
+    """An encode descriptor on a decode ring completes as a parameter error in its place."""
+    bench = await start(dut, 28, 60000, "jq_wrong_opcode")
+    ring = RingSoftware(bench, 6, 3, OP_DECODE, 0)
+    await ring.setup()
+    await ring.post(2)
+    await ring.post(1, opcode=OP_ENCODE)
+    await ring.post(1, opcode=7)
+    await ring.post(3)
+    statuses = {}
+    await drain(bench, [ring], 20000, statuses)
+    assert [s for _, s in statuses[6]] == [ST_OK] * 2 + [ST_PARAM_ERR] * 2 + [ST_OK] * 3
+    assert len(bench.dec.seen) == 5 and not bench.enc.seen
+    dut._log.info("wrong opcode: two parameter errors in order, no job reached a path")
+
+
+@cocotb.test()
+async def jq_reset(dut):
+    """Reset with jobs in flight, quiet ports in reset, a register read in the first cycle after."""
+    bench = await start(dut, 29, 80000, "jq_reset")
+    bench.dec.latency = (50, 100)
+    ring = RingSoftware(bench, 0, 4, OP_DECODE, 0)
+    await ring.setup()
+    await ring.post(10)
+    await bench.wait_until(lambda: len(bench.dec.seen) >= 2, 5000, "jobs in flight")
+    bench.paused = True
+    await RisingEdge(bench.clk)
+    bench.reset_models()
+    bench.idle_inputs()
+    dut.rst_n.value = 0
+    for k in range(5):
+        await RisingEdge(bench.clk)
+        await ReadOnly()
+        if k:
+            for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid",
+                         "m_dec_job_valid", "m_enc_job_valid", "s_dec_cpl_ready", "m_axi_arvalid", "m_axi_awvalid",
+                         "m_axi_wvalid", "m_axi_rready", "m_axi_bready", "irq", "abort_valid"):
+                assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
+    await RisingEdge(bench.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(bench.clk)
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_araddr.value = REG_ID
+    await ReadOnly()
+    assert dut.s_axil_arready.value == 1, "register read refused in the first cycle after reset"
+    await RisingEdge(bench.clk)
+    dut.s_axil_arvalid.value = 0
+    dut.s_axil_rready.value = 1
+    await ReadOnly()
+    assert dut.s_axil_rvalid.value == 1 and int(dut.s_axil_rdata.value) == 0x4E52564C
+    await RisingEdge(bench.clk)
+    dut.s_axil_rready.value = 0
+    dut._log.info("reset: first-cycle read returned the ID")
+    bench.paused = False
+    assert await ring.read(RING_TAIL) == 0 and await ring.read(RING_STATUS) == 0
+    ring = RingSoftware(bench, 0, 4, OP_DECODE, 0)
+    await ring.setup()
+    await ring.post(3)
+    await drain(bench, [ring], 20000)
+    dut._log.info("reset: ring ran three jobs after reset")
+
+
+def test_job_queue():
+    run("job_queue", "nrv_job_queue_tb", "test_job_queue",
+        sources=["rtl/common/nrv_fifo.v", "rtl/common/nrv_ram_1r1w.v", "rtl/common/nrv_fifo_ram.v",
+                 "rtl/sys/nrv_dma_burst.v", "rtl/sys/nrv_dma_rd_chan.v", "rtl/sys/nrv_dma_wr_chan.v",
+                 "rtl/sys/nrv_dma.v", "rtl/sys/nrv_regfile.v", "rtl/sys/nrv_job_queue.v",
+                 "dv/tests/job_queue/nrv_job_queue_tb.v", "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv",
+                 "rtl/sva/nrv_dma_sva.sv", "rtl/sva/nrv_job_queue_sva.sv"],
+        test_dir=Path(__file__).parent)
+
+
+def test_regfile_inline():
+    run("job_queue_regfile_inline", "nrv_regfile", "regfile_inline_tests",
+        sources=["rtl/sys/nrv_regfile.v"], parameters={"INLINE": 1, "ENCODER": 0},
+        test_dir=Path(__file__).parent)

@@ -1,0 +1,732 @@
+// Descriptor rings and completion records
+
+`include "nrv_defs.vh"
+
+module nrv_job_queue #(
+    parameter REC_DEPTH = 8,
+    parameter REC_AW = 3,
+    parameter PREFETCH = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Ring configuration
+    input wire [8*64-1:0] ring_desc_base,
+    input wire [ 8*4-1:0] ring_size,
+    input wire [8*16-1:0] ring_head,
+    input wire [8*64-1:0] ring_cpl_base,
+    input wire [8*16-1:0] ring_cpl_tail,
+    input wire [     7:0] ring_enable,
+    input wire [     7:0] ring_type,
+    input wire [ 8*3-1:0] ring_prio,
+    input wire [     7:0] ring_ctrl_write,
+    input wire [     7:0] ring_abort,
+    input wire [     7:0] ring_flush,
+
+    // Ring state
+    output wire [8*16-1:0] ring_tail,
+    output wire [8*16-1:0] ring_cpl_head,
+    output wire [ 8*2-1:0] ring_state,
+    output wire [     7:0] ring_busy,
+    output wire [ 8*4-1:0] ring_err_cause,
+    output wire [8*16-1:0] ring_err_slot,
+    output wire [ 8*2-1:0] ring_err_info,
+    output reg             irq_cpl_set,
+    output reg  [     2:0] irq_cpl_ring,
+    output reg  [     7:0] irq_err_set,
+    output reg             stat_job_valid,
+    output reg             stat_job_err,
+
+    // Descriptor fetch, DMA read client 0
+    output wire         m_desc_req_valid,
+    input  wire         m_desc_req_ready,
+    output wire [ 63:0] m_desc_req_addr,
+    output wire [ 31:0] m_desc_req_len,
+    input  wire         s_desc_valid,
+    output wire         s_desc_ready,
+    input  wire [511:0] s_desc_data,
+    // A descriptor is exactly one aligned beat
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire         s_desc_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire         s_desc_err,
+
+    // Completion record write, DMA write client 3
+    output wire         m_rec_req_valid,
+    input  wire         m_rec_req_ready,
+    output wire [ 63:0] m_rec_req_addr,
+    output wire [ 31:0] m_rec_req_len,
+    output wire         m_rec_valid,
+    input  wire         m_rec_ready,
+    output wire [511:0] m_rec_data,
+    output wire         m_rec_last,
+    input  wire         s_rec_resp_valid,
+    output wire         s_rec_resp_ready,
+    input  wire         s_rec_resp_err,
+
+    // Decode path
+    output wire                   m_dec_job_valid,
+    input  wire                   m_dec_job_ready,
+    output wire [`NRV_DESC_W-1:0] m_dec_job_desc,
+    output wire [            2:0] m_dec_job_ring,
+    output wire [           15:0] m_dec_job_index,
+    input  wire                   s_dec_cpl_valid,
+    output wire                   s_dec_cpl_ready,
+    input  wire [ `NRV_CPL_W-1:0] s_dec_cpl_record,
+
+    // Encode path
+    output wire                   m_enc_job_valid,
+    input  wire                   m_enc_job_ready,
+    output wire [`NRV_DESC_W-1:0] m_enc_job_desc,
+    output wire [            2:0] m_enc_job_ring,
+    output wire [           15:0] m_enc_job_index,
+    input  wire                   s_enc_cpl_valid,
+    output wire                   s_enc_cpl_ready,
+    input  wire [ `NRV_CPL_W-1:0] s_enc_cpl_record,
+
+    output reg       abort_valid,
+    output reg [2:0] abort_ring
+);
+
+  // Unused FIFO levels are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam RINGS = 8;
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_RUNNING = 2'd1;
+  localparam [1:0] ST_STOPPED = 2'd2;
+  localparam [1:0] ST_ERROR = 2'd3;
+  localparam [3:0] CAUSE_NONE = 4'd0;
+  localparam [3:0] CAUSE_FETCH = 4'd1;
+  localparam [3:0] CAUSE_CPL = 4'd2;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam KIND_JOB = 1'b0;
+  localparam KIND_FLUSH = 1'b1;
+  localparam JOB_W = `NRV_DESC_W + 3 + 16;
+  localparam SELF_W = 8 + 3 + 16 + 16 + 4 + 64;
+  localparam INFO_W = 3 + 1 + 1;
+  localparam PTR_W = REC_AW + 1;
+  localparam [15:0] REC_LIMIT = REC_DEPTH;
+  localparam PRE_W = 3;
+  localparam [PRE_W-1:0] PRE_LIMIT = PREFETCH;
+
+  // Highest priority first, round robin within a level
+  function [3:0] prio_pick;
+    input [7:0] eligible;
+    input [23:0] prio;
+    input [2:0] last;
+    integer p;
+    integer k;
+    reg [7:0] level;
+    reg [2:0] candidate;
+    begin
+      level = 8'd0;
+      for (p = 7; p >= 0; p = p - 1) begin
+        if (level == 8'd0) begin
+          for (k = 0; k < 8; k = k + 1) level[k] = eligible[k] && (prio[3*k+:3] == p[2:0]);
+        end
+      end
+      prio_pick = 4'd0;
+      for (k = 1; k <= 8; k = k + 1) begin
+        candidate = last + k[2:0];
+        if (!prio_pick[3] && level[candidate]) prio_pick = {1'b1, candidate};
+      end
+    end
+  endfunction
+
+  function [3:0] rr_pick;
+    input [7:0] request;
+    input [2:0] last;
+    integer k;
+    reg [2:0] candidate;
+    begin
+      rr_pick = 4'd0;
+      for (k = 1; k <= 8; k = k + 1) begin
+        candidate = last + k[2:0];
+        if (!rr_pick[3] && request[candidate]) rr_pick = {1'b1, candidate};
+      end
+    end
+  endfunction
+
+  // Keep ports closed until the first clock after reset
+  reg run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) run_reg <= 1'b0;
+    else run_reg <= 1'b1;
+  end
+
+  // Per-ring state
+  reg     [     15:0] tail_reg     [0:RINGS-1];
+  reg     [     15:0] cpl_head_reg [0:RINGS-1];
+  reg     [     15:0] rec_next_reg [0:RINGS-1];
+  reg     [     15:0] iss_index_reg[0:RINGS-1];
+  reg     [      1:0] state_reg    [0:RINGS-1];
+  reg     [      3:0] cause_reg    [0:RINGS-1];
+  reg     [     15:0] err_slot_reg [0:RINGS-1];
+  reg     [      1:0] err_info_reg [0:RINGS-1];
+  reg                 busy_reg     [0:RINGS-1];
+  reg                 aborting_reg [0:RINGS-1];
+  reg                 flushing_reg [0:RINGS-1];
+  reg                 cpl_hold_reg [0:RINGS-1];
+  reg     [ REC_AW:0] open_reg     [0:RINGS-1];
+  reg     [      4:0] stale_reg    [0:RINGS-1];
+  reg     [PTR_W-1:0] wr_ptr_reg   [0:RINGS-1];
+  reg     [PTR_W-1:0] iss_ptr_reg  [0:RINGS-1];
+  reg     [PTR_W-1:0] ack_ptr_reg  [0:RINGS-1];
+
+  // Fetch eligibility
+  reg     [PRE_W-1:0] pre_cnt_reg  [      0:1];
+  reg     [      7:0] job_ok;
+  reg     [      7:0] flush_ok;
+  integer             r;
+
+  always @(*) begin
+    for (r = 0; r < RINGS; r = r + 1) begin : eligibility
+      reg [15:0] ring_len;
+      reg        pending;
+      reg        room;
+      ring_len = 16'd1 << ring_size[r*4+:4];
+      pending = (ring_head[r*16+:16] != tail_reg[r]);
+      room = ((tail_reg[r] - ring_cpl_tail[r*16+:16]) < ring_len) && ((tail_reg[r] - cpl_head_reg[r]) < REC_LIMIT);
+      job_ok[r] = (state_reg[r] == ST_RUNNING) && !busy_reg[r] && !aborting_reg[r] && pending && room &&
+                  (pre_cnt_reg[ring_type[r]] < PRE_LIMIT);
+      flush_ok[r] = flushing_reg[r] && (state_reg[r] != ST_RUNNING) && !busy_reg[r] && !aborting_reg[r] &&
+                    (open_reg[r] == {(REC_AW + 1) {1'b0}}) && pending && room;
+    end
+  end
+
+  // Pick a ring to fetch from
+  reg         pick_valid_reg;
+  reg  [ 2:0] pick_ring_reg;
+  reg         pick_kind_reg;
+  reg         pick_path_reg;
+  reg  [14:0] pick_slot_reg;
+  reg  [ 2:0] pick_last_reg;
+
+  reg         req_valid_reg;
+  reg  [63:0] req_addr_reg;
+
+  wire        info_ready;
+  wire [ 3:0] pick = prio_pick(job_ok | flush_ok, ring_prio, pick_last_reg);
+  wire        stage_b_free = !req_valid_reg || m_desc_req_ready;
+  wire        pick_free = !pick_valid_reg || (stage_b_free && info_ready);
+  wire        pick_load = run_reg && pick_free && pick[3];
+  wire        pick_flush = !job_ok[pick[2:0]];
+  wire [14:0] pick_mask = (15'd1 << ring_size[pick[2:0]*4+:4]) - 15'd1;
+  wire        req_load = pick_valid_reg && stage_b_free && info_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_last_reg  <= 3'd0;
+      req_valid_reg  <= 1'b0;
+    end else begin
+      if (pick_load) begin
+        pick_valid_reg <= 1'b1;
+        pick_last_reg  <= pick[2:0];
+      end else if (req_load) begin
+        pick_valid_reg <= 1'b0;
+      end
+      if (req_load) req_valid_reg <= 1'b1;
+      else if (m_desc_req_ready) req_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_load) begin
+      pick_ring_reg <= pick[2:0];
+      pick_kind_reg <= pick_flush ? KIND_FLUSH : KIND_JOB;
+      pick_path_reg <= ring_type[pick[2:0]];
+      pick_slot_reg <= tail_reg[pick[2:0]][14:0] & pick_mask;
+    end
+    if (req_load)
+      req_addr_reg <= ring_desc_base[pick_ring_reg*64+:64] + {43'd0, pick_slot_reg, 6'd0};
+  end
+
+  assign m_desc_req_valid = req_valid_reg;
+  assign m_desc_req_addr  = req_addr_reg;
+  assign m_desc_req_len   = 32'd64;
+
+  // Fetches in flight, in request order
+  wire       info_valid;
+  wire [2:0] info_ring;
+  wire       info_kind;
+  wire       info_path;
+
+  nrv_fifo #(
+      .WIDTH (INFO_W),
+      .DEPTH (8),
+      .ADDR_W(3)
+  ) u_info (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(req_load),
+      .s_ready(info_ready),
+      .s_data ({pick_ring_reg, pick_kind_reg, pick_path_reg}),
+      .m_valid(info_valid),
+      .m_ready(s_desc_valid && s_desc_ready),
+      .m_data ({info_ring, info_kind, info_path}),
+      .level  ()
+  );
+
+  // Sort returned descriptors
+  wire path_ready[0:1];
+  wire self_ready;
+  wire ret = s_desc_valid && s_desc_ready;
+  wire        ret_live = (info_kind == KIND_JOB) ?
+                         (state_reg[info_ring] == ST_RUNNING) && !aborting_reg[info_ring] :
+                         flushing_reg[info_ring] && (state_reg[info_ring] != ST_RUNNING);
+  wire ret_take = ret && !s_desc_err && ret_live;
+  wire ret_error = ret && s_desc_err;
+  wire ret_job = ret_take && (info_kind == KIND_JOB);
+  wire ret_flush = ret_take && (info_kind == KIND_FLUSH);
+  wire [15:0] ret_index = tail_reg[info_ring];
+
+  assign s_desc_ready = run_reg && info_valid && ((info_kind == KIND_JOB) ? path_ready[info_path] : self_ready);
+
+  // Jobs waiting for each path
+  wire                   job_valid  [0:1];
+  wire [`NRV_DESC_W-1:0] job_desc   [0:1];
+  wire [            2:0] job_ring   [0:1];
+  wire [           15:0] job_index  [0:1];
+  wire                   job_taken  [0:1];
+  wire                   job_convert[0:1];
+  wire                   job_to_self[0:1];
+
+  reg                    offer_reg  [0:1];
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_path
+      nrv_fifo #(
+          .WIDTH (JOB_W),
+          .DEPTH (PREFETCH),
+          .ADDR_W(1)
+      ) u_jobs (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(ret_job && (info_path == g)),
+          .s_ready(path_ready[g]),
+          .s_data ({s_desc_data, info_ring, ret_index}),
+          .m_valid(job_valid[g]),
+          .m_ready(job_taken[g] || job_to_self[g]),
+          .m_data ({job_desc[g], job_ring[g], job_index[g]}),
+          .level  ()
+      );
+
+      // Aborted and mistyped jobs complete here instead of in the path, unless already offered
+      assign job_convert[g] = !offer_reg[g] && (aborting_reg[job_ring[g]] ||
+                              (job_desc[g][`NRV_D_OPCODE] != ((g == 0) ? `NRV_OP_DECODE : `NRV_OP_ENCODE)));
+    end
+  endgenerate
+
+  // Remember a job offered to a path, which must stay offered until taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_reg[0] <= 1'b0;
+      offer_reg[1] <= 1'b0;
+    end else begin
+      offer_reg[0] <= m_dec_job_valid && !m_dec_job_ready;
+      offer_reg[1] <= m_enc_job_valid && !m_enc_job_ready;
+    end
+  end
+
+  // Hold the abort pulse while a job of that ring is still being offered, so the path sees the job first
+  reg [7:0] abort_pending_reg;
+  wire [7:0] offered = ((m_dec_job_valid && !m_dec_job_ready) ? (8'd1 << m_dec_job_ring) : 8'd0) |
+                       ((m_enc_job_valid && !m_enc_job_ready) ? (8'd1 << m_enc_job_ring) : 8'd0);
+  wire [7:0] abort_ready = abort_pending_reg & ~offered;
+  wire [7:0] abort_send = abort_ready & (~abort_ready + 8'd1);
+
+  assign m_dec_job_valid = run_reg && job_valid[0] && !job_convert[0];
+  assign m_dec_job_desc  = job_desc[0];
+  assign m_dec_job_ring  = job_ring[0];
+  assign m_dec_job_index = job_index[0];
+  assign m_enc_job_valid = run_reg && job_valid[1] && !job_convert[1];
+  assign m_enc_job_desc  = job_desc[1];
+  assign m_enc_job_ring  = job_ring[1];
+  assign m_enc_job_index = job_index[1];
+  assign job_taken[0]    = m_dec_job_valid && m_dec_job_ready;
+  assign job_taken[1]    = m_enc_job_valid && m_enc_job_ready;
+
+  // Records made by the queue itself
+  wire self_push_ready;
+  wire conv_want0 = job_valid[0] && job_convert[0];
+  wire conv_want1 = job_valid[1] && job_convert[1];
+  wire flush_want = s_desc_valid && info_valid && (info_kind == KIND_FLUSH);
+
+  assign self_ready     = self_push_ready;
+  assign job_to_self[0] = conv_want0 && self_push_ready && !flush_want;
+  assign job_to_self[1] = conv_want1 && self_push_ready && !flush_want && !conv_want0;
+
+  reg [SELF_W-1:0] self_entry;
+
+  always @(*) begin
+    if (flush_want) begin
+      self_entry = {
+        `NRV_ST_FLUSHED,
+        info_ring,
+        ret_index,
+        s_desc_data[`NRV_D_TAG],
+        s_desc_data[`NRV_D_OPCODE],
+        s_desc_data[`NRV_D_COOKIE]
+      };
+    end else if (conv_want0) begin
+      self_entry = {
+        aborting_reg[job_ring[0]] ? `NRV_ST_ABORTED : `NRV_ST_PARAM_ERR,
+        job_ring[0],
+        job_index[0],
+        job_desc[0][`NRV_D_TAG],
+        job_desc[0][`NRV_D_OPCODE],
+        job_desc[0][`NRV_D_COOKIE]
+      };
+    end else begin
+      self_entry = {
+        aborting_reg[job_ring[1]] ? `NRV_ST_ABORTED : `NRV_ST_PARAM_ERR,
+        job_ring[1],
+        job_index[1],
+        job_desc[1][`NRV_D_TAG],
+        job_desc[1][`NRV_D_OPCODE],
+        job_desc[1][`NRV_D_COOKIE]
+      };
+    end
+  end
+
+  wire        self_valid;
+  wire [ 7:0] self_status;
+  wire [ 2:0] self_ring;
+  wire [15:0] self_index;
+  wire [15:0] self_tag;
+  wire [ 3:0] self_opcode;
+  wire [63:0] self_cookie;
+  wire        self_pop;
+
+  nrv_fifo #(
+      .WIDTH (SELF_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_self (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(ret_flush || job_to_self[0] || job_to_self[1]),
+      .s_ready(self_push_ready),
+      .s_data (self_entry),
+      .m_valid(self_valid),
+      .m_ready(self_pop),
+      .m_data ({self_status, self_ring, self_index, self_tag, self_opcode, self_cookie}),
+      .level  ()
+  );
+
+  reg [`NRV_CPL_W-1:0] self_record;
+
+  always @(*) begin
+    self_record                    = {`NRV_CPL_W{1'b0}};
+    self_record[`NRV_R_TAG]        = self_tag;
+    self_record[`NRV_R_OPCODE]     = self_opcode;
+    self_record[`NRV_R_RING]       = self_ring;
+    self_record[`NRV_R_STATUS]     = self_status;
+    self_record[`NRV_R_DESC_INDEX] = self_index;
+    self_record[`NRV_R_COOKIE]     = self_cookie;
+  end
+
+  // Take records in descriptor order per ring
+  wire [2:0] dec_rec_ring = s_dec_cpl_record[`NRV_R_RING];
+  wire [2:0] enc_rec_ring = s_enc_cpl_record[`NRV_R_RING];
+  wire self_turn = self_valid && (self_index == rec_next_reg[self_ring]);
+  wire        dec_turn = s_dec_cpl_valid && (s_dec_cpl_record[`NRV_R_DESC_INDEX] == rec_next_reg[dec_rec_ring]);
+  wire        enc_turn = s_enc_cpl_valid && (s_enc_cpl_record[`NRV_R_DESC_INDEX] == rec_next_reg[enc_rec_ring]);
+  reg enc_first_reg;
+
+  wire push_self = run_reg && self_turn;
+  wire push_dec = run_reg && !self_turn && dec_turn && !(enc_turn && enc_first_reg);
+  wire push_enc = run_reg && !self_turn && enc_turn && !push_dec;
+  wire push = push_self || push_dec || push_enc;
+  wire [`NRV_CPL_W-1:0] push_record = push_self ? self_record : push_dec ? s_dec_cpl_record : s_enc_cpl_record;
+  wire [2:0] push_ring = push_record[`NRV_R_RING];
+  wire push_err = (push_record[`NRV_R_STATUS] != `NRV_ST_OK);
+
+  assign self_pop        = push_self;
+  assign s_dec_cpl_ready = push_dec;
+  assign s_enc_cpl_ready = push_enc;
+
+  always @(posedge clk) begin
+    if (!rst_n) enc_first_reg <= 1'b0;
+    else if (push_dec) enc_first_reg <= 1'b1;
+    else if (push_enc) enc_first_reg <= 1'b0;
+  end
+
+  // Records stay in this buffer until their write is acknowledged
+  reg [REC_AW-1:0] push_slot;
+  reg              rec_err_reg[0:RINGS*REC_DEPTH-1];
+
+  always @(*) push_slot = wr_ptr_reg[push_ring][REC_AW-1:0];
+
+  // Issue record writes
+  reg  [ 7:0] can_issue;
+  wire [ 2:0] req_level;
+  wire [ 2:0] data_level;
+  wire        resp_room;
+  reg         iss_valid_reg;
+  reg  [ 2:0] iss_ring_reg;
+  reg  [14:0] iss_slot_reg;
+  reg  [ 2:0] iss_last_reg;
+
+  always @(*) begin
+    for (r = 0; r < RINGS; r = r + 1)
+    can_issue[r] = (iss_ptr_reg[r] != wr_ptr_reg[r]) && !cpl_hold_reg[r] && (stale_reg[r] == 5'd0);
+  end
+
+  wire [3:0] iss_pick = rr_pick(can_issue, iss_last_reg);
+  wire        iss_space = ({1'b0, req_level} + {3'd0, iss_valid_reg} < 4'd4) &&
+                          ({1'b0, data_level} + {3'd0, iss_valid_reg} < 4'd4);
+  wire issue = run_reg && iss_pick[3] && iss_space && resp_room;
+  wire [2:0] issue_ring = iss_pick[2:0];
+  wire [14:0] issue_mask = (15'd1 << ring_size[issue_ring*4+:4]) - 15'd1;
+  wire [`NRV_CPL_W-1:0] rec_rd_data;
+
+  nrv_ram_1r1w #(
+      .WIDTH (`NRV_CPL_W),
+      .DEPTH (RINGS * REC_DEPTH),
+      .ADDR_W(3 + REC_AW)
+  ) u_records (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr({push_ring, push_slot}),
+      .wr_data(push_record),
+      .rd_en  (issue),
+      .rd_addr({issue_ring, iss_ptr_reg[issue_ring][REC_AW-1:0]}),
+      .rd_data(rec_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iss_valid_reg <= 1'b0;
+      iss_last_reg  <= 3'd0;
+    end else begin
+      iss_valid_reg <= issue;
+      if (issue) iss_last_reg <= issue_ring;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      iss_ring_reg <= issue_ring;
+      iss_slot_reg <= iss_index_reg[issue_ring][14:0] & issue_mask;
+    end
+  end
+
+  wire [63:0] iss_addr = ring_cpl_base[iss_ring_reg*64+:64] + {43'd0, iss_slot_reg, 6'd0};
+
+  nrv_fifo #(
+      .WIDTH (64),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_rec_req (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(iss_valid_reg),
+      .s_ready(),
+      .s_data (iss_addr),
+      .m_valid(m_rec_req_valid),
+      .m_ready(m_rec_req_ready),
+      .m_data (m_rec_req_addr),
+      .level  (req_level)
+  );
+
+  nrv_fifo #(
+      .WIDTH (`NRV_CPL_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_rec_data (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(iss_valid_reg),
+      .s_ready(),
+      .s_data (rec_rd_data),
+      .m_valid(m_rec_valid),
+      .m_ready(m_rec_ready),
+      .m_data (m_rec_data),
+      .level  (data_level)
+  );
+
+  assign m_rec_req_len = 32'd64;
+  assign m_rec_last    = 1'b1;
+
+  // Record writes in flight, in issue order
+  wire       resp_valid;
+  wire [2:0] resp_ring;
+  wire       resp_take = s_rec_resp_valid && s_rec_resp_ready;
+
+  nrv_fifo #(
+      .WIDTH (3),
+      .DEPTH (16),
+      .ADDR_W(4)
+  ) u_resp (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue),
+      .s_ready(resp_room),
+      .s_data (issue_ring),
+      .m_valid(resp_valid),
+      .m_ready(resp_take),
+      .m_data (resp_ring),
+      .level  ()
+  );
+
+  assign s_rec_resp_ready = run_reg && resp_valid;
+
+  wire              resp_stale = (stale_reg[resp_ring] != 5'd0);
+  wire              resp_ack = resp_take && !resp_stale && !s_rec_resp_err;
+  wire              resp_fail = resp_take && !resp_stale && s_rec_resp_err;
+  wire [REC_AW-1:0] resp_ack_slot = ack_ptr_reg[resp_ring][REC_AW-1:0];
+
+  // Ring state updates
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (r = 0; r < RINGS; r = r + 1) begin
+        tail_reg[r]      <= 16'd0;
+        cpl_head_reg[r]  <= 16'd0;
+        rec_next_reg[r]  <= 16'd0;
+        iss_index_reg[r] <= 16'd0;
+        state_reg[r]     <= ST_IDLE;
+        cause_reg[r]     <= CAUSE_NONE;
+        err_slot_reg[r]  <= 16'd0;
+        err_info_reg[r]  <= 2'd0;
+        busy_reg[r]      <= 1'b0;
+        aborting_reg[r]  <= 1'b0;
+        flushing_reg[r]  <= 1'b0;
+        cpl_hold_reg[r]  <= 1'b0;
+        open_reg[r]      <= {(REC_AW + 1) {1'b0}};
+        stale_reg[r]     <= 5'd0;
+        wr_ptr_reg[r]    <= {PTR_W{1'b0}};
+        iss_ptr_reg[r]   <= {PTR_W{1'b0}};
+        ack_ptr_reg[r]   <= {PTR_W{1'b0}};
+      end
+      irq_cpl_set       <= 1'b0;
+      irq_cpl_ring      <= 3'd0;
+      irq_err_set       <= 8'd0;
+      stat_job_valid    <= 1'b0;
+      stat_job_err      <= 1'b0;
+      abort_valid       <= 1'b0;
+      abort_ring        <= 3'd0;
+      abort_pending_reg <= 8'd0;
+    end else begin
+      irq_cpl_set       <= resp_ack;
+      irq_cpl_ring      <= resp_ring;
+      irq_err_set       <= 8'd0;
+      stat_job_valid    <= resp_ack;
+      stat_job_err      <= rec_err_reg[{resp_ring, resp_ack_slot}];
+      abort_valid       <= |abort_send;
+      abort_pending_reg <= (abort_pending_reg & ~abort_send) | ring_abort;
+      for (r = 0; r < RINGS; r = r + 1) begin
+        if (abort_send[r]) abort_ring <= r[2:0];
+
+        // Software control
+        if (ring_ctrl_write[r]) begin
+          if (ring_abort[r]) begin
+            state_reg[r]    <= ST_STOPPED;
+            aborting_reg[r] <= 1'b1;
+            flushing_reg[r] <= 1'b0;
+          end else if (ring_enable[r]) begin
+            state_reg[r]    <= ST_RUNNING;
+            cause_reg[r]    <= CAUSE_NONE;
+            cpl_hold_reg[r] <= 1'b0;
+            flushing_reg[r] <= 1'b0;
+          end else begin
+            if (state_reg[r] == ST_RUNNING) state_reg[r] <= ST_STOPPED;
+            if (ring_flush[r]) flushing_reg[r] <= 1'b1;
+          end
+        end
+
+        if (aborting_reg[r] && !busy_reg[r] && (open_reg[r] == {(REC_AW + 1) {1'b0}}))
+          aborting_reg[r] <= 1'b0;
+        if (flushing_reg[r] && !busy_reg[r] && (ring_head[r*16+:16] == tail_reg[r]))
+          flushing_reg[r] <= 1'b0;
+
+        // Fetch issue and return
+        if (pick_load && (pick[2:0] == r[2:0])) busy_reg[r] <= 1'b1;
+        if (ret && (info_ring == r[2:0])) busy_reg[r] <= 1'b0;
+        if (ret_take && (info_ring == r[2:0])) tail_reg[r] <= tail_reg[r] + 16'd1;
+        if (ret_error && (info_ring == r[2:0])) begin
+          state_reg[r]    <= ST_ERROR;
+          cause_reg[r]    <= CAUSE_FETCH;
+          err_slot_reg[r] <= tail_reg[r];
+          err_info_reg[r] <= RESP_SLVERR;
+          flushing_reg[r] <= 1'b0;
+          irq_err_set[r]  <= 1'b1;
+        end
+
+        // Jobs open until their record is in the buffer
+        open_reg[r] <= open_reg[r] + {{REC_AW{1'b0}}, ret_take && (info_ring == r[2:0])}
+                       - {{REC_AW{1'b0}}, push && (push_ring == r[2:0])};
+        if (push && (push_ring == r[2:0])) begin
+          wr_ptr_reg[r]   <= wr_ptr_reg[r] + 1'b1;
+          rec_next_reg[r] <= rec_next_reg[r] + 16'd1;
+        end
+
+        // Record writes
+        if (issue && (issue_ring == r[2:0])) begin
+          iss_ptr_reg[r]   <= iss_ptr_reg[r] + 1'b1;
+          iss_index_reg[r] <= iss_index_reg[r] + 16'd1;
+        end
+        if (resp_take && (resp_ring == r[2:0]) && resp_stale) stale_reg[r] <= stale_reg[r] - 5'd1;
+        if (resp_ack && (resp_ring == r[2:0])) begin
+          ack_ptr_reg[r]  <= ack_ptr_reg[r] + 1'b1;
+          cpl_head_reg[r] <= cpl_head_reg[r] + 16'd1;
+        end
+
+        // A failed record and every later one of its ring are written again after re-enable
+        if (resp_fail && (resp_ring == r[2:0])) begin
+          state_reg[r] <= ST_ERROR;
+          cause_reg[r] <= CAUSE_CPL;
+          err_slot_reg[r] <= cpl_head_reg[r];
+          err_info_reg[r] <= RESP_SLVERR;
+          flushing_reg[r] <= 1'b0;
+          cpl_hold_reg[r] <= 1'b1;
+          irq_err_set[r] <= 1'b1;
+          stale_reg[r] <= {
+            {(5 - PTR_W) {1'b0}},
+            iss_ptr_reg[r] + {{REC_AW{1'b0}}, issue && (issue_ring == r[2:0])}
+                               - ack_ptr_reg[r] - 1'b1
+          };
+          iss_ptr_reg[r] <= ack_ptr_reg[r];
+          iss_index_reg[r] <= cpl_head_reg[r];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) rec_err_reg[{push_ring, push_slot}] <= push_err;
+  end
+
+  // Prefetched jobs per path
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pre_cnt_reg[0] <= {PRE_W{1'b0}};
+      pre_cnt_reg[1] <= {PRE_W{1'b0}};
+    end else begin
+      for (r = 0; r < 2; r = r + 1) begin
+        pre_cnt_reg[r] <= pre_cnt_reg[r]
+                          + {{(PRE_W - 1) {1'b0}}, pick_load && !pick_flush && (ring_type[pick[2:0]] == r[0])}
+                          - {{(PRE_W - 1) {1'b0}}, ret && (info_kind == KIND_JOB) && (info_path == r[0]) && !ret_job}
+                          - {{(PRE_W - 1) {1'b0}}, job_taken[r] || job_to_self[r]};
+      end
+    end
+  end
+
+  // Outputs to the register file
+  generate
+    for (g = 0; g < RINGS; g = g + 1) begin : g_out
+      assign ring_tail[g*16+:16]     = tail_reg[g];
+      assign ring_cpl_head[g*16+:16] = cpl_head_reg[g];
+      assign ring_state[g*2+:2]      = state_reg[g];
+      assign ring_busy[g]            = busy_reg[g] || (tail_reg[g] != cpl_head_reg[g]);
+      assign ring_err_cause[g*4+:4]  = cause_reg[g];
+      assign ring_err_slot[g*16+:16] = err_slot_reg[g];
+      assign ring_err_info[g*2+:2]   = err_info_reg[g];
+    end
+  endgenerate
+
+endmodule
