@@ -263,7 +263,7 @@ Offset  Register           Access  Contents
                                    3 error), [4] jobs in flight, [11:8] error cause
                                    (1 descriptor fetch, 2 completion write)
 0x2C    ERR_SLOT           RO      [15:0] descriptor index of the failed transfer
-0x30    ERR_INFO           RO      [1:0] the failing RRESP or BRESP
+0x30    ERR_INFO           RO      [1:0] 2 after an error response of either kind
 ======  =================  ======  ===================================================
 
 SIZE, DESC and CPL must only be written while the ring is idle or stopped.
@@ -287,7 +287,9 @@ so every record goes to the slot of its own descriptor. Software posts
 descriptors by writing them to memory and then advancing HEAD, never by more
 than the ring size past CPL_TAIL.
 
-While a ring is running, the block takes descriptor ``TAIL`` when
+A ring holds at most eight jobs that have been taken and whose records have
+not yet been written, and each path holds at most two jobs that it has not
+started. While a ring is running, the block takes descriptor ``TAIL`` when
 ``HEAD - TAIL`` is nonzero and ``TAIL - CPL_TAIL`` is below the ring size,
 which reserves the completion slot. Among the rings with a descriptor to take,
 the decode path serves the highest priority of the decode rings first and
@@ -326,7 +328,8 @@ Memory ordering
   remaining work is dropped, bursts already issued still complete, and the job
   completes with the DMA error status and the phase of the transfer. The next
   job on the ring runs normally.
-* No burst crosses a 4 KB boundary. Reads are issued only when their data can
+* Bursts are at most 16 beats long, and no burst crosses a 4 KB boundary.
+  At most 16 read bursts and 16 write bursts are outstanding. Reads are issued only when their data can
   be accepted, so RREADY is held high by every client.
 
 Where requests meet
@@ -337,7 +340,9 @@ Where requests meet
 * A HEAD write that races with a descriptor fetch is safe, because the block
   samples HEAD once per decision.
 * An abort that meets a job whose record has already been raised leaves that
-  job's status unchanged. Every later job of the ring completes as aborted.
+  job's status unchanged. Every later job of the ring completes as aborted,
+  including a job that was being handed to its path in the cycle of the
+  abort.
 * Jobs of different rings complete in the order their paths finish them.
   There is no order between the decode and encode paths.
 
