@@ -1,7 +1,9 @@
+rtl/sva/nrv_dec_core_sva.sv
 rtl/sva/nrv_dec_input_sva.sv
 rtl/sva/nrv_dec_output_sva.sv
 rtl/sva/nrv_dispatch_sva.sv
 rtl/sva/nrv_dma_sva.sv
+rtl/sva/nrv_enc_path_sva.sv
 rtl/sva/nrv_fifo_sva.sv
 rtl/sva/nrv_harq_combine_sva.sv
 rtl/sva/nrv_hs_checker.sv

@@ -1,0 +1,22 @@
+-f rtl/core.f
+rtl/rx/nrv_dispatch.v
+rtl/rx/nrv_harq_combine.v
+rtl/rx/nrv_iter_pool.v
+rtl/rx/nrv_rate_recover.v
+rtl/rx/nrv_rate_recover_setup.v
+rtl/rx/nrv_reassembly.v
+rtl/rx/nrv_rx_front.v
+rtl/rx/nrv_seg_rx.v
+rtl/sys/nrv_cmd_fifo.v
+rtl/sys/nrv_dec_path.v
+rtl/sys/nrv_dma.v
+rtl/sys/nrv_dma_burst.v
+rtl/sys/nrv_dma_rd_chan.v
+rtl/sys/nrv_dma_wr_chan.v
+rtl/sys/nrv_inline_in.v
+rtl/sys/nrv_inline_out.v
+rtl/sys/nrv_ldpc_inline_top.v
+rtl/sys/nrv_regfile.v
+rtl/tx/nrv_crc.v
+rtl/tx/nrv_seq_div.v
+rtl/tx/nrv_tb_params.v

@@ -1,0 +1,384 @@
+// Decode path shared by both tops
+
+`include "nrv_defs.vh"
+
+module nrv_dec_path #(
+    parameter LANES = `NRV_LANES
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       s_job_valid,
+    output wire                       s_job_ready,
+    input  wire [    `NRV_DESC_W-1:0] s_job_desc,
+    input  wire [    `NRV_RING_W-1:0] s_job_ring,
+    input  wire [               15:0] s_job_index,
+    input  wire                       abort_valid,
+    input  wire [    `NRV_RING_W-1:0] abort_ring,
+    output wire                       soft_skip,
+    output wire                       m_soft_rd_req_valid,
+    input  wire                       m_soft_rd_req_ready,
+    output wire [`NRV_AXI_ADDR_W-1:0] m_soft_rd_req_addr,
+    output wire [     `NRV_LEN_W-1:0] m_soft_rd_req_len,
+    input  wire                       s_soft_valid,
+    output wire                       s_soft_ready,
+    input  wire [`NRV_AXI_DATA_W-1:0] s_soft_data,
+    input  wire                       s_soft_last,
+    input  wire                       s_soft_err,
+    output wire                       m_harq_rd_req_valid,
+    input  wire                       m_harq_rd_req_ready,
+    output wire [`NRV_AXI_ADDR_W-1:0] m_harq_rd_req_addr,
+    output wire [     `NRV_LEN_W-1:0] m_harq_rd_req_len,
+    input  wire                       m_harq_rd_valid,
+    output wire                       m_harq_rd_ready,
+    input  wire [`NRV_AXI_DATA_W-1:0] m_harq_rd_data,
+    input  wire                       m_harq_rd_last,
+    input  wire                       m_harq_rd_err,
+    output wire                       m_harq_wr_req_valid,
+    input  wire                       m_harq_wr_req_ready,
+    output wire [`NRV_AXI_ADDR_W-1:0] m_harq_wr_req_addr,
+    output wire [     `NRV_LEN_W-1:0] m_harq_wr_req_len,
+    output wire                       m_harq_wr_valid,
+    input  wire                       m_harq_wr_ready,
+    output wire [`NRV_AXI_DATA_W-1:0] m_harq_wr_data,
+    output wire                       m_harq_wr_last,
+    input  wire                       m_harq_wr_resp_valid,
+    output wire                       m_harq_wr_resp_ready,
+    input  wire                       m_harq_wr_resp_err,
+    output wire                       m_out_wr_req_valid,
+    input  wire                       m_out_wr_req_ready,
+    output wire [`NRV_AXI_ADDR_W-1:0] m_out_wr_req_addr,
+    output wire [     `NRV_LEN_W-1:0] m_out_wr_req_len,
+    output wire                       m_out_wr_valid,
+    input  wire                       m_out_wr_ready,
+    output wire [`NRV_AXI_DATA_W-1:0] m_out_wr_data,
+    output wire                       m_out_wr_last,
+    input  wire                       m_out_wr_resp_valid,
+    output wire                       m_out_wr_resp_ready,
+    input  wire                       m_out_wr_resp_err,
+    output wire                       m_cpl_valid,
+    input  wire                       m_cpl_ready,
+    output wire [     `NRV_CPL_W-1:0] m_cpl_record,
+    output wire                       stat_cb_valid,
+    output wire                       stat_cb_good,
+    output wire [    `NRV_ITER_W-1:0] stat_cb_iters
+);
+
+  localparam ADDR_W = `NRV_AXI_ADDR_W;
+  localparam DATA_W = `NRV_AXI_DATA_W;
+  localparam ORDER_W = 21;
+  localparam INFO_W = 216;
+
+  // Decode command path
+  wire                     cmd_valid;
+  wire                     cmd_ready;
+  wire [   `NRV_TBP_W-1:0] cmd_tbp;
+  wire [   `NRV_CBP_W-1:0] cmd_cbp;
+  wire [     `NRV_E_W-1:0] cmd_e;
+  wire                     cmd_last_cb;
+  wire [       ADDR_W-1:0] cmd_harq_addr;
+  wire                     cmd_new_data;
+  wire                     cmd_harq_en;
+  wire                     cmd_drop;
+  wire                     status_valid;
+  wire                     status_ready;
+  wire [   `NRV_TAG_W-1:0] status_tag;
+  wire                     status_err;
+  wire [              3:0] status_phase;
+  wire                     load_valid;
+  wire                     load_ready;
+  wire [   `NRV_CBP_W-1:0] load_params;
+  wire [       DATA_W-1:0] load_llr;
+  wire [             63:0] load_filler;
+  wire                     load_last;
+  wire                     order_valid;
+  wire                     order_ready;
+  wire [      ORDER_W-1:0] order_data;
+  wire                     info_valid;
+  wire                     info_ready;
+  wire [       INFO_W-1:0] info_data;
+  wire                     job_taken_valid;
+  wire [              2:0] job_taken_ring;
+  wire                     pool_job_valid;
+  wire [              6:0] pool_job_seq;
+  wire [              2:0] pool_job_ring;
+  wire [  `NRV_ITER_W-1:0] pool_job_max_iter;
+  wire [  `NRV_ITER_W-1:0] pool_job_iter_cap;
+  wire                     pool_job_pool_en;
+
+  // Per-core signals
+  wire [              1:0] core_load_valid;
+  wire [              1:0] core_load_ready;
+  wire [ 2*`NRV_CBP_W-1:0] core_load_params;
+  wire [     2*DATA_W-1:0] core_load_llr;
+  wire [         2*64-1:0] core_load_filler;
+  wire [              1:0] core_load_last;
+  wire [              1:0] core_load_free;
+  wire [              1:0] pool_req_valid;
+  wire [              1:0] pool_req_ready;
+  wire [ 2*`NRV_TAG_W-1:0] pool_req_tag;
+  wire [2*`NRV_ITER_W-1:0] pool_req_iters;
+  wire [              1:0] pool_grant_valid;
+  wire [              1:0] pool_grant;
+  wire [              1:0] done_valid;
+  wire [ 2*`NRV_TAG_W-1:0] done_tag;
+  wire [2*`NRV_ITER_W-1:0] done_iters;
+  wire [              1:0] done_converged;
+  wire [              1:0] hd_valid;
+  wire [              1:0] hd_ready;
+  wire [  2*`NRV_HD_W-1:0] hd_data;
+  wire [              1:0] hd_last;
+  wire [ 2*`NRV_CBR_W-1:0] hd_result;
+
+  // Decode statistics from the hard-decision streams
+  wire                     stat_core1;
+  wire                     stat_cb_aborted;
+
+  wire [   `NRV_CBR_W-1:0] stat_result;
+
+  assign stat_core1 = hd_valid[1] && hd_ready[1] && hd_last[1];
+  assign stat_result = stat_core1 ? hd_result[`NRV_CBR_W+:`NRV_CBR_W] : hd_result[0+:`NRV_CBR_W];
+  assign stat_cb_aborted = stat_result[`NRV_CBR_ABORTED];
+  assign stat_cb_good = stat_result[`NRV_CBR_CONVERGED];
+  assign stat_cb_iters = stat_result[`NRV_CBR_ITERS];
+  assign stat_cb_valid = |(hd_valid & hd_ready & hd_last) && !stat_cb_aborted;
+
+  assign soft_skip = 1'b0;
+
+  // Decode front end
+  nrv_dispatch #(
+      .ORDER_W(ORDER_W),
+      .INFO_W (INFO_W)
+  ) u_dispatch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_job_valid        (s_job_valid),
+      .s_job_ready        (s_job_ready),
+      .s_job_desc         (s_job_desc),
+      .s_job_ring         (s_job_ring),
+      .s_job_index        (s_job_index),
+      .abort_valid        (abort_valid),
+      .abort_ring         (abort_ring),
+      .m_soft_rd_req_valid(m_soft_rd_req_valid),
+      .m_soft_rd_req_ready(m_soft_rd_req_ready),
+      .m_soft_rd_req_addr (m_soft_rd_req_addr),
+      .m_soft_rd_req_len  (m_soft_rd_req_len),
+      .soft_rd_err_valid  (s_soft_valid && s_soft_ready && s_soft_last),
+      .soft_rd_err        (s_soft_err),
+      .m_cmd_valid        (cmd_valid),
+      .m_cmd_ready        (cmd_ready),
+      .m_cmd_tbp          (cmd_tbp),
+      .m_cmd_cbp          (cmd_cbp),
+      .m_cmd_e            (cmd_e),
+      .m_cmd_last_cb      (cmd_last_cb),
+      .m_cmd_harq_addr    (cmd_harq_addr),
+      .m_cmd_new_data     (cmd_new_data),
+      .m_cmd_harq_en      (cmd_harq_en),
+      .m_cmd_drop         (cmd_drop),
+      .s_status_valid     (status_valid),
+      .s_status_ready     (status_ready),
+      .s_status_tag       (status_tag),
+      .s_status_err       (status_err),
+      .s_status_phase     (status_phase),
+      .s_load_valid       (load_valid),
+      .s_load_ready       (load_ready),
+      .s_load_params      (load_params),
+      .s_load_llr         (load_llr),
+      .s_load_filler      (load_filler),
+      .s_load_last        (load_last),
+      .m_load0_valid      (core_load_valid[0]),
+      .m_load0_ready      (core_load_ready[0]),
+      .m_load0_params     (core_load_params[0+:`NRV_CBP_W]),
+      .m_load0_llr        (core_load_llr[0+:DATA_W]),
+      .m_load0_filler     (core_load_filler[0+:64]),
+      .m_load0_last       (core_load_last[0]),
+      .load0_free         (core_load_free[0]),
+      .m_load1_valid      (core_load_valid[1]),
+      .m_load1_ready      (core_load_ready[1]),
+      .m_load1_params     (core_load_params[`NRV_CBP_W+:`NRV_CBP_W]),
+      .m_load1_llr        (core_load_llr[DATA_W+:DATA_W]),
+      .m_load1_filler     (core_load_filler[64+:64]),
+      .m_load1_last       (core_load_last[1]),
+      .load1_free         (core_load_free[1]),
+      .m_order_valid      (order_valid),
+      .m_order_ready      (order_ready),
+      .m_order_data       (order_data),
+      .m_info_valid       (info_valid),
+      .m_info_ready       (info_ready),
+      .m_info_data        (info_data),
+      .job_taken_valid    (job_taken_valid),
+      .job_taken_ring     (job_taken_ring),
+      .pool_job_valid     (pool_job_valid),
+      .pool_job_seq       (pool_job_seq),
+      .pool_job_ring      (pool_job_ring),
+      .pool_job_max_iter  (pool_job_max_iter),
+      .pool_job_iter_cap  (pool_job_iter_cap),
+      .pool_job_pool_en   (pool_job_pool_en)
+  );
+
+  // Rate recovery and HARQ combining
+  nrv_rx_front #(
+      .LANES(LANES)
+  ) u_rx_front (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_cmd_valid         (cmd_valid),
+      .s_cmd_ready         (cmd_ready),
+      .s_cmd_tbp           (cmd_tbp),
+      .s_cmd_cbp           (cmd_cbp),
+      .s_cmd_e             (cmd_e),
+      .s_cmd_last_cb       (cmd_last_cb),
+      .s_cmd_harq_addr     (cmd_harq_addr),
+      .s_cmd_new_data      (cmd_new_data),
+      .s_cmd_harq_en       (cmd_harq_en),
+      .s_cmd_drop          (cmd_drop),
+      .s_soft_valid        (s_soft_valid),
+      .s_soft_ready        (s_soft_ready),
+      .s_soft_data         (s_soft_data),
+      .abort_valid         (abort_valid),
+      .abort_ring          (abort_ring),
+      .m_harq_rd_req_valid (m_harq_rd_req_valid),
+      .m_harq_rd_req_ready (m_harq_rd_req_ready),
+      .m_harq_rd_req_addr  (m_harq_rd_req_addr),
+      .m_harq_rd_req_len   (m_harq_rd_req_len),
+      .m_harq_rd_valid     (m_harq_rd_valid),
+      .m_harq_rd_ready     (m_harq_rd_ready),
+      .m_harq_rd_data      (m_harq_rd_data),
+      .m_harq_rd_last      (m_harq_rd_last),
+      .m_harq_rd_err       (m_harq_rd_err),
+      .m_harq_wr_req_valid (m_harq_wr_req_valid),
+      .m_harq_wr_req_ready (m_harq_wr_req_ready),
+      .m_harq_wr_req_addr  (m_harq_wr_req_addr),
+      .m_harq_wr_req_len   (m_harq_wr_req_len),
+      .m_harq_wr_valid     (m_harq_wr_valid),
+      .m_harq_wr_ready     (m_harq_wr_ready),
+      .m_harq_wr_data      (m_harq_wr_data),
+      .m_harq_wr_last      (m_harq_wr_last),
+      .m_harq_wr_resp_valid(m_harq_wr_resp_valid),
+      .m_harq_wr_resp_ready(m_harq_wr_resp_ready),
+      .m_harq_wr_resp_err  (m_harq_wr_resp_err),
+      .m_load_valid        (load_valid),
+      .m_load_ready        (load_ready),
+      .m_load_params       (load_params),
+      .m_load_llr          (load_llr),
+      .m_load_filler       (load_filler),
+      .m_load_last         (load_last),
+      .m_status_valid      (status_valid),
+      .m_status_ready      (status_ready),
+      .m_status_tag        (status_tag),
+      .m_status_err        (status_err),
+      .m_status_phase      (status_phase)
+  );
+
+  // Decoder cores
+  genvar core;
+  generate
+    for (core = 0; core < 2; core = core + 1) begin : g_core
+      nrv_dec_core #(
+          .LANES(LANES)
+      ) u_core (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .s_load_valid    (core_load_valid[core]),
+          .s_load_ready    (core_load_ready[core]),
+          .s_load_params   (core_load_params[core*`NRV_CBP_W+:`NRV_CBP_W]),
+          .s_load_llr      (core_load_llr[core*DATA_W+:DATA_W]),
+          .s_load_filler   (core_load_filler[core*64+:64]),
+          .s_load_last     (core_load_last[core]),
+          .load_free       (core_load_free[core]),
+          .abort_valid     (abort_valid),
+          .abort_ring      (abort_ring),
+          .pool_req_valid  (pool_req_valid[core]),
+          .pool_req_ready  (pool_req_ready[core]),
+          .pool_req_tag    (pool_req_tag[core*`NRV_TAG_W+:`NRV_TAG_W]),
+          .pool_req_iters  (pool_req_iters[core*`NRV_ITER_W+:`NRV_ITER_W]),
+          .pool_grant_valid(pool_grant_valid[core]),
+          .pool_grant      (pool_grant[core]),
+          .done_valid      (done_valid[core]),
+          .done_tag        (done_tag[core*`NRV_TAG_W+:`NRV_TAG_W]),
+          .done_iters      (done_iters[core*`NRV_ITER_W+:`NRV_ITER_W]),
+          .done_converged  (done_converged[core]),
+          .m_hd_valid      (hd_valid[core]),
+          .m_hd_ready      (hd_ready[core]),
+          .m_hd_data       (hd_data[core*`NRV_HD_W+:`NRV_HD_W]),
+          .m_hd_last       (hd_last[core]),
+          .m_hd_result     (hd_result[core*`NRV_CBR_W+:`NRV_CBR_W])
+      );
+    end
+  endgenerate
+
+  // Iteration pool
+  nrv_iter_pool u_iter_pool (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_job_valid      (pool_job_valid),
+      .s_job_seq        (pool_job_seq),
+      .s_job_ring       (pool_job_ring),
+      .s_job_max_iter   (pool_job_max_iter),
+      .s_job_iter_cap   (pool_job_iter_cap),
+      .s_job_pool_en    (pool_job_pool_en),
+      .abort_valid      (abort_valid),
+      .abort_ring       (abort_ring),
+      .pool0_req_valid  (pool_req_valid[0]),
+      .pool0_req_ready  (pool_req_ready[0]),
+      .pool0_req_tag    (pool_req_tag[0+:`NRV_TAG_W]),
+      .pool0_req_iters  (pool_req_iters[0+:`NRV_ITER_W]),
+      .pool0_grant_valid(pool_grant_valid[0]),
+      .pool0_grant      (pool_grant[0]),
+      .done0_valid      (done_valid[0]),
+      .done0_tag        (done_tag[0+:`NRV_TAG_W]),
+      .done0_iters      (done_iters[0+:`NRV_ITER_W]),
+      .pool1_req_valid  (pool_req_valid[1]),
+      .pool1_req_ready  (pool_req_ready[1]),
+      .pool1_req_tag    (pool_req_tag[`NRV_TAG_W+:`NRV_TAG_W]),
+      .pool1_req_iters  (pool_req_iters[`NRV_ITER_W+:`NRV_ITER_W]),
+      .pool1_grant_valid(pool_grant_valid[1]),
+      .pool1_grant      (pool_grant[1]),
+      .done1_valid      (done_valid[1]),
+      .done1_tag        (done_tag[`NRV_TAG_W+:`NRV_TAG_W]),
+      .done1_iters      (done_iters[`NRV_ITER_W+:`NRV_ITER_W])
+  );
+
+  // Reassembly and decode completions
+  nrv_reassembly #(
+      .ORDER_W(ORDER_W),
+      .INFO_W (INFO_W)
+  ) u_reassembly (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_order_valid      (order_valid),
+      .s_order_ready      (order_ready),
+      .s_order_data       (order_data),
+      .s_info_valid       (info_valid),
+      .s_info_ready       (info_ready),
+      .s_info_data        (info_data),
+      .job_taken_valid    (job_taken_valid),
+      .job_taken_ring     (job_taken_ring),
+      .abort_valid        (abort_valid),
+      .abort_ring         (abort_ring),
+      .s_hd0_valid        (hd_valid[0]),
+      .s_hd0_ready        (hd_ready[0]),
+      .s_hd0_data         (hd_data[0+:`NRV_HD_W]),
+      .s_hd0_last         (hd_last[0]),
+      .s_hd0_result       (hd_result[0+:`NRV_CBR_W]),
+      .s_hd1_valid        (hd_valid[1]),
+      .s_hd1_ready        (hd_ready[1]),
+      .s_hd1_data         (hd_data[`NRV_HD_W+:`NRV_HD_W]),
+      .s_hd1_last         (hd_last[1]),
+      .s_hd1_result       (hd_result[`NRV_CBR_W+:`NRV_CBR_W]),
+      .m_out_wr_req_valid (m_out_wr_req_valid),
+      .m_out_wr_req_ready (m_out_wr_req_ready),
+      .m_out_wr_req_addr  (m_out_wr_req_addr),
+      .m_out_wr_req_len   (m_out_wr_req_len),
+      .m_out_wr_valid     (m_out_wr_valid),
+      .m_out_wr_ready     (m_out_wr_ready),
+      .m_out_wr_data      (m_out_wr_data),
+      .m_out_wr_last      (m_out_wr_last),
+      .s_out_wr_resp_valid(m_out_wr_resp_valid),
+      .s_out_wr_resp_ready(m_out_wr_resp_ready),
+      .s_out_wr_resp_err  (m_out_wr_resp_err),
+      .m_cpl_valid        (m_cpl_valid),
+      .m_cpl_ready        (m_cpl_ready),
+      .m_cpl_record       (m_cpl_record)
+  );
+
+endmodule

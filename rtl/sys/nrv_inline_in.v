@@ -1,0 +1,155 @@
+// Inline soft-bit stream adapter
+
+`include "nrv_defs.vh"
+
+module nrv_inline_in (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       s_cmd_valid,
+    output wire                       s_cmd_ready,
+    input  wire [    `NRV_DESC_W-1:0] s_cmd_data,
+    input  wire                       s_axis_tvalid,
+    output wire                       s_axis_tready,
+    input  wire [`NRV_AXI_DATA_W-1:0] s_axis_tdata,
+    input  wire                       s_axis_tlast,
+    input  wire [     `NRV_TAG_W-1:0] s_axis_tuser,
+    output wire                       m_job_valid,
+    input  wire                       m_job_ready,
+    output wire [    `NRV_DESC_W-1:0] m_job_desc,
+    output wire [               15:0] m_job_index,
+    input  wire                       soft_skip,
+    input  wire                       s_rd_req_valid,
+    output wire                       s_rd_req_ready,
+    input  wire [     `NRV_LEN_W-1:0] s_rd_req_len,
+    output wire                       m_rd_valid,
+    input  wire                       m_rd_ready,
+    output wire [`NRV_AXI_DATA_W-1:0] m_rd_data,
+    output wire                       m_rd_last,
+    output wire                       m_seq_valid,
+    input  wire                       m_seq_ready,
+    output wire                       m_seq_error,
+    output wire [     `NRV_TAG_W-1:0] m_seq_tag,
+    output wire                       m_len_valid,
+    input  wire                       m_len_ready,
+    output wire [     `NRV_TAG_W-1:0] m_len_tag
+);
+
+  localparam TAG_W = `NRV_TAG_W;
+  localparam BEATS_W = 26;
+
+  localparam ST_HEAD = 3'd0;
+  localparam ST_WAIT_REQ = 3'd1;
+  localparam ST_SERVE = 3'd2;
+  localparam ST_PAD = 3'd3;
+  localparam ST_DROP_EXTRA = 3'd4;
+  localparam ST_DROP_OLD = 3'd5;
+  localparam ST_REPORT = 3'd6;
+
+  reg  [        2:0] state_reg;
+  reg  [BEATS_W-1:0] beats_left_reg;
+  reg  [  TAG_W-1:0] job_tag_reg;
+  reg  [       15:0] job_index_reg;
+
+  // Compare the stream tag with the oldest command
+  wire [  TAG_W-1:0] head_tag = s_cmd_data[`NRV_D_TAG];
+  wire [  TAG_W-1:0] tag_age = head_tag - s_axis_tuser;
+  wire               tag_match = (tag_age == {TAG_W{1'b0}});
+  wire               tag_older = !tag_match && !tag_age[TAG_W-1];
+  wire               at_head = (state_reg == ST_HEAD) && s_axis_tvalid && s_cmd_valid;
+
+  // Hand a matching command to the dispatcher, or fail it when its TB was skipped
+  wire               issue = at_head && tag_match;
+  wire               skip = at_head && !tag_match && !tag_older;
+
+  assign m_job_valid   = issue && m_seq_ready;
+  assign m_job_desc    = s_cmd_data;
+  assign m_job_index   = job_index_reg;
+  assign m_seq_valid   = (issue && m_job_ready) || skip;
+  assign m_seq_error   = skip;
+  assign m_seq_tag     = head_tag;
+  assign s_cmd_ready   = (issue && m_job_ready && m_seq_ready) || (skip && m_seq_ready);
+
+  // Serve the dispatcher's soft-bit read from the stream
+  wire serving = (state_reg == ST_SERVE);
+  wire padding = (state_reg == ST_PAD);
+  wire final_beat = (beats_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
+
+  assign s_rd_req_ready = (state_reg == ST_WAIT_REQ);
+  assign m_rd_valid     = (serving && s_axis_tvalid) || padding;
+  assign m_rd_data      = serving ? s_axis_tdata : {`NRV_AXI_DATA_W{1'b0}};
+  assign m_rd_last      = final_beat;
+
+  // Take stream beats while serving, dropping or waiting for a command
+  wire dropping = (state_reg == ST_DROP_EXTRA) || (state_reg == ST_DROP_OLD) ||
+                  ((state_reg == ST_HEAD) && s_axis_tvalid && s_cmd_valid && tag_older);
+
+  assign s_axis_tready = (serving && m_rd_ready) || dropping;
+
+  assign m_len_valid = (state_reg == ST_REPORT);
+  assign m_len_tag   = job_tag_reg;
+
+  wire [BEATS_W-1:0] request_beats = s_rd_req_len[BEATS_W+5:6] + {{(BEATS_W - 1) {1'b0}}, |s_rd_req_len[5:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= ST_HEAD;
+      beats_left_reg <= {BEATS_W{1'b0}};
+      job_tag_reg    <= {TAG_W{1'b0}};
+      job_index_reg  <= 16'd0;
+    end else begin
+      case (state_reg)
+        ST_HEAD: begin
+          if (m_job_valid && m_job_ready) begin
+            state_reg     <= ST_WAIT_REQ;
+            job_tag_reg   <= head_tag;
+            job_index_reg <= job_index_reg + 16'd1;
+          end else if (at_head && tag_older && s_axis_tlast) begin
+            state_reg <= ST_HEAD;
+          end else if (at_head && tag_older) begin
+            state_reg <= ST_DROP_OLD;
+          end
+        end
+
+        ST_WAIT_REQ: begin
+          if (s_rd_req_valid) begin
+            state_reg      <= ST_SERVE;
+            beats_left_reg <= request_beats;
+          end else if (soft_skip) begin
+            state_reg <= ST_HEAD;
+          end
+        end
+
+        ST_SERVE: begin
+          if (s_axis_tvalid && m_rd_ready) begin
+            beats_left_reg <= beats_left_reg - 1'b1;
+            if (final_beat && s_axis_tlast) state_reg <= ST_HEAD;
+            else if (final_beat) state_reg <= ST_DROP_EXTRA;
+            else if (s_axis_tlast) state_reg <= ST_PAD;
+          end
+        end
+
+        ST_PAD: begin
+          if (m_rd_ready) begin
+            beats_left_reg <= beats_left_reg - 1'b1;
+            if (final_beat) state_reg <= ST_REPORT;
+          end
+        end
+
+        ST_DROP_EXTRA: begin
+          if (s_axis_tvalid && s_axis_tlast) state_reg <= ST_REPORT;
+        end
+
+        ST_DROP_OLD: begin
+          if (s_axis_tvalid && s_axis_tlast) state_reg <= ST_HEAD;
+        end
+
+        ST_REPORT: begin
+          if (m_len_ready) state_reg <= ST_HEAD;
+        end
+
+        default: state_reg <= ST_HEAD;
+      endcase
+    end
+  end
+
+endmodule

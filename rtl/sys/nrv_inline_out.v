@@ -1,0 +1,206 @@
+// Inline decoded-block stream adapter
+
+`include "nrv_defs.vh"
+
+module nrv_inline_out (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       s_seq_valid,
+    output wire                       s_seq_ready,
+    input  wire                       s_seq_error,
+    input  wire [     `NRV_TAG_W-1:0] s_seq_tag,
+    input  wire                       s_len_valid,
+    output wire                       s_len_ready,
+    input  wire [     `NRV_TAG_W-1:0] s_len_tag,
+    input  wire                       s_wr_req_valid,
+    output wire                       s_wr_req_ready,
+    input  wire [     `NRV_LEN_W-1:0] s_wr_req_len,
+    input  wire                       s_wr_valid,
+    output wire                       s_wr_ready,
+    input  wire [`NRV_AXI_DATA_W-1:0] s_wr_data,
+    output wire                       m_wr_resp_valid,
+    input  wire                       m_wr_resp_ready,
+    input  wire                       s_cpl_valid,
+    output wire                       s_cpl_ready,
+    input  wire [     `NRV_CPL_W-1:0] s_cpl_record,
+    output wire                       m_axis_tvalid,
+    input  wire                       m_axis_tready,
+    output wire [              255:0] m_axis_tdata,
+    output wire [               31:0] m_axis_tkeep,
+    output wire                       m_axis_tlast,
+    output wire [               63:0] m_axis_tuser,
+    output wire                       job_done_valid,
+    output wire                       job_done_err
+);
+
+  localparam TAG_W = `NRV_TAG_W;
+  localparam LEN_W = `NRV_LEN_W;
+  localparam HALF_W = 256;
+
+  localparam ST_IDLE = 3'd0;
+  localparam ST_WAIT = 3'd1;
+  localparam ST_LOAD = 3'd2;
+  localparam ST_HALF = 3'd3;
+  localparam ST_RESP = 3'd4;
+  localparam ST_FINAL = 3'd5;
+  localparam ST_EMPTY = 3'd6;
+  localparam ST_SEQ = 3'd7;
+
+  // Command order and length errors
+  wire               seq_valid;
+  wire               seq_ready;
+  wire               seq_error;
+  wire [  TAG_W-1:0] seq_tag;
+  wire               len_valid;
+  wire               len_ready;
+  wire [  TAG_W-1:0] len_tag;
+  wire [        4:0] seq_level;
+  wire [        2:0] len_level;
+
+  nrv_fifo #(
+      .WIDTH (TAG_W + 1),
+      .DEPTH (16),
+      .ADDR_W(4)
+  ) u_seq_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_seq_valid),
+      .s_ready(s_seq_ready),
+      .s_data ({s_seq_error, s_seq_tag}),
+      .m_valid(seq_valid),
+      .m_ready(seq_ready),
+      .m_data ({seq_error, seq_tag}),
+      .level  (seq_level)
+  );
+
+  nrv_fifo #(
+      .WIDTH (TAG_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_len_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_len_valid),
+      .s_ready(s_len_ready),
+      .s_data (s_len_tag),
+      .m_valid(len_valid),
+      .m_ready(len_ready),
+      .m_data (len_tag),
+      .level  (len_level)
+  );
+
+  reg  [        2:0] state_reg;
+  reg  [  LEN_W-1:0] bytes_left_reg;
+  reg  [`NRV_AXI_DATA_W-1:0] beat_reg;
+  reg                half_reg;
+
+  // Bytes in the half being sent
+  wire               last_half = (bytes_left_reg <= 32);
+  wire [        5:0] half_bytes = last_half ? bytes_left_reg[5:0] : 6'd32;
+  wire [HALF_W-1:0]  half_data = half_reg ? beat_reg[HALF_W+:HALF_W] : beat_reg[0+:HALF_W];
+  wire [       31:0] half_keep = ~(32'hFFFF_FFFF << half_bytes);
+
+  // Status sideband from the record
+  wire [        7:0] record_status = s_cpl_record[`NRV_R_STATUS];
+  wire               len_hit = len_valid && (len_tag == s_cpl_record[`NRV_R_TAG]);
+  wire [        7:0] status = (len_hit && (record_status == `NRV_ST_OK)) ? `NRV_ST_LEN_ERR : record_status;
+  wire [       63:0] record_user = {
+    s_cpl_record[`NRV_R_ITER_MAX],
+    s_cpl_record[`NRV_R_ITER_MIN],
+    1'b0,
+    s_cpl_record[`NRV_R_FAIL_COUNT],
+    1'b0,
+    s_cpl_record[`NRV_R_C],
+    s_cpl_record[`NRV_R_PHASE],
+    3'b000,
+    s_cpl_record[`NRV_R_TB_CRC_OK],
+    status,
+    s_cpl_record[`NRV_R_TAG]
+  };
+  wire [       63:0] seq_user = {40'd0, `NRV_ST_SEQ_ERR, seq_tag};
+
+  // Output beat
+  wire               send_half = (state_reg == ST_HALF) && !last_half;
+  wire               send_final = (state_reg == ST_FINAL) && s_cpl_valid;
+  wire               send_empty = (state_reg == ST_EMPTY);
+  wire               send_seq = (state_reg == ST_SEQ);
+
+  assign m_axis_tvalid = send_half || send_final || send_empty || send_seq;
+  assign m_axis_tdata  = (send_half || send_final) ? half_data : {HALF_W{1'b0}};
+  assign m_axis_tkeep  = send_half ? 32'hFFFF_FFFF : send_final ? half_keep : 32'd0;
+  assign m_axis_tlast  = !send_half;
+  assign m_axis_tuser  = send_seq ? seq_user : (send_final || send_empty) ? record_user : 64'd0;
+
+  wire out_fire = m_axis_tvalid && m_axis_tready;
+  wire record_done = (send_final || send_empty) && out_fire;
+
+  assign s_wr_req_ready  = (state_reg == ST_WAIT);
+  assign s_wr_ready      = (state_reg == ST_LOAD);
+  assign m_wr_resp_valid = (state_reg == ST_RESP);
+  assign s_cpl_ready     = record_done;
+  assign seq_ready       = record_done || (send_seq && out_fire);
+  assign len_ready       = record_done && len_hit;
+  assign job_done_valid  = seq_ready;
+  assign job_done_err    = send_seq || (status != `NRV_ST_OK);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= ST_IDLE;
+      bytes_left_reg <= {LEN_W{1'b0}};
+      half_reg       <= 1'b0;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (seq_valid && seq_error) state_reg <= ST_SEQ;
+          else if (seq_valid) state_reg <= ST_WAIT;
+        end
+
+        ST_WAIT: begin
+          if (s_wr_req_valid) begin
+            state_reg      <= ST_LOAD;
+            bytes_left_reg <= s_wr_req_len;
+          end else if (s_cpl_valid) begin
+            state_reg <= ST_EMPTY;
+          end
+        end
+
+        ST_LOAD: begin
+          if (s_wr_valid) begin
+            state_reg <= ST_HALF;
+            half_reg  <= 1'b0;
+          end
+        end
+
+        ST_HALF: begin
+          if (last_half) begin
+            state_reg <= ST_RESP;
+          end else if (m_axis_tready) begin
+            bytes_left_reg <= bytes_left_reg - 32;
+            half_reg       <= ~half_reg;
+            if (half_reg) state_reg <= ST_LOAD;
+          end
+        end
+
+        ST_RESP: begin
+          if (m_wr_resp_ready) state_reg <= ST_FINAL;
+        end
+
+        ST_FINAL: begin
+          if (send_final && m_axis_tready) state_reg <= ST_IDLE;
+        end
+
+        ST_EMPTY, ST_SEQ: begin
+          if (m_axis_tready) state_reg <= ST_IDLE;
+        end
+
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Hold the write beat
+  always @(posedge clk) begin
+    if (s_wr_valid && s_wr_ready) beat_reg <= s_wr_data;
+  end
+
+endmodule
