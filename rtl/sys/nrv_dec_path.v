@@ -122,7 +122,10 @@ module nrv_dec_path #(
   wire [              1:0] done_valid;
   wire [ 2*`NRV_TAG_W-1:0] done_tag;
   wire [2*`NRV_ITER_W-1:0] done_iters;
+  // The converged flag reaches the statistics through the hard-decision result instead
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              1:0] done_converged;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              1:0] hd_valid;
   wire [              1:0] hd_ready;
   wire [  2*`NRV_HD_W-1:0] hd_data;
@@ -133,10 +136,10 @@ module nrv_dec_path #(
   wire                     stat_core1;
   wire                     stat_cb_aborted;
 
-  wire [   `NRV_CBR_W-1:0] stat_result;
+  wire [`NRV_CBR_CONVERGED+1:0] stat_result;
 
   assign stat_core1 = hd_valid[1] && hd_ready[1] && hd_last[1];
-  assign stat_result = stat_core1 ? hd_result[`NRV_CBR_W+:`NRV_CBR_W] : hd_result[0+:`NRV_CBR_W];
+  assign stat_result = stat_core1 ? hd_result[`NRV_CBR_W+:`NRV_CBR_CONVERGED+2] : hd_result[0+:`NRV_CBR_CONVERGED+2];
   assign stat_cb_aborted = stat_result[`NRV_CBR_ABORTED];
   assign stat_cb_good = stat_result[`NRV_CBR_CONVERGED];
   assign stat_cb_iters = stat_result[`NRV_CBR_ITERS];

@@ -22,7 +22,10 @@ module nrv_inline_out (
     input  wire                       m_wr_resp_ready,
     input  wire                       s_cpl_valid,
     output wire                       s_cpl_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the sideband fields of the record leave on the stream
     input  wire [     `NRV_CPL_W-1:0] s_cpl_record,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                       m_axis_tvalid,
     input  wire                       m_axis_tready,
     output wire [              255:0] m_axis_tdata,
@@ -54,8 +57,11 @@ module nrv_inline_out (
   wire               len_valid;
   wire               len_ready;
   wire [  TAG_W-1:0] len_tag;
+  // FIFO levels are not needed: the sender only pushes while not full
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [        4:0] seq_level;
   wire [        2:0] len_level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nrv_fifo #(
       .WIDTH (TAG_W + 1),

@@ -62,7 +62,10 @@ module nrv_ldpc_inline_top #(
     input  wire                       s_axis_soft_tvalid,
     output wire                       s_axis_soft_tready,
     input  wire [`NRV_AXI_DATA_W-1:0] s_axis_soft_tdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // TKEEP carries no information on the soft-bit stream, which counts whole beats
     input  wire [`NRV_AXI_STRB_W-1:0] s_axis_soft_tkeep,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       s_axis_soft_tlast,
     input  wire [     `NRV_TAG_W-1:0] s_axis_soft_tuser,
     output wire                       m_axis_dec_tvalid,
@@ -110,7 +113,10 @@ module nrv_ldpc_inline_top #(
   wire [      4*LEN_W-1:0] rd_req_len;
   wire [              3:0] rd_valid;
   wire [              3:0] rd_ready;
+  // Only the HARQ read client returns data in this variant
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [     4*DATA_W-1:0] rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              3:0] rd_last;
   wire [              3:0] rd_err;
   wire [              3:0] wr_req_valid;
