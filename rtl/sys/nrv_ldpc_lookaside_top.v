@@ -368,7 +368,9 @@ module nrv_ldpc_lookaside_top #(
   assign m_axi_rready  = m_axi_rready_int && active_reg;
 
   // Encode path
-  nrv_enc_path u_enc_path (
+  nrv_enc_path #(
+      .LANES(LANES)
+  ) u_enc_path (
       .clk                (clk),
       .rst_n              (rst_n),
       .s_job_valid        (enc_job_valid),
