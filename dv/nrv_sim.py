@@ -64,7 +64,11 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
         )
     except Exception as error:
         raise RuntimeError(f"NRV_BUILD_FAILED {name}: {error}") from error
+    # Remove an old results file so that a crashed run cannot read as a pass
+    results_xml = build_dir / f"{name}.results.xml"
+    results_xml.unlink(missing_ok=True)
     results = runner.test(
+        results_xml=str(results_xml),
         hdl_toplevel=toplevel,
         test_module=test_module,
         build_dir=build_dir,

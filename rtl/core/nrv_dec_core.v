@@ -1,0 +1,249 @@
+// LDPC decoder core
+
+`include "nrv_defs.vh"
+
+module nrv_dec_core #(
+    parameter LANES = `NRV_LANES
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    // Code-block load
+    input  wire                   s_load_valid,
+    output wire                   s_load_ready,
+    input  wire [ `NRV_CBP_W-1:0] s_load_params,
+    input  wire [          511:0] s_load_llr,
+    input  wire [           63:0] s_load_filler,
+    input  wire                   s_load_last,
+    output wire                   load_free,
+    // Abort
+    input  wire                   abort_valid,
+    input  wire [`NRV_RING_W-1:0] abort_ring,
+    // Iteration pool
+    output wire                   pool_req_valid,
+    input  wire                   pool_req_ready,
+    output wire [ `NRV_TAG_W-1:0] pool_req_tag,
+    output wire [`NRV_ITER_W-1:0] pool_req_iters,
+    input  wire                   pool_grant_valid,
+    input  wire                   pool_grant,
+    // Decode status
+    output wire                   done_valid,
+    output wire [ `NRV_TAG_W-1:0] done_tag,
+    output wire [`NRV_ITER_W-1:0] done_iters,
+    output wire                   done_converged,
+    // Hard decisions
+    output wire                   m_hd_valid,
+    input  wire                   m_hd_ready,
+    output wire [  `NRV_HD_W-1:0] m_hd_data,
+    output wire                   m_hd_last,
+    output wire [ `NRV_CBR_W-1:0] m_hd_result
+);
+
+  localparam CH_W = `NRV_CH_W;
+
+  wire                    ib_valid;
+  wire [  `NRV_CBP_W-1:0] ib_params;
+  wire                    ib_rd_en;
+  wire [             6:0] ib_rd_col;
+  wire [  LANES*CH_W-1:0] ib_rd_data;
+  wire                    ib_release;
+
+  wire [             1:0] slot_free;
+  wire                    hd_wr_en;
+  wire                    hd_wr_slot;
+  wire [             4:0] hd_wr_col;
+  wire [       LANES-1:0] hd_wr_data;
+  wire [`NRV_SHIFT_W-1:0] hd_wr_shift;
+  wire                    hd_commit_valid;
+  wire                    hd_commit_slot;
+  wire [  `NRV_CBR_W-1:0] hd_commit_result;
+  wire [            13:0] hd_commit_kprime;
+  wire [   `NRV_ZC_W-1:0] hd_commit_zc;
+
+  wire                    p_rd_en;
+  wire [             6:0] p_rd_col;
+  wire                    sign_rd_en;
+  wire [             8:0] sign_rd_edge;
+  wire                    min_en;
+  wire                    min_wr_en;
+  wire [             5:0] min_addr;
+  wire                    min_fin_sel;
+  wire                    r1_from_ib;
+  wire                    r1_fwd_new;
+  wire                    r1_fwd_old;
+  wire [   `NRV_ZC_W-1:0] r1_zc;
+  wire [`NRV_SHIFT_W-1:0] r1_shift;
+  wire                    r1_old_load;
+  wire                    r1_old_zero;
+  wire [             4:0] r2_pos;
+  wire                    r5_valid;
+  wire                    r5_first;
+  wire                    r5_last;
+  wire [             4:0] r5_pos;
+  wire [             3:0] r5_offset;
+  wire                    r5_fin_sel;
+  wire [             5:0] r5_qslot;
+  wire                    r6_parity_any;
+  wire                    q_rd_en;
+  wire [             5:0] q_rd_slot;
+  wire [             4:0] w_pos;
+  wire                    w_fin_sel;
+  wire                    wb_valid;
+  wire [             6:0] wb_col;
+  wire [             8:0] wb_edge;
+  wire                    wb_changed_any;
+
+  // Input buffer
+  nrv_dec_input #(
+      .LANES(LANES)
+  ) u_input (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_load_valid (s_load_valid),
+      .s_load_ready (s_load_ready),
+      .s_load_params(s_load_params),
+      .s_load_llr   (s_load_llr),
+      .s_load_filler(s_load_filler),
+      .s_load_last  (s_load_last),
+      .load_free    (load_free),
+      .ib_valid     (ib_valid),
+      .ib_params    (ib_params),
+      .ib_rd_en     (ib_rd_en),
+      .ib_rd_col    (ib_rd_col),
+      .ib_rd_data   (ib_rd_data),
+      .ib_release   (ib_release)
+  );
+
+  // Layer scheduler
+  nrv_layer_sched u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_load_valid    (s_load_valid),
+      .s_load_ready    (s_load_ready),
+      .s_load_ring     (s_load_params[`NRV_CBP_W-1-:`NRV_RING_W]),
+      .ib_valid        (ib_valid),
+      .ib_params       (ib_params),
+      .ib_release      (ib_release),
+      .ib_rd_en        (ib_rd_en),
+      .ib_rd_col       (ib_rd_col),
+      .abort_valid     (abort_valid),
+      .abort_ring      (abort_ring),
+      .pool_req_valid  (pool_req_valid),
+      .pool_req_ready  (pool_req_ready),
+      .pool_req_tag    (pool_req_tag),
+      .pool_req_iters  (pool_req_iters),
+      .pool_grant_valid(pool_grant_valid),
+      .pool_grant      (pool_grant),
+      .done_valid      (done_valid),
+      .done_tag        (done_tag),
+      .done_iters      (done_iters),
+      .done_converged  (done_converged),
+      .slot_free       (slot_free),
+      .hd_wr_en        (hd_wr_en),
+      .hd_wr_slot      (hd_wr_slot),
+      .hd_wr_col       (hd_wr_col),
+      .hd_wr_shift     (hd_wr_shift),
+      .hd_commit_valid (hd_commit_valid),
+      .hd_commit_slot  (hd_commit_slot),
+      .hd_commit_result(hd_commit_result),
+      .hd_commit_kprime(hd_commit_kprime),
+      .hd_commit_zc    (hd_commit_zc),
+      .p_rd_en         (p_rd_en),
+      .p_rd_col        (p_rd_col),
+      .sign_rd_en      (sign_rd_en),
+      .sign_rd_edge    (sign_rd_edge),
+      .min_en          (min_en),
+      .min_wr_en       (min_wr_en),
+      .min_addr        (min_addr),
+      .min_fin_sel     (min_fin_sel),
+      .r1_from_ib      (r1_from_ib),
+      .r1_fwd_new      (r1_fwd_new),
+      .r1_fwd_old      (r1_fwd_old),
+      .r1_zc           (r1_zc),
+      .r1_shift        (r1_shift),
+      .r1_old_load     (r1_old_load),
+      .r1_old_zero     (r1_old_zero),
+      .r2_pos          (r2_pos),
+      .r5_valid        (r5_valid),
+      .r5_first        (r5_first),
+      .r5_last         (r5_last),
+      .r5_pos          (r5_pos),
+      .r5_offset       (r5_offset),
+      .r5_fin_sel      (r5_fin_sel),
+      .r5_qslot        (r5_qslot),
+      .r6_parity_any   (r6_parity_any),
+      .q_rd_en         (q_rd_en),
+      .q_rd_slot       (q_rd_slot),
+      .w_pos           (w_pos),
+      .w_fin_sel       (w_fin_sel),
+      .wb_valid        (wb_valid),
+      .wb_col          (wb_col),
+      .wb_edge         (wb_edge),
+      .wb_changed_any  (wb_changed_any)
+  );
+
+  // Lane datapath
+  nrv_dec_datapath #(
+      .LANES(LANES)
+  ) u_datapath (
+      .clk           (clk),
+      .p_rd_en       (p_rd_en),
+      .p_rd_col      (p_rd_col),
+      .sign_rd_en    (sign_rd_en),
+      .sign_rd_edge  (sign_rd_edge),
+      .min_en        (min_en),
+      .min_wr_en     (min_wr_en),
+      .min_addr      (min_addr),
+      .min_fin_sel   (min_fin_sel),
+      .ib_rd_data    (ib_rd_data),
+      .r1_from_ib    (r1_from_ib),
+      .r1_fwd_new    (r1_fwd_new),
+      .r1_fwd_old    (r1_fwd_old),
+      .r1_zc         (r1_zc),
+      .r1_shift      (r1_shift),
+      .r1_old_load   (r1_old_load),
+      .r1_old_zero   (r1_old_zero),
+      .r2_pos        (r2_pos),
+      .r5_valid      (r5_valid),
+      .r5_first      (r5_first),
+      .r5_last       (r5_last),
+      .r5_pos        (r5_pos),
+      .r5_offset     (r5_offset),
+      .r5_fin_sel    (r5_fin_sel),
+      .r5_qslot      (r5_qslot),
+      .r6_parity_any (r6_parity_any),
+      .q_rd_en       (q_rd_en),
+      .q_rd_slot     (q_rd_slot),
+      .w_pos         (w_pos),
+      .w_fin_sel     (w_fin_sel),
+      .wb_valid      (wb_valid),
+      .wb_col        (wb_col),
+      .wb_edge       (wb_edge),
+      .wb_changed_any(wb_changed_any),
+      .hd_data       (hd_wr_data)
+  );
+
+  // Hard-decision slots and output stream
+  nrv_dec_output #(
+      .LANES(LANES)
+  ) u_output (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hd_wr_en        (hd_wr_en),
+      .hd_wr_slot      (hd_wr_slot),
+      .hd_wr_col       (hd_wr_col),
+      .hd_wr_data      (hd_wr_data),
+      .hd_wr_shift     (hd_wr_shift),
+      .hd_commit_valid (hd_commit_valid),
+      .hd_commit_slot  (hd_commit_slot),
+      .hd_commit_result(hd_commit_result),
+      .hd_commit_kprime(hd_commit_kprime),
+      .hd_commit_zc    (hd_commit_zc),
+      .m_hd_valid      (m_hd_valid),
+      .m_hd_ready      (m_hd_ready),
+      .m_hd_data       (m_hd_data),
+      .m_hd_last       (m_hd_last),
+      .m_hd_result     (m_hd_result),
+      .slot_free       (slot_free)
+  );
+
+endmodule

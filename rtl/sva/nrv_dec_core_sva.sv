@@ -1,0 +1,204 @@
+// Decoder core checker
+
+`include "nrv_defs.vh"
+
+module nrv_dec_core_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   s_load_valid,
+    input logic                   s_load_ready,
+    input logic [ `NRV_CBP_W-1:0] s_load_params,
+    input logic                   s_load_last,
+    input logic                   m_hd_valid,
+    input logic                   m_hd_ready,
+    input logic [  `NRV_HD_W-1:0] m_hd_data,
+    input logic                   m_hd_last,
+    input logic [ `NRV_CBR_W-1:0] m_hd_result,
+    input logic                   pool_req_valid,
+    input logic                   pool_req_ready,
+    input logic [ `NRV_TAG_W-1:0] pool_req_tag,
+    input logic                   pool_grant_valid,
+    input logic                   done_valid,
+    input logic                   hd_commit_valid,
+    // Scheduler internals
+    input logic                   block_start,
+    input logic                   block_finish,
+    input logic                   read_fire,
+    input logic                   read_from_ib,
+    input logic                   read_slot,
+    input logic [            6:0] read_col,
+    input logic                   write_formed,
+    input logic                   write_slot,
+    input logic [            6:0] write_col,
+    input logic [           63:0] qbuf_valid,
+    input logic [            5:0] qbuf_alloc,
+    input logic [            7:0] qbuf_pending,
+    input logic [            2:0] layer_count,
+    input logic                   hd_write,
+    input logic                   hd_slot,
+    input logic [`NRV_ITER_W-1:0] hd_iter,
+    input logic [`NRV_ITER_W-1:0] decided_0,
+    input logic [`NRV_ITER_W-1:0] decided_1
+);
+
+  localparam COLS = 68;
+
+  // Stream handshakes
+  nrv_hs_checker #(
+      .WIDTH(`NRV_CBP_W + 1)
+  ) u_load_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_load_valid),
+      .ready(s_load_ready),
+      .data ({s_load_params, s_load_last})
+  );
+
+  nrv_hs_checker #(
+      .WIDTH(`NRV_HD_W + `NRV_CBR_W + 1)
+  ) u_hd_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_hd_valid),
+      .ready(m_hd_ready),
+      .data ({m_hd_data, m_hd_result, m_hd_last})
+  );
+
+  nrv_hs_checker #(
+      .WIDTH(`NRV_TAG_W)
+  ) u_pool_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(pool_req_valid),
+      .ready(pool_req_ready),
+      .data (pool_req_tag)
+  );
+
+  // Own count of reads waiting for their write, per slot and column
+  logic [1:0] outstanding[0:1][0:COLS-1];
+  logic [1:0] outstanding_next[0:1][0:COLS-1];
+
+  always_comb begin
+    outstanding_next = outstanding;
+    if (write_formed)
+      outstanding_next[write_slot][write_col] = outstanding[write_slot][write_col] - 2'd1;
+    if (read_fire)
+      outstanding_next[read_slot][read_col] = outstanding_next[read_slot][read_col] + 2'd1;
+    if (block_finish) begin
+      for (int col = 0; col < COLS; col++) outstanding_next[read_slot][col] = 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        for (int col = 0; col < COLS; col++) outstanding[slot][col] <= 2'd0;
+      end
+    end else begin
+      outstanding <= outstanding_next;
+    end
+  end
+
+  // No read of a column whose previous write is still pending in the same slot
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fire && !read_from_ib |-> outstanding_next[read_slot][read_col] <= 2'd1);
+
+  // A first read from the input buffer never meets a pending write of its own block
+  a_input_read_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fire && read_from_ib |-> outstanding[read_slot][read_col] == 2'd0);
+
+  // Q buffer never overflows
+  a_qbuf_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !qbuf_valid[qbuf_alloc]);
+  a_qbuf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) qbuf_pending <= 8'd64);
+
+  // Layer records stay within their four entries
+  a_layer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) layer_count <= 3'd4);
+
+  // A hard decision of iteration t + 1 leaves only after iteration t has been decided
+  a_hd_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_write |-> {1'b0, hd_iter} <= {1'b0, hd_slot ? decided_1 : decided_0} + 6'd1);
+
+  // Exactly one result per started code block
+  logic [2:0] blocks_open;
+  logic [2:0] hd_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocks_open <= 3'd0;
+      hd_pending  <= 3'd0;
+    end else begin
+      blocks_open <= blocks_open + {2'd0, block_start} - {2'd0, hd_commit_valid};
+      hd_pending  <= hd_pending + {2'd0, hd_commit_valid} - {2'd0, m_hd_valid && m_hd_ready && m_hd_last};
+    end
+  end
+
+  a_done_with_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid == hd_commit_valid);
+  a_commit_started :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_commit_valid |-> blocks_open != 3'd0);
+  a_blocks_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) blocks_open <= 3'd2);
+  a_stream_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_hd_valid && m_hd_ready && m_hd_last |-> hd_pending != 3'd0 || hd_commit_valid);
+
+  // One grant per pool request
+  logic pool_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pool_open <= 1'b0;
+    else if (pool_req_valid && pool_req_ready && !pool_grant_valid) pool_open <= 1'b1;
+    else if (pool_grant_valid) pool_open <= 1'b0;
+  end
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pool_grant_valid |-> pool_open || (pool_req_valid && pool_req_ready));
+  a_request_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_req_valid |-> !pool_open);
+
+endmodule
+
+bind nrv_dec_core nrv_dec_core_sva u_dec_core_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_load_valid    (s_load_valid),
+    .s_load_ready    (s_load_ready),
+    .s_load_params   (s_load_params),
+    .s_load_last     (s_load_last),
+    .m_hd_valid      (m_hd_valid),
+    .m_hd_ready      (m_hd_ready),
+    .m_hd_data       (m_hd_data),
+    .m_hd_last       (m_hd_last),
+    .m_hd_result     (m_hd_result),
+    .pool_req_valid  (pool_req_valid),
+    .pool_req_ready  (pool_req_ready),
+    .pool_req_tag    (pool_req_tag),
+    .pool_grant_valid(pool_grant_valid),
+    .done_valid      (done_valid),
+    .hd_commit_valid (hd_commit_valid),
+    .block_start     (u_sched.start_ok),
+    .block_finish    (u_sched.finish),
+    .read_fire       (u_sched.r0_fire),
+    .read_from_ib    (u_sched.from_ib),
+    .read_slot       (u_sched.cur_slot_reg),
+    .read_col        (u_sched.r0_col),
+    .write_formed    (u_sched.w_valid_reg),
+    .write_slot      (u_sched.w_slot_reg),
+    .write_col       (u_sched.w_col_reg),
+    .qbuf_valid      (u_sched.qvalid_reg),
+    .qbuf_alloc      (u_sched.alloc_reg),
+    .qbuf_pending    (u_sched.pend_reg),
+    .layer_count     (u_sched.lf_count_reg),
+    .hd_write        (u_sched.hdc_valid_reg),
+    .hd_slot         (u_sched.hdc_slot_reg),
+    .hd_iter         (u_sched.hdc_iter_reg),
+    .decided_0       (u_sched.ctx_decided_reg[0]),
+    .decided_1       (u_sched.ctx_decided_reg[1])
+);
