@@ -1,0 +1,18 @@
+# Unbounded proof that every order entry retires exactly one code block from the
+# core it names and that no record overtakes its job's marker.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read -formal -D NRV_RETIRE_ONLY nrv_defs.vh nrv_fifo.v nrv_seg_rx_stub.sv nrv_reassembly.v nrv_reassembly_props.sv
+prep -top nrv_reassembly_props
+
+[files]
+rtl/common/nrv_defs.vh
+rtl/common/nrv_fifo.v
+formal/nrv_seg_rx_stub.sv
+rtl/rx/nrv_reassembly.v
+formal/nrv_reassembly_props.sv
