@@ -21,6 +21,7 @@ module nrv_dispatch #(
     input  wire                         abort_valid,
     input  wire [      `NRV_RING_W-1:0] abort_ring,
     // Soft-bit read
+    output wire                         soft_skip,
     output wire                         m_soft_rd_req_valid,
     input  wire                         m_soft_rd_req_ready,
     output wire [  `NRV_AXI_ADDR_W-1:0] m_soft_rd_req_addr,
@@ -293,6 +294,9 @@ module nrv_dispatch #(
   wire start_abort = (param_abort_reg[hold_ring] != {PARAM_CNT_W{1'b0}}) || (abort_valid && (abort_ring == hold_ring));
   wire start = (iss_state_reg == ISS_IDLE) && tbp_m_valid && hold_m_valid && !tab_full && info_s_ready;
   wire start_run = start && !param_err && !start_abort;
+
+  // Tell a stream source that this job reads no soft bits
+  assign soft_skip = start && !start_run;
 
   assign tbp_m_ready  = start;
   assign hold_m_ready = start;

@@ -145,8 +145,6 @@ module nrv_dec_path #(
   assign stat_cb_iters = stat_result[`NRV_CBR_ITERS];
   assign stat_cb_valid = |(hd_valid & hd_ready & hd_last) && !stat_cb_aborted;
 
-  assign soft_skip = 1'b0;
-
   // Decode front end
   nrv_dispatch #(
       .ORDER_W(ORDER_W),
@@ -161,6 +159,7 @@ module nrv_dec_path #(
       .s_job_index        (s_job_index),
       .abort_valid        (abort_valid),
       .abort_ring         (abort_ring),
+      .soft_skip          (soft_skip),
       .m_soft_rd_req_valid(m_soft_rd_req_valid),
       .m_soft_rd_req_ready(m_soft_rd_req_ready),
       .m_soft_rd_req_addr (m_soft_rd_req_addr),
