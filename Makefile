@@ -23,31 +23,30 @@ gen:
 	$(PYTHON) scripts/gen_schedule.py
 
 # Verilator -Wall and slang on every shipped build
-lint:
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint: verilator $$build"; \
-	  verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$$build.f \
-	    --top-module $(TOP_$$build); \
-	  echo "lint: verilator $$build with checkers"; \
-	  verilator --lint-only -Wall -Wno-fatal -Irtl/common rtl/lint_waivers.vlt -f rtl/$$build.f \
-	    -f rtl/sva.f --top-module $(TOP_$$build) 2>&1 | { grep -E "%Error" && exit 1 || true; }; \
-	  echo "lint: slang $$build"; \
-	  slang -q -Irtl/common -f rtl/$$build.f --top $(TOP_$$build); \
-	done
+lint: $(addprefix lint-,$(BUILDS))
 	@echo "lint: passed"
+
+lint-%:
+	@echo "lint: verilator $*"
+	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$*.f --top-module $(TOP_$*)
+	@echo "lint: verilator $* with checkers"
+	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$*.f -f rtl/sva.f --top-module $(TOP_$*)
+	@echo "lint: slang $*"
+	slang -q -Irtl/common -f rtl/$*.f -f rtl/sva.f --top $(TOP_$*)
 
 # Self-checking unit and top-level tests
 test:
 	$(PYTHON) -m pytest -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
 
 # Yosys reads each build and rejects latches, loops, undriven and multiply driven nets
-elab:
-	@set -e; mkdir -p build/elab; for build in $(BUILDS); do \
-	  echo "elab: $$build"; \
-	  yosys -q -l build/elab/$$build.log -p "read_slang -Irtl/common -f rtl/$$build.f --top $(TOP_$$build); \
-	    hierarchy -check -top $(TOP_$$build); proc; flatten; opt_clean; check -assert -nolatches"; \
-	done
+elab: $(addprefix elab-,$(BUILDS))
 	@echo "elab: passed"
+
+elab-%:
+	@mkdir -p build/elab
+	@echo "elab: $*"
+	yosys -q -l build/elab/$*.log -p "read_slang -Irtl/common -f rtl/$*.f --top $(TOP_$*); \
+	  hierarchy -check -top $(TOP_$*); proc; flatten; opt_clean; check -assert -nolatches"
 
 # Frame error rate of the fixed-point model against the floating-point peer
 fer:

@@ -1,8 +1,11 @@
 rtl/sva/nrv_dec_core_sva.sv
 rtl/sva/nrv_dec_input_sva.sv
 rtl/sva/nrv_dec_output_sva.sv
+rtl/sva/nrv_dec_scoreboard_sva.sv
 rtl/sva/nrv_dispatch_sva.sv
+rtl/sva/nrv_dma_rd_chan_sva.sv
 rtl/sva/nrv_dma_sva.sv
+rtl/sva/nrv_dma_wr_chan_sva.sv
 rtl/sva/nrv_enc_path_sva.sv
 rtl/sva/nrv_fifo_sva.sv
 rtl/sva/nrv_harq_combine_sva.sv

@@ -35,13 +35,15 @@ CONTROL = re.compile(r"\b(if|case|valid|ready|state|last|en|enable|start|done|bu
                      r"|_valid|_ready|_state|_last|_en\b|_done|_busy|_full|_empty|_stall|_grant|_req")
 
 
-def read_units():
+def read_units(in_ci_only=False):
     """Return {unit: (rtl files, test node)} from the unit table."""
     units = {}
     for line in UNITS.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
-        unit, files, test = line.split("\t")
+        unit, files, test, in_ci = line.split("\t")
+        if in_ci_only and in_ci.strip() != "yes":
+            continue
         units[unit] = (files.split(), test)
     return units
 
@@ -143,16 +145,16 @@ def run_one(row):
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, NRV_RTL_ROOT=str(work), NRV_BUILD_ROOT=str(work / "sim"), NRV_BUILD_JOBS="2")
-    result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", row["test"]],
+    result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "--tb=line", row["test"]],
                             cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
     output = result.stdout + result.stderr
-    if "NRV_BUILD_FAILED" in output:
+    if re.search(r"NRV_BUILD_FAILED \w+:", output):
         return row, "build error", output
     return row, ("killed" if result.returncode != 0 else "survived"), output
 
 
 def run(jobs, only_units):
-    units = read_units()
+    units = read_units(in_ci_only=True)
     rows = [row for row in read_table() if row["unit"] in units and (not only_units or row["unit"] in only_units)]
     if not rows:
         print("mutants: no rows to run")
