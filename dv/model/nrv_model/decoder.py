@@ -1,0 +1,122 @@
+"""Layered offset min-sum decoder"""
+import importlib.util
+from pathlib import Path
+
+import numpy as np
+
+from .graph import COLUMNS, ROWS, row_edges, row_index
+
+CH_MAX = 31
+POST_MAX = 255
+MAG_MAX = 31
+LAYER_ORDER_FILE = Path(__file__).resolve().parents[1] / "nrv_layer_order.py"
+
+
+def _load_layer_order():
+    spec = importlib.util.spec_from_file_location("nrv_layer_order", LAYER_ORDER_FILE)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    order = {int(bg): list(rows) for bg, rows in module.LAYER_ORDER.items()}
+    for bg, rows in order.items():
+        assert sorted(rows) == list(range(ROWS[bg])), f"layer order of BG{bg} is not a permutation"
+    return order
+
+
+LAYER_ORDER = _load_layer_order()
+
+
+def layer_order(bg):
+    return LAYER_ORDER[bg]
+
+
+def quantize(llr, filler, shift):
+    """6-bit channel LLRs: sat31(x >>> shift), fillers at +31."""
+    llr = np.asarray(llr, dtype=np.int64)
+    channel = np.clip(llr >> shift, -CH_MAX, CH_MAX)
+    return np.where(filler, CH_MAX, channel)
+
+
+def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None):
+    """Decode a batch of code blocks from 6-bit channel LLRs of shape (frames, columns * Zc).
+
+    extra is the number of iterations past max_iter that an unconverged block may run (pool credits).
+    Returns the final posteriors, iteration counts and convergence flags.
+    """
+    channel = np.atleast_2d(np.asarray(channel, dtype=np.int16))
+    frames = channel.shape[0]
+    assert channel.shape[1] == COLUMNS[bg] * zc
+    order = layer_order(bg) if order is None else order
+    rows = row_edges(bg, zc)
+    index = row_index(bg, zc)
+    edge_count = sum(len(r[0]) for r in rows)
+
+    posterior = channel.copy()
+    messages = np.zeros((frames, edge_count, zc), dtype=np.int16)
+    iterations = np.zeros(frames, dtype=np.int64)
+    converged = np.zeros(frames, dtype=bool)
+    extra = np.broadcast_to(np.asarray(extra, dtype=np.int64), (frames,))
+    limit = max_iter + extra
+
+    iteration = 0
+    while True:
+        iteration += 1
+
+        # Pick the blocks that run this iteration
+        within_max = iteration <= max_iter
+        active = np.where(within_max, ~(converged & et_en) | (iteration == 1),
+                          ~converged & (iteration <= limit))
+        active &= iteration <= limit
+        if not active.any():
+            break
+        frames_now = np.nonzero(active)[0]
+        post = posterior[frames_now]
+        msg = messages[frames_now]
+        clean = np.ones(len(frames_now), dtype=bool)
+
+        for layer in order:
+            edges_of_row = rows[layer][0]
+            variables = index[layer]
+
+            # Read phase
+            read = post[:, variables]
+            q = np.clip(read - msg[:, edges_of_row], -POST_MAX, POST_MAX)
+            magnitude = np.minimum(np.abs(q), MAG_MAX)
+            sign = q < 0
+
+            # Check node
+            position = np.argmin(magnitude, axis=1)
+            min1 = np.take_along_axis(magnitude, position[:, None, :], axis=1)
+            masked = magnitude.copy()
+            np.put_along_axis(masked, position[:, None, :], MAG_MAX + 1, axis=1)
+            min2 = masked.min(axis=1, keepdims=True)
+            parity = np.bitwise_xor.reduce(sign, axis=1, keepdims=True)
+            is_min = np.arange(len(edges_of_row))[None, :, None] == position[:, None, :]
+            chosen = np.where(is_min, min2, min1)
+            new_magnitude = np.maximum(chosen - offset, 0)
+            new_message = np.where(parity ^ sign, -new_magnitude, new_magnitude).astype(np.int16)
+
+            # Write phase
+            written = np.clip(q + new_message, -POST_MAX, POST_MAX).astype(np.int16)
+            msg[:, edges_of_row] = new_message
+            post[:, variables] = written
+
+            # Convergence terms
+            read_hard = read < 0
+            check_bad = np.bitwise_xor.reduce(read_hard, axis=1).any(axis=1)
+            sign_flip = ((written < 0) != read_hard).any(axis=(1, 2))
+            clean &= ~(check_bad | sign_flip)
+
+        posterior[frames_now] = post
+        messages[frames_now] = msg
+        iterations[frames_now] = iteration
+        converged[frames_now] = clean
+    return posterior, iterations, converged
+
+
+def decode(llr, filler, bg, zc, kprime, max_iter, shift, offset, et_en=True, extra=0, order=None):
+    """Decode one code block from its loaded 8-bit LLRs into K' hard decisions, iterations and the flag."""
+    channel = quantize(llr, filler, shift)
+    posterior, iterations, converged = decode_batch(channel[None, :], bg, zc, max_iter, offset, et_en, extra, order)
+    hard = (posterior[0] < 0).astype(np.uint8)
+    return {"hard": hard[:kprime], "full_hard": hard, "iterations": int(iterations[0]),
+            "converged": bool(converged[0])}

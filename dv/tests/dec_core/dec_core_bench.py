@@ -1,0 +1,310 @@
+"""Decoder core testbench"""
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
+
+ROOT = Path(__file__).resolve().parents[3]
+for folder in (ROOT / "dv", ROOT / "dv" / "model"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from nrv_model import decoder, encode, graph, params, raterecover  # noqa: E402
+from tb.clock import reset, start_clock, start_watchdog  # noqa: E402
+
+CBR_ITERS = (4, 0)
+CBR_CONVERGED = 5
+CBR_ABORTED = 6
+CBR_TAG = (22, 7)
+
+
+def field(word, span):
+    msb, lsb = span
+    return (word >> lsb) & ((1 << (msb - lsb + 1)) - 1)
+
+
+def word_bits(word, count):
+    return np.unpackbits(np.frombuffer(word.to_bytes(8, "little"), dtype=np.uint8))[:count]
+
+
+class Block:
+    """One code block: its load beats and the model's result."""
+
+    def __init__(self, rng, bg, zc, tag, shift=2, offset=1, max_iter=8, et_en=True, noise=0.5, fillers=0,
+                 ncb=None, pool_en=False, iter_cap=0, credits=0):
+        self.bg, self.zc, self.tag = bg, zc, tag
+        self.max_iter, self.et_en, self.shift, self.offset = max_iter, et_en, shift, offset
+        self.pool_en, self.iter_cap, self.credits = pool_en, iter_cap, credits
+        systematic = graph.SYSTEMATIC[bg] * zc
+        self.kprime = systematic - fillers
+        length = graph.COLUMNS[bg] * zc
+        ncb = length - 2 * zc if ncb is None else ncb
+
+        # Make a codeword with zero fillers
+        bits = np.zeros(systematic, dtype=np.uint8)
+        bits[:self.kprime] = rng.integers(0, 2, self.kprime)
+        self.codeword = encode.encode(bits, bg, zc)
+
+        # Form 8-bit combined LLRs as rate recovery would load them
+        # The amplitude is six channel units after the shift, so from shift 5 up the LLRs saturate at 127.
+        amplitude = 6 << shift
+        soft = (1 - 2 * self.codeword.astype(float)) * amplitude + rng.normal(0, noise * amplitude, length)
+        self.llr = np.clip(np.round(soft), -127, 127).astype(np.int64)
+        self.llr[:2 * zc] = 0
+        self.llr[2 * zc + ncb:] = 0
+        self.filler = np.zeros(length, dtype=bool)
+        self.filler[self.kprime:systematic] = True
+        self.llr[self.filler] = 127
+
+        self.cbp = params.pack_cbp({"BG2": int(bg == 2), "ZC": zc, "ILS": graph.set_index(zc),
+                                    "KPRIME": self.kprime, "MAX_ITER": max_iter, "ITER_CAP": iter_cap,
+                                    "ET_EN": int(et_en), "POOL_EN": int(pool_en), "SHIFT": shift,
+                                    "OFFSET": offset, "TAG": tag})
+        self.beats = raterecover.load_beats(self.llr, self.filler)
+
+        # Decode with the model
+        extra = min(credits, iter_cap - max_iter) if pool_en else 0
+        self.expected = decoder.decode(self.llr, self.filler, bg, zc, self.kprime, max_iter, shift, offset,
+                                       et_en, extra)
+        self.aborted = False
+
+    def describe(self):
+        return (f"tag {self.tag:#06x} BG{self.bg} Zc={self.zc} K'={self.kprime} shift={self.shift} "
+                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}")
+
+
+class CoreBench:
+    """Drives the load port and checks every port that carries a result."""
+
+    def __init__(self, dut, seed, name, watchdog=200000):
+        self.dut = dut
+        self.log = dut._log
+        self.name = name
+        self.rng = random.Random(seed)
+        self.np_rng = np.random.default_rng(seed)
+        self.clk = start_clock(dut)
+        start_watchdog(self.clk, watchdog, name)
+        self.pending = deque()
+        self.loading = None
+        self.beat = 0
+        self.decoding = deque()
+        self.output = deque()
+        self.hd_bits = []
+        self.done_count = 0
+        self.hd_count = 0
+        self.cycle = 0
+        self.load_probability = 0.8
+        self.hd_ready_probability = 0.7
+        self.pool_requests = deque()
+        self.pool_request_count = 0
+        self.pool_delay = 0
+        self.grants = {}
+        self.errors = []
+        self.last_load_cycle = {}
+        self.decode_cycles = {}
+
+    def block(self, bg, zc, **options):
+        tag = options.pop("tag", self.rng.randrange(1 << 16))
+        return Block(self.np_rng, bg, zc, tag, **options)
+
+    async def start(self):
+        dut = self.dut
+        dut.s_load_valid.value = 0
+        dut.s_load_params.value = 0
+        dut.s_load_llr.value = 0
+        dut.s_load_filler.value = 0
+        dut.s_load_last.value = 0
+        dut.abort_valid.value = 0
+        dut.abort_ring.value = 0
+        dut.pool_req_ready.value = 1
+        dut.pool_grant_valid.value = 0
+        dut.pool_grant.value = 0
+        dut.m_hd_ready.value = 0
+        await reset(self.dut, self.clk)
+
+    def queue(self, block):
+        self.pending.append(block)
+        self.log.info("%s: queued %s, model %d iterations, converged %d", self.name, block.describe(),
+                      block.expected["iterations"], block.expected["converged"])
+
+    def fail(self, message):
+        self.errors.append(message)
+        self.log.error("%s: cycle %d: %s", self.name, self.cycle, message)
+
+    def drive(self):
+        dut = self.dut
+
+        # Present the next load beat
+        if self.loading is None and self.pending:
+            self.loading = self.pending.popleft()
+            self.beat = 0
+        offer = self.loading is not None and self.rng.random() < self.load_probability
+        dut.s_load_valid.value = int(offer)
+        if self.loading is not None:
+            data, mask = self.loading.beats[self.beat]
+            dut.s_load_params.value = self.loading.cbp
+            dut.s_load_llr.value = data
+            dut.s_load_filler.value = mask
+            dut.s_load_last.value = int(self.beat == len(self.loading.beats) - 1)
+
+        # Answer pool requests after a short delay
+        grant = False
+        if self.pool_requests and self.pool_delay == 0:
+            tag = self.pool_requests.popleft()
+            left = self.grants.get(tag, 0)
+            grant = left > 0
+            self.grants[tag] = left - int(grant)
+            dut.pool_grant_valid.value = 1
+            dut.pool_grant.value = int(grant)
+            self.pool_delay = self.rng.randrange(0, 4)
+        else:
+            dut.pool_grant_valid.value = 0
+            dut.pool_grant.value = 0
+            self.pool_delay = max(0, self.pool_delay - 1)
+
+        dut.m_hd_ready.value = int(self.rng.random() < self.hd_ready_probability)
+        return offer
+
+    def sample(self, offer):
+        dut = self.dut
+
+        # Load handshake
+        if offer and int(dut.s_load_ready.value):
+            self.beat += 1
+            if self.beat == len(self.loading.beats):
+                self.decoding.append(self.loading)
+                self.last_load_cycle[self.loading.tag] = self.cycle
+                self.loading = None
+
+        # Pool request
+        if int(dut.pool_req_valid.value) and int(dut.pool_req_ready.value):
+            tag = int(dut.pool_req_tag.value)
+            owner = next((b for b in self.decoding if b.tag == tag), None)
+            if owner is None or not owner.pool_en:
+                self.fail(f"pool request for tag {tag:#06x}, which has no pool")
+            else:
+                self.grants.setdefault(tag, owner.credits)
+            self.pool_requests.append(tag)
+            self.pool_request_count += 1
+
+        # Decode completion
+        if int(dut.done_valid.value):
+            self.check_done(int(dut.done_tag.value), int(dut.done_iters.value), int(dut.done_converged.value))
+
+        # Hard-decision beat
+        if int(dut.m_hd_valid.value) and int(dut.m_hd_ready.value):
+            self.check_hd(int(dut.m_hd_data.value), int(dut.m_hd_last.value), int(dut.m_hd_result.value))
+
+    def check_done(self, tag, iters, converged):
+        if not self.decoding:
+            self.fail(f"done for tag {tag:#06x} with no block decoding")
+            return
+        block = self.decoding.popleft()
+        self.output.append(block)
+        self.done_count += 1
+        self.decode_cycles[block.tag] = self.cycle - self.last_load_cycle.get(block.tag, self.cycle)
+        want = block.expected
+        if block.aborted:
+            return
+        if (tag, iters, bool(converged)) != (block.tag, want["iterations"], want["converged"]):
+            self.fail(f"done of {block.describe()}: saw tag {tag:#06x} iters {iters} converged {converged}, "
+                      f"expected iters {want['iterations']} converged {int(want['converged'])}")
+
+    def check_hd(self, data, last, result):
+        if not self.output:
+            self.fail("hard-decision beat with no finished block")
+            return
+        block = self.output[0]
+        tag = field(result, CBR_TAG)
+        aborted = (result >> CBR_ABORTED) & 1
+        if tag != block.tag:
+            self.fail(f"hard decisions carry tag {tag:#06x}, expected {block.tag:#06x}")
+        if block.aborted:
+            if not (aborted and last):
+                self.fail(f"aborted {block.describe()} did not return one aborted beat")
+            self.output.popleft()
+            self.hd_count += 1
+            return
+        want = block.expected
+        iters = field(result, CBR_ITERS)
+        converged = (result >> CBR_CONVERGED) & 1
+        if aborted or iters != want["iterations"] or converged != int(want["converged"]):
+            self.fail(f"result of {block.describe()}: iters {iters} converged {converged} aborted {aborted}")
+        start = 64 * len(self.hd_bits)
+        count = min(64, block.kprime - start)
+        self.hd_bits.append(word_bits(data, count))
+        beats = -(-block.kprime // 64)
+        if bool(last) != (len(self.hd_bits) == beats):
+            self.fail(f"m_hd_last on beat {len(self.hd_bits)} of {beats} for {block.describe()}")
+        if last or len(self.hd_bits) == beats:
+            seen = np.concatenate(self.hd_bits)
+            wrong = np.nonzero(seen != want["hard"])[0]
+            if len(wrong):
+                self.fail(f"{block.describe()}: {len(wrong)} hard decisions differ, first at bit {wrong[0]}")
+            if want["converged"] and graph.syndrome(want["full_hard"], block.bg, block.zc).any():
+                self.fail(f"{block.describe()}: converged block breaks a parity check")
+            self.hd_bits = []
+            self.output.popleft()
+            self.hd_count += 1
+            self.log.info("%s: block %d done, %s, %d iterations, converged %d, %d cycles after load",
+                          self.name, self.hd_count, block.describe(), want["iterations"], int(want["converged"]),
+                          self.decode_cycles.get(block.tag, 0))
+
+    def idle(self):
+        return not (self.pending or self.loading or self.decoding or self.output)
+
+    async def step(self):
+        offer = self.drive()
+        await ReadOnly()
+        self.sample(offer)
+        await RisingEdge(self.clk)
+        self.cycle += 1
+
+    async def run_until_idle(self, limit=150000):
+        start = self.cycle
+        while not self.idle():
+            await self.step()
+            if self.cycle - start > limit:
+                raise AssertionError(f"{self.name}: blocks still outstanding after {limit} cycles")
+        assert not self.errors, f"{self.name}: {len(self.errors)} mismatches, first: {self.errors[0]}"
+
+    async def abort(self, ring):
+        """Abort every outstanding block whose tag carries this ring."""
+        self.dut.abort_valid.value = 1
+        self.dut.abort_ring.value = ring
+        for block in list(self.decoding) + list(self.output):
+            if block.tag >> 13 == ring:
+                block.aborted = True
+        await self.step()
+        self.dut.abort_valid.value = 0
+
+    async def reset_now(self, cycles=5):
+        """Reset in mid-operation, check quiet outputs and forget the blocks in flight."""
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.s_load_valid.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            for signal in ("s_load_ready", "done_valid", "m_hd_valid", "pool_req_valid"):
+                if int(getattr(dut, signal).value):
+                    self.fail(f"{signal} high during reset")
+            self.cycle += 1
+        await RisingEdge(self.clk)
+        dut.rst_n.value = 1
+        self.pending.clear()
+        self.loading = None
+        self.decoding.clear()
+        self.output.clear()
+        self.pool_requests.clear()
+        self.hd_bits = []
+
+        # Check the release cycle accepts nothing
+        await ReadOnly()
+        if int(dut.s_load_ready.value):
+            self.fail("s_load_ready high in the cycle that releases reset")
+        await RisingEdge(self.clk)
+        self.cycle += 1

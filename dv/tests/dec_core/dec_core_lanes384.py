@@ -1,0 +1,26 @@
+"""Decoder core tests at 384 lanes"""
+import cocotb
+
+from dec_core_bench import CoreBench
+
+
+@cocotb.test()
+async def full_size(dut):
+    """Largest blocks of both graphs, then a BG1 to BG2 change at Zc 384 to 52 and Zc 2 in 384 lanes."""
+    bench = CoreBench(dut, 707, "full_size", watchdog=300000)
+    await bench.start()
+    bench.hd_ready_probability = 1.0
+    throughput = bench.block(1, 384, et_en=False, max_iter=8, noise=0.5)
+    bench.queue(throughput)
+    await bench.run_until_idle()
+    cycles = bench.decode_cycles[throughput.tag]
+    bench.log.info("full size: BG1 Zc 384, 8 iterations in %d cycles (%.1f per iteration)", cycles, cycles / 8)
+    assert cycles <= 3800, f"BG1 Zc 384 took {cycles} cycles, above 3800"
+
+    bench.hd_ready_probability = 0.6
+    bench.queue(bench.block(1, 384, et_en=False, max_iter=2, noise=0.7, fillers=100))
+    bench.queue(bench.block(2, 52, et_en=False, max_iter=3, noise=0.7))
+    bench.queue(bench.block(2, 384, et_en=True, max_iter=5, noise=0.6, shift=3))
+    bench.queue(bench.block(1, 2, et_en=True, max_iter=4, noise=0.5))
+    await bench.run_until_idle()
+    bench.log.info("full size: %d blocks bit-exact", bench.hd_count)

@@ -1,0 +1,127 @@
+"""Decoder core tests at 64 lanes"""
+import cocotb
+
+from dec_core_bench import CoreBench
+
+SMALL_SIZES = (2, 3, 5, 7, 9, 11, 13, 15, 16, 36, 52, 64)
+
+
+@cocotb.test()
+async def sweep(dut):
+    """Both graphs over every lifting set with random noise, offsets, shifts and iteration limits."""
+    bench = CoreBench(dut, 101, "sweep", watchdog=400000)
+    await bench.start()
+    for index, zc in enumerate(SMALL_SIZES):
+        for bg in (1, 2):
+            rng = bench.rng
+            fillers = rng.choice((0, 0, rng.randrange(1, 2 * zc)))
+            bench.queue(bench.block(bg, zc, shift=rng.randrange(0, 5), offset=rng.choice((0, 1, 1, 2, 3, 15)),
+                                    max_iter=rng.randrange(1, 9), et_en=rng.random() < 0.6,
+                                    noise=rng.uniform(0.3, 1.3), fillers=fillers))
+    await bench.run_until_idle()
+    bench.log.info("sweep: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
+async def fillers_at_shifts(dut):
+    """Filler positions load as +31 at shift 0, 3 and 7."""
+    bench = CoreBench(dut, 202, "fillers_at_shifts")
+    await bench.start()
+    for shift in (0, 3, 7):
+        bench.queue(bench.block(2, 16, shift=shift, fillers=64, noise=0.6, max_iter=6))
+        bench.queue(bench.block(1, 8, shift=shift, fillers=40, noise=0.6, max_iter=6, et_en=False))
+    await bench.run_until_idle()
+    bench.log.info("fillers: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Blocks that change graph and Zc follow each other with early termination off and on."""
+    bench = CoreBench(dut, 303, "back_to_back")
+    await bench.start()
+    bench.load_probability = 1.0
+    plan = [(1, 64, False), (2, 52, False), (2, 2, False), (1, 36, True), (2, 64, True), (1, 2, False),
+            (2, 13, True), (1, 64, False), (1, 64, False), (2, 64, False)]
+    for bg, zc, et_en in plan:
+        bench.queue(bench.block(bg, zc, et_en=et_en, max_iter=bench.rng.randrange(2, 6), noise=0.7))
+    await bench.run_until_idle()
+
+    # Hold the output back so both result slots fill and the core stalls
+    bench.hd_ready_probability = 0.02
+    for bg, zc, et_en in plan[:5]:
+        bench.queue(bench.block(bg, zc, et_en=et_en, max_iter=2, noise=0.4))
+    await bench.run_until_idle(limit=300000)
+    bench.log.info("back to back: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
+async def iteration_pool(dut):
+    """Unconverged blocks run one more iteration per grant up to the cap."""
+    bench = CoreBench(dut, 404, "iteration_pool")
+    await bench.start()
+    for credits in (0, 1, 3, 10):
+        for et_en in (True, False):
+            bench.queue(bench.block(2, 24, max_iter=2, iter_cap=6, pool_en=True, credits=credits, noise=1.1,
+                                    et_en=et_en))
+    bench.queue(bench.block(1, 16, max_iter=2, iter_cap=2, pool_en=True, credits=5, noise=1.2))
+    await bench.run_until_idle()
+    bench.log.info("pool: %d blocks bit-exact, %d requests answered", bench.hd_count, bench.pool_request_count)
+    assert bench.pool_request_count > 0, "no block asked the pool"
+
+
+@cocotb.test()
+async def abort_ring(dut):
+    """An abort ends the blocks of its ring and leaves the others alone."""
+    bench = CoreBench(dut, 505, "abort_ring")
+    await bench.start()
+    bench.queue(bench.block(1, 64, tag=(5 << 13) | 1, et_en=False, max_iter=8))
+    bench.queue(bench.block(2, 52, tag=(2 << 13) | 2, et_en=False, max_iter=3))
+    while not bench.decoding:
+        await bench.step()
+    for _ in range(300):
+        await bench.step()
+    await bench.abort(5)
+    await bench.run_until_idle()
+    bench.log.info("abort: ring 5 block aborted, ring 2 block bit-exact")
+
+
+@cocotb.test()
+async def reset_mid_decode(dut):
+    """Reset while a block decodes, then load a new block in the first cycle after reset."""
+    bench = CoreBench(dut, 606, "reset_mid_decode")
+    await bench.start()
+    bench.queue(bench.block(1, 64, et_en=False, max_iter=8))
+    bench.queue(bench.block(2, 32, et_en=False, max_iter=8))
+    while len(bench.decoding) < 1:
+        await bench.step()
+    for _ in range(500):
+        await bench.step()
+    await bench.reset_now()
+    bench.load_probability = 1.0
+    bench.queue(bench.block(2, 40, max_iter=4))
+    await bench.step()
+    assert bench.beat == 1, "first load beat after reset was not accepted"
+    await bench.run_until_idle()
+    bench.log.info("reset: block after reset bit-exact")
+
+
+@cocotb.test()
+async def random_soak(dut):
+    """Random blocks with random load gaps and output stalls."""
+    bench = CoreBench(dut, 808, "random_soak", watchdog=400000)
+    await bench.start()
+    for _ in range(30):
+        rng = bench.rng
+        bg = rng.choice((1, 2))
+        zc = rng.choice(SMALL_SIZES)
+        bench.load_probability = rng.uniform(0.3, 1.0)
+        bench.hd_ready_probability = rng.uniform(0.1, 1.0)
+        ncb = rng.choice((None, (66 if bg == 1 else 50) * zc - rng.randrange(0, 20 * zc)))
+        bench.queue(bench.block(bg, zc, shift=rng.randrange(0, 8), offset=rng.randrange(0, 16) // 4,
+                                max_iter=rng.randrange(1, 12), et_en=rng.random() < 0.5,
+                                noise=rng.uniform(0.2, 1.5), fillers=rng.choice((0, rng.randrange(0, 3 * zc))),
+                                ncb=ncb))
+        if rng.random() < 0.5:
+            await bench.run_until_idle()
+    await bench.run_until_idle()
+    bench.log.info("soak: %d blocks bit-exact", bench.hd_count)
