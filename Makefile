@@ -2,7 +2,8 @@
 
 SHELL := /bin/bash
 PYTHON ?= python3
-JOBS ?= $(shell nproc)
+TEST_JOBS ?= 4
+export NRV_BUILD_JOBS ?= 2
 BUILDS ?= lookaside inline
 LANES_PNR ?= 16
 
@@ -36,7 +37,7 @@ lint-%:
 
 # Self-checking unit and top-level tests
 test:
-	$(PYTHON) -m pytest -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist load -rfE dv/tests
 
 # Yosys reads each build and rejects latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(BUILDS))

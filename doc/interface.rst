@@ -125,6 +125,13 @@ A code block is good when it converged and its CRC passed. Its CRC is CRC24B
 when C is above 1 and the TB CRC when C is 1. Fields that do not apply are
 zero, including the iteration fields of a job that decoded no code block.
 
+A decode job that ends before all its code blocks were decoded (an error or
+an abort) reports tb_crc_ok as zero, and every code block that was not
+decoded counts as not good in fail_count and fail_map. A job with a parameter
+error reports C as zero. When a job meets more than one event, a decode job
+reports aborted ahead of any DMA error, and an encode job reports a DMA read
+error, then a DMA write error, ahead of aborted.
+
 =======  ==================  =====================================================
 Status   Name                Meaning
 =======  ==================  =====================================================

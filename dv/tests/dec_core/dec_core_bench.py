@@ -89,6 +89,7 @@ class CoreBench:
         start_watchdog(self.clk, watchdog, name)
         self.pending = deque()
         self.loading = None
+        self.load_held = False
         self.beat = 0
         self.decoding = deque()
         self.output = deque()
@@ -141,7 +142,9 @@ class CoreBench:
         if self.loading is None and self.pending:
             self.loading = self.pending.popleft()
             self.beat = 0
-        offer = self.loading is not None and self.rng.random() < self.load_probability
+        # Hold a beat once offered: valid may only fall after a transfer
+        offer = self.loading is not None and (self.load_held or self.rng.random() < self.load_probability)
+        self.load_held = offer
         dut.s_load_valid.value = int(offer)
         if self.loading is not None:
             data, mask = self.loading.beats[self.beat]
@@ -173,11 +176,13 @@ class CoreBench:
 
         # Load handshake
         if offer and int(dut.s_load_ready.value):
+            self.load_held = False
             self.beat += 1
             if self.beat == len(self.loading.beats):
                 self.decoding.append(self.loading)
                 self.last_load_cycle[self.loading.tag] = self.cycle
                 self.loading = None
+        self.load_held = False
 
         # Pool request
         if int(dut.pool_req_valid.value) and int(dut.pool_req_ready.value):
@@ -297,6 +302,7 @@ class CoreBench:
         dut.rst_n.value = 1
         self.pending.clear()
         self.loading = None
+        self.load_held = False
         self.decoding.clear()
         self.output.clear()
         self.pool_requests.clear()
