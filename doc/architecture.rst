@@ -15,21 +15,21 @@ Units
 ========================  ==========================================  ===================================================
 Unit                      Modules                                     Job
 ========================  ==========================================  ===================================================
-Register file and queues  ``nrv_regfile``, ``nrv_job_queue``           AXI4-Lite registers, eight rings, completion
+Register file and queues  ``nrv_regfile``, ``nrv_job_queue``          AXI4-Lite registers, eight rings, completion
                                                                       rings, abort, flush, interrupt, statistics
 DMA engine                ``nrv_dma``                                 512-bit AXI4 manager, byte streams for clients
-Parameters and CRC        ``nrv_tb_params``, ``nrv_crc``,              code-block parameters, TB and code-block CRCs,
-                          ``nrv_seg_tx``, ``nrv_seg_rx``               segmentation in both directions
+Parameters and CRC        ``nrv_tb_params``, ``nrv_crc``,             code-block parameters, TB and code-block CRCs,
+                          ``nrv_seg_tx``, ``nrv_seg_rx``              segmentation in both directions
 Encoder                   ``nrv_ldpc_encoder``                        quasi-cyclic encoding, one circulant per cycle
 Rate matcher              ``nrv_rate_match``                          bit selection and interleaving
 Encode controller         ``nrv_enc_path``                            sequences encode jobs and writes their records
 Rate recovery             ``nrv_rate_recover``                        de-interleave and de-select into the soft buffer
 HARQ combiner             ``nrv_harq_combine``                        HARQ fetch, add, write-back, stream into a core
 Cyclic shift network      ``nrv_cyclic_shift``                        rotation modulo Zc inside ``NRV_LANES`` lanes
-Decoder core              ``nrv_dec_core``, ``nrv_dec_input``,         layered offset min-sum decoding
+Decoder core              ``nrv_dec_core``, ``nrv_dec_input``,        layered offset min-sum decoding
                           ``nrv_dec_output`` and the engine modules
-Layer scheduler           ``nrv_layer_sched``, ``nrv_iter_pool``       layer and column orders, scoreboard, pool
-Dispatcher, reassembly    ``nrv_dispatch``, ``nrv_reassembly``         decode job control, code-block order, completion
+Layer scheduler           ``nrv_layer_sched``, ``nrv_iter_pool``      layer and column orders, scoreboard, pool
+Dispatcher, reassembly    ``nrv_dispatch``, ``nrv_reassembly``        decode job control, code-block order, completion
 ========================  ==========================================  ===================================================
 
 Conventions
@@ -264,6 +264,669 @@ The dispatcher writes one order entry per dispatched code block (its core) and
 one job marker per job, in dispatch order, into a FIFO that
 ``nrv_reassembly`` reads. ``nrv_reassembly`` drives ``nrv_seg_rx``, the
 decoded-TB write client of the DMA engine and the decode completion port.
+
+Unit design
+-----------
+
+The sizes below are for the default build of 384 lanes and are given as words
+by bits. A RAM of more than 4,096 bits is mapped onto the ASAP7 macros by its
+wrapper, and smaller ones stay in flip-flops. Only control state is reset.
+Data registers and RAM contents start undefined, and no result depends on
+them. Each top holds its external ports closed until the first clock edge
+after reset through one register.
+
+Cyclic shift network
+~~~~~~~~~~~~~~~~~~~~
+
+``nrv_cyclic_shift`` builds the rotation from two logarithmic shifters whose
+outputs are ORed. The down shifter moves input lanes ``shift`` to ``zc-1``
+into lanes 0 and up, and the up shifter moves lanes 0 to ``shift-1`` into
+lanes ``zc-shift`` and up. Each shifter input is first masked to its lane
+range, so the two results cannot overlap and the lanes at and above ``zc``
+come out zero without an output mask. The nine levels of each shifter are
+split three to a stage, and the third stage registers the merged result. The
+unit has no reset and no handshake.
+
+=====================  ======  ==============================================
+Instance               LANE_W  Use
+=====================  ======  ==============================================
+``nrv_dec_datapath``   9       posteriors into the frame of the check rows
+``nrv_dec_output``     1       hard decisions back into natural order
+``nrv_ldpc_encoder``   1       circulant products
+=====================  ======  ==============================================
+
+Decoder input stage
+~~~~~~~~~~~~~~~~~~~
+
+``nrv_dec_input`` quantizes a load beat in the cycle it is accepted and
+registers it as 64 channel LLRs of 6 bits. An assembler then cuts the
+registered beat into columns of Zc lanes. Two column registers alternate, so
+one beat can close a column and start the next in the same cycle. A closed
+column is written into the input buffer one cycle later, at column address 0
+to 67 (BG1) or 0 to 51 (BG2). With Zc of 64 or more a beat is taken each
+cycle. With a smaller Zc a beat covers several columns and costs one cycle
+for each column it closes.
+
+=========  ==================================================================
+State      Meaning
+=========  ==================================================================
+IDLE       buffer empty, ``load_free`` high, the first beat latches the
+           code-block parameters
+LOAD       beats are taken
+DRAIN      the last column is written
+HELD       the code block is offered to the scheduler (``ib_valid``)
+=========  ==================================================================
+
+The buffer holds one code block. The scheduler pulses ``ib_release`` after
+the last read of iteration 1, or when the code block ends sooner, and the next
+code block can then load while the current one runs its remaining iterations.
+The load port stays closed in the first cycle after reset. An abort does not
+act on this stage. A code block of an aborted ring loads normally and is
+dropped by the scheduler instead of starting.
+
+==================  ===========  ============================================
+Memory              Size         Contents
+==================  ===========  ============================================
+Input buffer        68 x 2304    channel LLRs, one column a word (1R1W)
+Column registers    2 x 2304     columns under assembly
+==================  ===========  ============================================
+
+Decoder output stage
+~~~~~~~~~~~~~~~~~~~~
+
+``nrv_dec_output`` keeps the hard decisions of up to two code blocks, one per
+slot, and streams them in the order in which the scheduler commits them. Each
+systematic write of the write phase stores a 384-bit column together with
+the 9-bit frame shift of the layer that wrote it. For the code block at the
+head of the commit order, a read pipeline reads the columns in turn, rotates
+each one by Zc minus its frame shift in a 1-bit shift network and pushes it
+into an 8-entry column queue. A gearbox packs the Zc-bit columns into 64-bit
+words, clears the bits past K' and puts each byte most significant bit first.
+The loop from a column read to its pop is seven cycles, which the queue
+covers, so a word leaves each cycle when Zc is 64 or more. With a smaller
+Zc the stream carries Zc bits a cycle.
+
+An aborted code block leaves as one beat of zeros with ``m_hd_last`` and the
+aborted flag set. A slot is free again once its last beat has been accepted.
+
+==================  ===========  ============================================
+Memory              Size         Contents
+==================  ===========  ============================================
+Slot RAM            64 x 393     2 slots of 32 columns, decisions and shift
+Column queue        8 x 384      rotated columns
+==================  ===========  ============================================
+
+Parameter derivation
+~~~~~~~~~~~~~~~~~~~~
+
+``nrv_tb_params`` steps through a fixed sequence around one ``nrv_seq_div``,
+a restoring divider that produces one quotient bit a cycle. Zc is chosen in
+one step by comparing K' with Kb times all 51 lifting sizes at once and
+taking the smallest that fits, which also gives the set index. Products by a
+constant (``22 Zc``, ``66 Zc`` and the like) and the small products
+``NL Qm`` and ``x Ncb`` take one step each. The limit checks are collected
+into ``NRV_TBP_ERR`` as the steps run, and the decode-only checks are made
+when the descriptor is taken. With all six divisions a derivation takes about
+180 cycles. The output register holds one result while the next descriptor is
+derived. The dispatcher and the encode controller have an instance each.
+
+==========================================  =============  ==================
+Division                                    Dividend bits  Skipped when
+==========================================  =============  ==================
+C from B and Kcb                            21             B is at most Kcb
+K' from B and C, remainder checked          21             C is 1
+Ncb limit ``3 tbs_lbrm / (2 C)``            34             lbrm_en is clear
+k0 from ``x Ncb / N``                       21             Ncb equals N
+Q from ``G / (NL Qm)``, remainder checked   32             never
+E_r from ``Q / C`` and its remainder        32             C is 1
+==========================================  =============  ==================
+
+CRC engine and transmit segmentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``nrv_crc`` folds up to eight bytes a cycle into its register. Each parity bit
+is one XOR tree over the data bits and the old register. The valid bytes are
+first moved to the end of the word. Leading zero bytes leave a zero register
+at zero, so the data term is the same for all byte counts and only the
+register term depends on the count. The CRC24A, CRC24B and CRC16 trees are
+all built, and ``poly`` selects one.
+
+``nrv_seg_tx`` passes the TB through a 32-byte ring, one 64-bit word a cycle
+on each side. The source side takes the A/8 TB bytes word by word from the
+512-bit stream, folds them into the TB CRC and then puts the two or three CRC
+bytes into the ring. The output side takes ``K'/8 - 3`` payload bytes per code
+block from the ring (``K'/8`` when C is 1), folds each payload word into the
+CRC24B engine one cycle after loading it, appends the CRC24B bytes and fills
+with zero words up to ``ceil(K/64)`` words. With C above 1 the last payload
+word waits one cycle for its fold, and CRC bytes that do not fit behind
+it go into a spill word. One idle cycle after each code block clears the
+CRC24B register. A new job is taken only after the last word of the current
+TB has left.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+``nrv_rate_recover`` takes one command per code block and writes the code
+block's soft bits into the soft buffer S in four stages.
+
+========  ===================================================================
+Stage     Work
+========  ===================================================================
+Setup     ``nrv_rate_recover_setup`` forms the row length E/Qm (a shift, or a
+          restoring division for Qm 6), reduces it modulo the ``Ncb - F``
+          selectable positions by five conditional subtractions and then
+          places the start of each of the Qm rows, counting from k0 and
+          stepping over the filler range. It takes ``5 + Qm`` cycles, 20 more
+          for Qm 6, and holds one command ready for the gather stage.
+Gather    A two-beat input FIFO and a two-beat window give one group of 64
+          soft bits (60 for Qm 6) a cycle. The group is spread over eight
+          gather registers, one per interleaver row. After Qm groups, or at
+          the end of a row, the registers are copied to pending registers.
+Walk      One segment of a row run a cycle. A run is split at the start of
+          the filler range and at Ncb, so a segment touches at most one word
+          in each bank.
+Update    Issue, RAM read and add, then write. The sum is kept one more cycle
+          and forwarded to a following update of the same word, because the
+          RAM read of that update was issued before the write landed.
+========  ===================================================================
+
+S is cleared lazily. A written flag per word is cleared when a code block is
+taken, and a word whose flag is clear reads as zero. An input of -128 is read
+as -127 before the add. After the last update the code block leaves on the
+soft-buffer stream as a header beat followed by ``ceil(Ncb/64)`` words of S in
+circular-buffer order, read one a cycle under the credit of a four-entry
+drain FIFO. Both passes use the one copy of S, so the gather of the next code
+block starts only after the last word has been read. At the end of the last
+code block of a TB the rest of the final soft-bit beat is dropped.
+
+A command with ``s_cmd_drop`` set, or one whose ring is aborted before its
+header is taken, still consumes its E_r soft bits but updates nothing, and
+only a header with the drop flag is sent. An abort can still set the flag
+while the header waits, so the combiner samples it only when it takes the
+header.
+
+==================  ===========  ============================================
+Memory              Size         Contents
+==================  ===========  ============================================
+S, two banks        2 x 198 x    12-bit sums of 64 positions a word, even
+                    768          words in bank 0 and odd words in bank 1
+Gather registers    8 x 512      soft bits of the open run of each row
+Pending registers   8 x 512      runs waiting for the walker
+Written flags       2 x 198      one per S word
+Drain FIFO          4 x 769      S words and last flag
+==================  ===========  ============================================
+
+The soft-buffer stream runs from ``m_sbuf_*`` of ``nrv_rate_recover`` to
+``s_sbuf_*`` of ``nrv_harq_combine``. ``nrv_rx_front`` does nothing but
+connect the two units.
+
+===================  ===========  ===========================================
+Signal               Width        Meaning
+===================  ===========  ===========================================
+valid, ready         1            handshake
+header               1            header beat, carries no data
+drop                 1            on the header, no data beats follow
+data                 64 x 12      S entries ``64 w`` to ``64 w + 63`` of word
+                                  ``w``, entry ``i`` in bits ``12 i + 11`` to
+                                  ``12 i``
+last                 1            last data beat, also high on the header
+tbp                  NRV_TBP_W    TB parameters
+cbp                  NRV_CBP_W    core parameters and code-block tag
+harq_addr            64           HARQ buffer of the code block
+new_data, harq_en    1 each       as in the command
+===================  ===========  ===========================================
+
+The sideband fields hold their values for all beats of a code block.
+
+HARQ combiner
+~~~~~~~~~~~~~
+
+``nrv_harq_combine`` takes a header and then combines each data beat of S
+with the matching beat of the fetched HARQ buffer, one beat a cycle. Each
+entry becomes ``sat(H + S)`` in -127..127, filler positions become +127 and
+positions at or above Ncb become zero. H is taken as zero when the code block
+has new data or HARQ off. The combined beat is pushed into a four-entry
+write-back FIFO when HARQ is on, and it also feeds the load stream. The load
+stream delays the combined beats by the 2Zc punctured positions with a
+two-beat shifter and adds zero beats up to ``ceil(68 Zc/64)`` (BG1) or
+``ceil(52 Zc/64)`` (BG2) load beats. The filler flags travel with the LLRs as
+``m_load_filler``.
+
+The fetch of Ncb bytes at the code block's HARQ address is requested only
+when no write-back of this unit is waiting for its response. That is
+stricter than waiting for overlapping buffers alone, and it needs no address
+compare. The write-back request follows the fetch request.
+
+Each code block puts one entry into a four-entry status FIFO, and the entry of
+a code block with HARQ on leaves only together with its write response. A
+fetch error is reported with phase HARQ read and a write-back error with phase
+HARQ write. A fetch error does not stop the code block. Its data still goes
+to the core and to the write-back. A header taken with the drop flag, or in
+the cycle of an abort of its ring, produces a status and no load beats. Once
+the header has been taken, the code block runs to its end even if its ring is
+aborted.
+
+==================  ===========  ============================================
+Memory              Size         Contents
+==================  ===========  ============================================
+Write-back FIFO     4 x 513      combined beats and last flag
+Status FIFO         4 x 18       tag, fetch error, HARQ enable
+==================  ===========  ============================================
+
+DMA engine
+~~~~~~~~~~
+
+``nrv_dma`` has one read channel and one write channel per client, a
+round-robin address stage for each direction and a write order FIFO. The AXI
+ID of a burst is its client number. ``nrv_dma_burst`` splits a request into
+bursts of up to 16 beats that end on 16-beat (1 KB) boundaries, which keeps
+them inside 4 KB pages. Two counters limit the bursts in flight to 16
+reads and 16 writes.
+
+A read burst is offered to the AR stage only when its beats fit into the free
+part of its client's 64-beat landing buffer, and that space is reserved when
+the burst is granted. Read data therefore always has room, RREADY stays high
+and a slow client cannot block another. A realigner shifts the landed beats
+so that the first requested byte is byte 0 of the first output beat. An error
+on any beat of a request is reported on its last output beat.
+
+A write channel shifts the client stream up by the start offset and adds the
+byte strobes of the first and last beat. A burst is offered to the AW stage
+only when all of its beats are in the 64-beat buffer, so W never waits for a
+client, and W beats follow AW order through the order FIFO. Each client has
+at most 8 requests open, and the B responses of a request's bursts are
+collected into one ``wr_resp`` whose error is the OR of theirs. BREADY stays
+high, because the open-request limit leaves room for the responses.
+
+======================  ============  =======================================
+Memory                  Size          Contents
+======================  ============  =======================================
+Read landing buffer     64 x 513      per read client, beats and error flag
+Write buffer            64 x 576      per write client, beats and strobes
+Request FIFO            4 entries     per client, realigner commands
+Write order FIFO        16 x 7        client and length of each AW burst
+Write response FIFO     8 x 1         per write client
+======================  ============  =======================================
+
+Register file
+~~~~~~~~~~~~~
+
+``nrv_regfile`` takes the AXI4-Lite write address and write data
+independently into one holding register each and performs the write once both
+are held and the B channel is free. A read address is taken while no read data
+is waiting, and the read data is sampled in the cycle the address is taken.
+A write to CTRL stores enable, type and priority and sends one-cycle pulses
+to the job queue (``ring_ctrl_write``, ``ring_abort``, ``ring_flush``). An
+interrupt event that meets a W1C of its bit in the same cycle wins, and
+the bit stays set. The command words and CMD_PUSH exist only in the inline
+build, where a CMD_PUSH write raises ``cmd_push`` for one cycle after the
+write.
+
+Job queue
+~~~~~~~~~
+
+``nrv_job_queue`` fetches descriptors through DMA read client 0 and writes
+records through write client 3. A fetch passes four steps.
+
+1. A ring is eligible while it runs, has a descriptor posted and a completion
+   slot free, has fewer than eight jobs without a written record and no fetch
+   in flight, and its path holds fewer than two jobs that it has not taken. A
+   ring with a flush pending is eligible for a flush fetch once it has left
+   the running state and all jobs it took have their records buffered.
+2. The pick takes the highest priority among the eligible rings of both
+   types and rotates within a priority level.
+3. The request reads 64 bytes at ``DESC + 64 slot``, and an 8-entry FIFO
+   keeps the ring and kind of each fetch in flight.
+4. A returned job descriptor enters the two-entry job FIFO of its path, and a
+   flush descriptor becomes a flushed record at once. A descriptor that
+   returns after its ring has stopped is dropped without advancing TAIL.
+
+Records are accepted in descriptor order per ring, which means that a record's
+``NRV_R_DESC_INDEX`` must equal the next index of its ring. They come from the
+decode path, the encode path and a four-entry FIFO of records made by the queue
+itself, for flushed descriptors, for jobs of an aborted ring still waiting in a
+path FIFO and for jobs whose opcode does not match the ring type (parameter
+error). Accepted records wait in the record buffer until their write is
+acknowledged. Writes are issued round robin over the rings, and a 16-entry FIFO
+keeps the ring of each write in flight for its response.
+
+An abort write sets the ring's aborting flag and stops the ring. The
+``abort_valid`` pulse to the paths is held back while a job of that ring is
+being offered to a path, so that the path takes the job before it sees the
+abort. The flag clears when no fetch of the ring is in flight and all jobs it
+took have their records buffered. A descriptor fetch error puts the ring into
+the error state without advancing TAIL. A record write error also puts it into
+the error state and holds its records. The responses of records issued after
+the failed one are ignored, and the issue pointer returns to the failed record,
+which is written again with the later ones once software enables the ring.
+
+======================  ============  =======================================
+Memory                  Size          Contents
+======================  ============  =======================================
+Record buffer           64 x 512      eight records per ring (1R1W)
+Path job FIFOs          2 x 2 x 531   descriptor, ring and index
+Fetch FIFO              8 x 5         ring, kind and path per fetch
+Queue record FIFO       4 x 111       fields of records made here
+Write response FIFO     16 x 3        ring of each record write
+======================  ============  =======================================
+
+Decode path and tops
+~~~~~~~~~~~~~~~~~~~~
+
+``nrv_dec_path`` holds the decode units shared by both tops:
+``nrv_dispatch``, ``nrv_rx_front``, two ``nrv_dec_core`` instances,
+``nrv_iter_pool`` and ``nrv_reassembly``. It feeds the statistics registers
+when the last hard-decision beat of a code block leaves a core. Aborted code
+blocks are not counted, and a code block that did not converge counts as
+failed.
+
+The lookaside top connects the register file, the job queue, the DMA engine,
+``nrv_enc_path`` and the decode path, with the DMA clients numbered as in the
+interface section. The inline top has no job queue and no encoder. Its
+register file is built with the command words, and ``nrv_cmd_fifo``,
+``nrv_inline_in`` and ``nrv_inline_out`` take the place of the job port, the
+soft-bit read client and the decoded-TB write client of the decode path. Only
+the HARQ clients of its DMA engine are connected.
+
+``nrv_cmd_fifo`` keeps up to 16 commands in a RAM FIFO of 16 x 512 and counts
+them itself, the output buffer included. A push on a full FIFO is dropped and
+raises ``drop`` for the interrupt status.
+
+Inline stream adapters
+~~~~~~~~~~~~~~~~~~~~~~
+
+``nrv_inline_in`` matches soft-bit TBs to commands and serves the decode
+path's soft-bit read from the stream. Lengths are counted in whole beats
+(``ceil(G/64)``), and TKEEP is not used.
+
+============  ===============================================================
+State         Action
+============  ===============================================================
+HEAD          compares TUSER of the waiting beat with the tag of the oldest
+              command. A match hands the command to the decode path, an older
+              tag drops the beat, and a newer tag completes the command with a
+              sequence error.
+WAIT_REQ      waits for the soft-bit read of the decode path, or for
+              ``soft_skip`` when the command reads no soft bits
+SERVE         passes the requested beats
+PAD           TLAST came early, zero beats up to the requested count
+DROP_EXTRA    the count was reached without TLAST, beats are dropped up to it
+DROP_OLD      drops the rest of a TB with an older tag
+REPORT        reports a length error for the command's tag
+============  ===============================================================
+
+``nrv_inline_out`` stands in for the decoded-TB write client. It takes the
+entries of the sequence stream in order. A sequence error becomes one empty
+TLAST beat. For any other entry it waits for either the decode path's write
+request, which brings payload, or a completion record without a request, which
+becomes one empty TLAST beat. Each 512-bit payload beat takes one load cycle
+and two output cycles, so the stream carries at most two beats in three
+cycles. The final half beat, with TLAST, TKEEP and TUSER, is held until the
+write response has been given and the completion record has arrived. A length
+error whose tag matches the record turns an ok status into a length error.
+
+=========  =============  ==================  ===============================
+Stream     Direction      Depth               Contents
+=========  =============  ==================  ===============================
+seq        in to out      16                  command tag, sequence error
+len        in to out      4                   command tag with a length error
+=========  =============  ==================  ===============================
+
+Decoder core
+~~~~~~~~~~~~
+
+``nrv_dec_core`` joins the input stage, the layer scheduler
+(``nrv_layer_sched`` with ``nrv_sched_rom``, ``nrv_bg_rom`` and
+``nrv_dec_shift_calc``), the lane datapath (``nrv_dec_datapath`` with one
+``nrv_dec_cnu`` per lane) and the output stage. The scheduler issues the
+edges of an iteration in the read order of the schedule table, one edge a
+cycle.
+
+==========  =================================================================
+Stage       Work
+==========  =================================================================
+Prefetch    seven stages ahead of issue. The schedule and base-graph tables
+            give the edge, and ``nrv_dec_shift_calc`` forms ``V mod Zc`` and
+            the difference to the column's previous edge, three reduction
+            steps a stage.
+r0          issue checks, then posterior and sign reads, and the minimum
+            memory read on the first edge of a layer
+r1          shifter input from the input buffer (first read in iteration 1),
+            from the write pipeline (a posterior formed or written in the
+            issue cycle) or from the posterior memory
+r2 to r4    cyclic shift
+r5          ``Q = sat(P - R_old)``, check-node update, Q written to its slot
+r6          parity of the signs the layer has read
+==========  =================================================================
+
+Layers wait in a four-entry layer record FIFO until their check-node state is
+final. The write sequencer then takes their edges in the write order of the
+schedule table: the Q read, ``P_new = sat(Q + R_new)``, the posterior and
+sign writes that also clear the scoreboard mark, and then the convergence
+terms and the hard decisions.
+
+A read is held at r0 for any of four reasons:
+
+* Its column is pending in the scoreboard, and the column's write is not
+  formed in this cycle.
+* The next of the 64 Q-buffer slots, which are used in turn, still holds an
+  edge that has not been written.
+* It is the last edge of a layer while more than five writes of older layers
+  remain. Its final state would replace a check-node set that those writes
+  still use, because each lane keeps only the running state and two final
+  ones.
+* Its iteration is not allowed to start yet.
+
+The minimum memory has one port. It is read with the first edge of a layer,
+and a finalized layer is written in the next cycle without a layer read.
+Layer reads are at least three cycles apart, so the write waits one cycle at
+most. A layer not yet written in the current code block reads as zero.
+
+=============  ==============================================================
+State          Meaning
+=============  ==============================================================
+IDLE           waits for a held input buffer, a free output slot and a free
+               slot context
+RUN            issues reads
+WAIT           the allowed iterations are issued, the last decision is due
+POOL_REQ       asks the iteration pool for one more iteration
+POOL_WAIT      waits for the grant
+DRAIN          aborted, the pipeline empties
+=============  ==============================================================
+
+Each code block takes the other of two slot contexts, and the slot tags each
+scoreboard mark, forwarded posterior, layer-written flag and convergence term.
+The convergence terms are kept per slot and iteration parity, and the decision
+of an iteration follows its last write. Iteration t + 2 starts only after the
+decision of iteration t. With early termination and the pool both off, the
+next code block starts once the last edge of the last iteration has issued,
+so its reads overlap the drain of the current one. Otherwise it starts when
+the current code block has finished. Slots are committed to the output stage
+in start order, once the last hard decision of the slot has been written.
+
+A running code block of an aborted ring stops at its next layer boundary,
+drains and finishes with the aborted flag. A held code block that has not
+started goes straight to DRAIN. A maximum of zero iterations runs one
+iteration.
+
+The core performance test (``test_dec_core_perf_384`` in
+``dv/tests/dec_core_perf``, cases ``perf_bg1`` and ``perf_bg2``) measured the
+figures below at Zc 384 with 8 iterations and early termination off.
+
+=======  ====================  ==================  ==========================
+Graph    Cycles per iteration  Edge utilization    Cycles per code block
+=======  ====================  ==================  ==========================
+BG1      336                   94.0 %              2,696
+BG2      226                   87.2 %              1,816
+=======  ====================  ==================  ==========================
+
+==================  ===========  ============================================
+Memory              Size         Contents
+==================  ===========  ============================================
+Posterior memory    68 x 3456    9-bit posteriors (1R1W)
+Sign memory         316 x 384    signs of R per edge (1R1W)
+Minimum memory      46 x 5760    min1, min2 and index per layer (1RW)
+Q buffer            64 x 3840    Q and the sign of the posterior read (1R1W)
+Scoreboard          2 x 68       pending columns per slot
+==================  ===========  ============================================
+
+Iteration pool
+~~~~~~~~~~~~~~
+
+``nrv_iter_pool`` keeps a table of eight TBs, indexed by the low three bits
+of the job sequence number in the code-block tag. An entry holds the maximum
+iterations, the cap, the pool enable, an aborted flag, the next code block to
+absorb and the balance, and the dispatcher fills it when it starts a job. Each
+finished code block enters a four-entry pending list, and in each cycle one
+entry whose code block is the next of its TB is absorbed, adding the maximum
+minus the iterations used to the balance. A request is answered with a zero
+grant when the pool is off, the TB is aborted or the cap is reached.
+Otherwise it waits until all lower code blocks have been absorbed, and it is
+granted when the balance exceeds the iterations already run beyond the
+maximum. The grant follows the accepted request by one cycle.
+
+Dispatcher
+~~~~~~~~~~
+
+``nrv_dispatch`` derives the parameters of each decode job in a separate
+``nrv_tb_params``, keeps the descriptor fields it needs in a two-entry FIFO
+and enters the job into a four-entry job table with the oldest job at the
+head. A job without error gets its soft-bit read (G bytes at ``in_addr``) and
+then one command per code block, each with its E_r, its tag and its HARQ
+address (a stride of Ncb rounded up to 64 bytes). A job with a parameter
+error, or of an aborted ring, gets a table entry and neither a read nor
+commands, and ``soft_skip`` pulses when it starts so that the inline stream
+adapter moves on to the next command. Per-ring counts of the jobs in parameter
+derivation let an abort reach them too.
+
+Load beats from the combiner belong to the job at the head of the table. At
+the first beat of a code block the dispatcher routes it to core 0 if that
+input buffer is free and to core 1 otherwise, and writes an order entry naming
+the core. The code blocks of an aborted job go to a sink that drops them. Once
+the head job has issued its commands, received all combiner statuses and
+finished its read, a job marker is written and the head moves on. The marker
+status is aborted when the ring was aborted, and otherwise the first error seen
+(parameter error, soft-bit read error or a combiner error). Commands issued
+after the job has been aborted or has failed carry the drop flag.
+
+The order FIFO (16 entries) and the job-information FIFO (8 entries) carry
+the dispatch order to reassembly. A job-information entry is written when the
+job starts, including jobs with a parameter error.
+
+=======  ====================================================================
+Bits     Order entry
+=======  ====================================================================
+0        marker
+1        core of a code-block entry
+9:2      marker status
+13:10    marker phase
+20:14    marker count of code blocks sent to the cores
+=======  ====================================================================
+
+=========  ==================================================================
+Bits       Job-information entry
+=========  ==================================================================
+15:0       tag
+19:16      opcode
+22:20      ring
+29:23      job sequence number
+45:30      descriptor index
+109:46     cookie
+129:110    A
+136:130    C, zero after a parameter error
+137        TB CRC is CRC24A
+151:138    K'
+215:152    output address
+=========  ==================================================================
+
+Reassembly
+~~~~~~~~~~
+
+``nrv_reassembly`` reads the order FIFO and, at each job boundary, the
+job-information FIFO. A job whose first order entry is its marker dispatched no
+code block and completes with the marker status and no output write. For any
+other job the unit requests the output write of A/8 bytes at once and starts
+``nrv_seg_rx``. Each code-block entry then takes the hard-decision stream of
+the core it names. ``nrv_seg_rx`` folds each code block into the CRC24B engine
+and its payload bytes into the TB CRC engine, places the payload bytes into a
+72-byte buffer and emits 512-bit beats. One idle cycle after each code block
+gives the CRC result. An aborted code block marks the job incomplete. At the
+marker ``nrv_seg_rx`` pads the output with zeros up to A/8 bytes, so the write
+request always completes.
+
+A one-record completion stage takes the finished job, waits for the write
+response and raises the record. Per ring the unit counts the jobs taken but
+not yet raised, and an abort copies that count. A record raised while its
+ring's copy is nonzero becomes aborted, which covers a job in the cycle of
+its hand-over too. A write error turns an ok status into a DMA write error
+with phase output write. ``tb_crc_ok`` is set only when all C code blocks
+were decoded and the TB CRC passed. The fail map starts with all C bits set,
+and each good code block clears its bit.
+
+Encoder
+~~~~~~~
+
+``nrv_ldpc_encoder`` assembles the K bits of a code block into Zc-bit columns
+and stores the systematic columns in a column RAM of two halves, so the next
+code block can be taken in while the current one is encoded. The encoder
+issues one circulant a cycle into a seven-stage pipeline. The first four
+stages reduce V modulo Zc, read the column and select the operand, the 1-bit
+cyclic shift takes the other three, and the product is then XORed into an
+accumulator. Rows 0 to 3 accumulate their systematic products. Because rows 0
+and 3 carry equal shifts on the first parity column, the first core parity
+column is the sum of rows 0 to 3 rotated back by the one unpaired shift. The
+other three follow from the double diagonal, and the four go into an
+8-entry parity FIFO. The extension rows 4 and up then take one circulant a
+cycle, skip the identity edge on their parity column and push one parity
+column each. A row takes a FIFO slot from its first edge on.
+
+Two packers turn systematic and parity columns into 64-bit words of the
+codeword buffer, which starts at column 2 so that word ``w`` holds
+circular-buffer positions ``64 w`` to ``64 w + 63``. Each half of the buffer
+has an even and an odd bank, so the rate matcher can read two neighbouring
+words in one cycle. A half is released by the rate matcher when it has read
+the code block.
+
+==================  ===========  ============================================
+Memory              Size         Contents
+==================  ===========  ============================================
+Column RAM          64 x 384     2 halves of 32 systematic columns
+Codeword buffer     2 x 2 x      2 halves, even and odd words
+                    256 x 64
+Parity FIFO         8 x 384      core and extension parity columns
+==================  ===========  ============================================
+
+Rate matcher
+~~~~~~~~~~~~
+
+``nrv_rate_match`` sets up each code block in a few cycles: the row length
+E/Qm (a shift, or a multiply by a constant for Qm 6), its remainder modulo
+the selectable positions in five steps, then the start of each of the Qm rows.
+It then walks groups of up to 64 columns by Qm rows. Each cycle it reads one
+segment of one row, two neighbouring codeword words, and the segment ends at
+the filler range or at Ncb, where the row pointer jumps or wraps. Three
+gather buffers of Qm x 64 bits cover the read latency. A full group is
+interleaved into transmitted order and packed 64 bits a cycle into 512-bit
+beats, and the output bits of the code blocks of a job run on without a gap.
+The last code block, or a flush command with E of zero, writes out the
+partial beat.
+
+Encode controller
+~~~~~~~~~~~~~~~~~
+
+``nrv_enc_path`` runs an input side and an output side, so two encode jobs
+can be in flight. The input side requests the A/8 TB bytes, feeds
+``nrv_seg_tx`` and passes code blocks to the encoder, and for each code block
+it writes an entry into a four-entry FIFO, followed by a job marker. The
+output side requests one write of ``ceil(G/8)`` bytes, sends one rate-matching
+command per code block, pads with zero beats when the job was cut short, waits
+for the write response and raises the record.
+
+An abort drops the code blocks that have not started, and the job still
+writes its whole output, padded with zeros, before it completes as aborted. A
+TB read error is known only on the last read beat, so such a job is encoded
+and written in full and completes with a DMA read error (phase TB read). A job
+with a parameter error moves no data and its record carries C as zero.
 
 Decoding algorithm
 ------------------

@@ -128,7 +128,8 @@ zero, including the iteration fields of a job that decoded no code block.
 A decode job that ends before all its code blocks were decoded (an error or
 an abort) reports tb_crc_ok as zero, and every code block that was not
 decoded counts as not good in fail_count and fail_map. A job with a parameter
-error reports C as zero. When a job meets more than one event, a decode job
+error, and a job aborted or flushed before it reached its path, reports C,
+fail_count and fail_map as zero. When a job meets more than one event, a decode job
 reports aborted ahead of any DMA error, and an encode job reports a DMA read
 error, then a DMA write error, ahead of aborted.
 
@@ -209,7 +210,7 @@ Port                   Dir    Width  Meaning
 s_axis_soft_tvalid     in     1      soft bits, 64 a beat
 s_axis_soft_tready     out    1
 s_axis_soft_tdata      in     512    soft bit ``i`` of the beat in byte ``i``
-s_axis_soft_tkeep      in     64     ignored except on the TLAST beat
+s_axis_soft_tkeep      in     64     ignored, lengths count whole beats
 s_axis_soft_tlast      in     1      last beat of a TB
 s_axis_soft_tuser      in     16     the command tag of the TB, on every beat
 m_axis_dec_tvalid      out    1      decoded TB bytes, 32 a beat
@@ -256,7 +257,7 @@ Offset  Register           Access  Contents
 ======  =================  ======  ===================================================
 0x00    DESC_LO            RW      descriptor ring base, bits 31:6 (bits 5:0 read 0)
 0x04    DESC_HI            RW      descriptor ring base, bits 63:32
-0x08    SIZE               RW      [3:0] log2 of the entry count, 1 to 15
+0x08    SIZE               RW      [3:0] log2 of the entry count (0 gives one entry)
 0x0C    HEAD               RW      [15:0] descriptors posted by software
 0x10    TAIL               RO      [15:0] descriptors taken by the block
 0x14    CPL_LO             RW      completion ring base, bits 31:6
@@ -295,8 +296,8 @@ descriptors by writing them to memory and then advancing HEAD, never by more
 than the ring size past CPL_TAIL.
 
 A ring holds at most eight jobs that have been taken and whose records have
-not yet been written, and each path holds at most two jobs that it has not
-started. While a ring is running, the block takes descriptor ``TAIL`` when
+not yet been written, and the queue holds at most two fetched jobs per path
+that the path has not yet taken. While a ring is running, the block takes descriptor ``TAIL`` when
 ``HEAD - TAIL`` is nonzero and ``TAIL - CPL_TAIL`` is below the ring size,
 which reserves the completion slot. Among the rings with a descriptor to take,
 the decode path serves the highest priority of the decode rings first and
@@ -305,17 +306,22 @@ encode rings. Records of one ring are written in descriptor order. CPL_HEAD
 advances, and the ring's IRQ_STATUS bit is set, only after the record's write
 has its B response.
 
-Writing CTRL with enable 0 stops the ring: it takes no further descriptor, and
+A CTRL write with abort or flush set also stores the enable, type and
+priority fields written with it, so software writes enable as zero together
+with abort. Writing CTRL with enable 0 stops the ring: it takes no further descriptor, and
 the jobs it holds complete normally. Abort ends every job of the ring that has
 been taken: each completes in its turn with status aborted, and the ring stops.
 The HARQ buffers and output buffers of an aborted job are undefined. Flush
-applies to a stopped ring: every descriptor between TAIL and HEAD is read (for
-its tag and cookie) and completes with status flushed, without moving data.
+applies to a ring that is not running (idle, stopped or in the error state),
+and a CTRL write that sets enable or abort ignores it. Every descriptor
+between TAIL and HEAD is read (for its tag and cookie) and completes with
+status flushed, without moving data.
 
 A descriptor fetch that returns an error puts the ring in the error state with
 the descriptor's index in ERR_SLOT, and TAIL is not advanced past it. A
 completion write that returns an error also puts the ring in the error state,
-with the index of that record in ERR_SLOT. The ring takes no further
+with the index of that record in ERR_SLOT. ERR_SLOT and ERR_INFO keep their
+values until the next error. The ring takes no further
 descriptor, jobs already taken run to completion, and their records are held.
 When software enables the ring again, the failed record and the held records
 are written in order, and fetching continues at TAIL, which is the first
@@ -344,6 +350,8 @@ Where requests meet
 
 * When a register read and a register write are accepted in the same cycle,
   the read returns the value from before the write.
+* An interrupt event in the same cycle as a write-1-to-clear of its
+  IRQ_STATUS bit leaves the bit set.
 * A HEAD write that races with a descriptor fetch is safe, because the block
   samples HEAD once per decision.
 * An abort that meets a job whose record has already been raised leaves that
@@ -368,9 +376,10 @@ the stream, and TLAST marks its last beat.
   dropped up to its TLAST.
 * A TB whose tag is newer completes the oldest command with status sequence
   error and no data, and is then matched against the next command.
-* A TB whose TLAST comes before G soft bits is padded with zero LLRs, and one
-  with more beats has them dropped up to TLAST. Both decode and complete with
-  status length error.
+* A TB has the right length when its TLAST is on beat ``ceil(G/64)``. A TB
+  whose TLAST comes earlier is padded with zero LLRs, and one with more beats
+  has them dropped up to TLAST. Both decode and complete with status length
+  error, unless the job reports another error.
 
 Every command ends with exactly one TLAST beat on ``m_axis_dec``, which
 carries its tag and status. A command with payload sends its A/8 bytes and
