@@ -17,8 +17,11 @@ module nrv_sched_rom (
     output reg        wr_last
 );
 
-  // Both graphs share one schedule of two layers of three edges. Layer 1 reads column 2 first,
-  // right after layer 0 has read it last, and the write order differs from the read order.
+  // The BG1 table has a three-edge and a ten-edge layer. Its layer 1 reads column 2 first, right
+  // after layer 0 has read it last, and column 0 two edges later, so both forwarding paths are
+  // taken in iteration 1. The BG2 table has a two-edge and a three-edge layer, so a BG2 block that
+  // follows a BG1 block stalls on its own column 1 while the BG1 block writes its column 1 last.
+  // Most layers write in an order different from their read order.
 
   // Read order
   always @(*) begin
@@ -30,55 +33,223 @@ module nrv_sched_rom (
     rd_last = 1'b0;
     rd_first_read = 1'b0;
     rd_prev_edge = 9'd0;
-    case (rd_index)
-      9'd0: begin
+    case ({
+      rd_bg2, rd_index
+    })
+      {
+        1'b0, 9'd0
+      } : begin
         rd_edge = 9'd0;
         rd_col = 7'd0;
         rd_row = 6'd0;
         rd_pos = 5'd0;
         rd_first = 1'b1;
+        rd_last = 1'b0;
         rd_first_read = 1'b1;
         rd_prev_edge = 9'd5;
       end
-      9'd1: begin
+      {
+        1'b0, 9'd1
+      } : begin
         rd_edge = 9'd1;
         rd_col = 7'd1;
         rd_row = 6'd0;
         rd_pos = 5'd1;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
         rd_first_read = 1'b1;
-        rd_prev_edge = 9'd1;
+        rd_prev_edge = 9'd12;
       end
-      9'd2: begin
+      {
+        1'b0, 9'd2
+      } : begin
         rd_edge = 9'd2;
         rd_col = 7'd2;
         rd_row = 6'd0;
         rd_pos = 5'd2;
+        rd_first = 1'b0;
         rd_last = 1'b1;
         rd_first_read = 1'b1;
         rd_prev_edge = 9'd3;
       end
-      9'd3: begin
+      {
+        1'b0, 9'd3
+      } : begin
         rd_edge = 9'd3;
         rd_col = 7'd2;
         rd_row = 6'd1;
         rd_pos = 5'd0;
         rd_first = 1'b1;
+        rd_last = 1'b0;
+        rd_first_read = 1'b0;
         rd_prev_edge = 9'd2;
       end
-      9'd4: begin
+      {
+        1'b0, 9'd4
+      } : begin
         rd_edge = 9'd4;
         rd_col = 7'd3;
         rd_row = 6'd1;
         rd_pos = 5'd1;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
         rd_first_read = 1'b1;
         rd_prev_edge = 9'd4;
       end
-      9'd5: begin
+      {
+        1'b0, 9'd5
+      } : begin
         rd_edge = 9'd5;
         rd_col = 7'd0;
         rd_row = 6'd1;
         rd_pos = 5'd2;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
+        rd_first_read = 1'b0;
+        rd_prev_edge = 9'd0;
+      end
+      {
+        1'b0, 9'd6
+      } : begin
+        rd_edge = 9'd6;
+        rd_col = 7'd4;
+        rd_row = 6'd1;
+        rd_pos = 5'd3;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd6;
+      end
+      {
+        1'b0, 9'd7
+      } : begin
+        rd_edge = 9'd7;
+        rd_col = 7'd5;
+        rd_row = 6'd1;
+        rd_pos = 5'd4;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd7;
+      end
+      {
+        1'b0, 9'd8
+      } : begin
+        rd_edge = 9'd8;
+        rd_col = 7'd6;
+        rd_row = 6'd1;
+        rd_pos = 5'd5;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd8;
+      end
+      {
+        1'b0, 9'd9
+      } : begin
+        rd_edge = 9'd9;
+        rd_col = 7'd7;
+        rd_row = 6'd1;
+        rd_pos = 5'd6;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd9;
+      end
+      {
+        1'b0, 9'd10
+      } : begin
+        rd_edge = 9'd10;
+        rd_col = 7'd8;
+        rd_row = 6'd1;
+        rd_pos = 5'd7;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd10;
+      end
+      {
+        1'b0, 9'd11
+      } : begin
+        rd_edge = 9'd11;
+        rd_col = 7'd9;
+        rd_row = 6'd1;
+        rd_pos = 5'd8;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd11;
+      end
+      {
+        1'b0, 9'd12
+      } : begin
+        rd_edge = 9'd12;
+        rd_col = 7'd1;
+        rd_row = 6'd1;
+        rd_pos = 5'd9;
+        rd_first = 1'b0;
         rd_last = 1'b1;
+        rd_first_read = 1'b0;
+        rd_prev_edge = 9'd1;
+      end
+      {
+        1'b1, 9'd0
+      } : begin
+        rd_edge = 9'd0;
+        rd_col = 7'd0;
+        rd_row = 6'd0;
+        rd_pos = 5'd0;
+        rd_first = 1'b1;
+        rd_last = 1'b0;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd4;
+      end
+      {
+        1'b1, 9'd1
+      } : begin
+        rd_edge = 9'd1;
+        rd_col = 7'd1;
+        rd_row = 6'd0;
+        rd_pos = 5'd1;
+        rd_first = 1'b0;
+        rd_last = 1'b1;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd2;
+      end
+      {
+        1'b1, 9'd2
+      } : begin
+        rd_edge = 9'd2;
+        rd_col = 7'd1;
+        rd_row = 6'd1;
+        rd_pos = 5'd0;
+        rd_first = 1'b1;
+        rd_last = 1'b0;
+        rd_first_read = 1'b0;
+        rd_prev_edge = 9'd1;
+      end
+      {
+        1'b1, 9'd3
+      } : begin
+        rd_edge = 9'd3;
+        rd_col = 7'd2;
+        rd_row = 6'd1;
+        rd_pos = 5'd1;
+        rd_first = 1'b0;
+        rd_last = 1'b0;
+        rd_first_read = 1'b1;
+        rd_prev_edge = 9'd3;
+      end
+      {
+        1'b1, 9'd4
+      } : begin
+        rd_edge = 9'd4;
+        rd_col = 7'd0;
+        rd_row = 6'd1;
+        rd_pos = 5'd2;
+        rd_first = 1'b0;
+        rd_last = 1'b1;
+        rd_first_read = 1'b0;
         rd_prev_edge = 9'd0;
       end
       default: ;
@@ -89,16 +260,114 @@ module nrv_sched_rom (
   always @(*) begin
     wr_pos  = 5'd0;
     wr_last = 1'b0;
-    case (wr_index)
-      9'd0: wr_pos = 5'd1;
-      9'd1: wr_pos = 5'd2;
-      9'd2: begin
+    case ({
+      wr_bg2, wr_index
+    })
+      {
+        1'b0, 9'd0
+      } : begin
+        wr_pos  = 5'd1;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd1
+      } : begin
+        wr_pos  = 5'd2;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd2
+      } : begin
         wr_pos  = 5'd0;
         wr_last = 1'b1;
       end
-      9'd3: wr_pos = 5'd0;
-      9'd4: wr_pos = 5'd2;
-      9'd5: begin
+      {
+        1'b0, 9'd3
+      } : begin
+        wr_pos  = 5'd0;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd4
+      } : begin
+        wr_pos  = 5'd2;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd5
+      } : begin
+        wr_pos  = 5'd4;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd6
+      } : begin
+        wr_pos  = 5'd6;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd7
+      } : begin
+        wr_pos  = 5'd8;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd8
+      } : begin
+        wr_pos  = 5'd1;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd9
+      } : begin
+        wr_pos  = 5'd3;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd10
+      } : begin
+        wr_pos  = 5'd5;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd11
+      } : begin
+        wr_pos  = 5'd7;
+        wr_last = 1'b0;
+      end
+      {
+        1'b0, 9'd12
+      } : begin
+        wr_pos  = 5'd9;
+        wr_last = 1'b1;
+      end
+      {
+        1'b1, 9'd0
+      } : begin
+        wr_pos  = 5'd0;
+        wr_last = 1'b0;
+      end
+      {
+        1'b1, 9'd1
+      } : begin
+        wr_pos  = 5'd1;
+        wr_last = 1'b1;
+      end
+      {
+        1'b1, 9'd2
+      } : begin
+        wr_pos  = 5'd2;
+        wr_last = 1'b0;
+      end
+      {
+        1'b1, 9'd3
+      } : begin
+        wr_pos  = 5'd0;
+        wr_last = 1'b0;
+      end
+      {
+        1'b1, 9'd4
+      } : begin
         wr_pos  = 5'd1;
         wr_last = 1'b1;
       end

@@ -23,8 +23,11 @@ module nrv_scoreboard_props (
 );
 
   localparam COLS = 68;
-  localparam [8:0] EDGES = 9'd6;
-  localparam [5:0] PROGRESS_BOUND = 6'd16;
+  localparam [8:0] EDGES_BG1 = 9'd13;
+  localparam [8:0] EDGES_BG2 = 9'd5;
+  // A mark lives at most through the rest of its ten-edge layer, a stall on the layer before,
+  // the finalize stages and ten writes
+  localparam [5:0] PROGRESS_BOUND = 6'd32;
 
   // Hold the watched slot and column after the first cycle. Free inputs stand in for anyconst,
   // which the slang frontend does not keep.
@@ -60,8 +63,8 @@ module nrv_scoreboard_props (
   // Scheduler with the reduced schedule, datapath outputs left open
   /* verilator lint_off PINCONNECTEMPTY */
   nrv_layer_sched #(
-      .EDGES_BG1(EDGES),
-      .EDGES_BG2(EDGES)
+      .EDGES_BG1(EDGES_BG1),
+      .EDGES_BG2(EDGES_BG2)
   ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -188,8 +191,8 @@ module nrv_scoreboard_props (
       flush_hit_past_reg <= flush_hit;
       wb_past_valid_reg  <= u_sched.wb_valid_reg;
     end
-    wb_past_slot_reg   <= u_sched.wb_slot_reg;
-    wb_past_col_reg    <= u_sched.wb_col_reg;
+    wb_past_slot_reg <= u_sched.wb_slot_reg;
+    wb_past_col_reg  <= u_sched.wb_col_reg;
   end
 
   // Read one cycle after issue, when it picks its shifter input
@@ -222,7 +225,8 @@ module nrv_scoreboard_props (
 
       // Marks cleared by their own write only, and within a bound
       if (write_hit) assert (outstanding_reg != 2'd0);
-      if (mark_past_reg && !pending_watch[watch_col]) assert (write_hit_past_reg || flush_hit_past_reg);
+      if (mark_past_reg && !pending_watch[watch_col])
+        assert (write_hit_past_reg || flush_hit_past_reg);
       assert (age_reg < PROGRESS_BOUND);
       if (block_finish && (read_slot != watch_slot)) assert (outstanding_reg == 2'd0);
 
@@ -247,9 +251,10 @@ module nrv_scoreboard_props (
       cover (block_start && (pending_older != {COLS{1'b0}}));
       cover (read_fire && (pending_other != {COLS{1'b0}}));
       cover (u_sched.sb_stall && u_sched.r0_valid);
+      cover (u_sched.sb_stall && u_sched.r0_valid && write_formed && (write_slot != read_slot) &&
+          (write_col == read_col));
       cover (read1_posterior && u_sched.r1_fwd_new);
       cover (read1_posterior && u_sched.r1_fwd_old && !u_sched.r1_fwd_new);
-      cover (age_reg == PROGRESS_BOUND - 6'd1);
     end
   end
 

@@ -1,12 +1,17 @@
-[tasks]
-bmc
-cover
-
+# Bounded proof of the column scoreboard in nrv_layer_sched, 46 cycles from reset.
+#
+# The scheduler is taken whole, with 13 BG1 and 5 BG2 edges per iteration from the two-layer
+# tables of nrv_sched_rom_small.v in place of the generated schedule. The datapath is cut away,
+# so RAM contents and posterior values are not modelled. Its parity and sign-change results are
+# free inputs, and so are the block parameters, the load, abort and slot-free inputs and the pool
+# answer (a grant only follows a request). One slot and column are watched, chosen freely.
+#
+# 46 cycles hold a BG1 block of one iteration and the first layers of a BG2 block that starts
+# while the last BG1 layer still writes (see scoreboard_cover.sby). An unbounded run with abc pdr
+# did not close within five minutes on this model, so the result is bounded.
 [options]
-bmc: mode bmc
-bmc: depth 40
-cover: mode cover
-cover: depth 40
+mode bmc
+depth 46
 
 [engines]
 smtbmc yices

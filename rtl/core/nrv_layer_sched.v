@@ -2,7 +2,11 @@
 
 `include "nrv_defs.vh"
 
-module nrv_layer_sched (
+module nrv_layer_sched #(
+    // Edges per iteration, smaller only in the formal build
+    parameter [8:0] EDGES_BG1 = 9'd316,
+    parameter [8:0] EDGES_BG2 = 9'd197
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     // Load side, for abort of a block not yet started
@@ -83,8 +87,6 @@ module nrv_layer_sched (
   localparam SH_W = `NRV_SHIFT_W;
   localparam TAG_W = `NRV_TAG_W;
   localparam COLS = 68;
-  localparam EDGES_BG1 = 9'd316;
-  localparam EDGES_BG2 = 9'd197;
   localparam SYS_BG1 = 7'd22;
   localparam SYS_BG2 = 7'd10;
   localparam QSLOTS = 64;
@@ -278,7 +280,10 @@ module nrv_layer_sched (
   reg hdc_slot_reg;
   reg [4:0] hdc_col_reg;
   reg [SH_W-1:0] hdc_vmod_reg;
+  // Read only by the bound core checker
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [ITER_W-1:0] hdc_iter_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg dec_valid_reg;
   reg dec_slot_reg;
   reg [ITER_W-1:0] dec_iter_reg;

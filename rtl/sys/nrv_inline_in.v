@@ -11,6 +11,7 @@ module nrv_inline_in (
     input  wire                       s_axis_tvalid,
     output wire                       s_axis_tready,
     input  wire [`NRV_AXI_DATA_W-1:0] s_axis_tdata,
+    input  wire [`NRV_AXI_STRB_W-1:0] s_axis_tkeep,
     input  wire                       s_axis_tlast,
     input  wire [     `NRV_TAG_W-1:0] s_axis_tuser,
     output wire                       m_job_valid,
@@ -28,6 +29,7 @@ module nrv_inline_in (
     output wire                       m_seq_valid,
     input  wire                       m_seq_ready,
     output wire                       m_seq_error,
+    output wire                       m_seq_payload,
     output wire [     `NRV_TAG_W-1:0] m_seq_tag,
     output wire                       m_len_valid,
     input  wire                       m_len_ready,
@@ -49,6 +51,7 @@ module nrv_inline_in (
   reg  [BEATS_W-1:0] beats_left_reg;
   reg  [  TAG_W-1:0] job_tag_reg;
   reg  [       15:0] job_index_reg;
+  reg  [        5:0] last_byte_reg;
 
   // Compare the stream tag with the oldest command
   wire [  TAG_W-1:0] head_tag = s_cmd_data[`NRV_D_TAG];
@@ -60,14 +63,29 @@ module nrv_inline_in (
   // Hand a matching command to the dispatcher, or fail it when its TB was skipped
   wire               issue = at_head && tag_match;
   wire               skip = at_head && !tag_match && !tag_older;
+  wire               waiting = (state_reg == ST_WAIT_REQ);
 
+  // Record each command in order once it is known whether it carries a payload.
+  // A job is issued only while the order FIFO has room, and nothing else pushes,
+  // so the push at the dispatcher's answer always finds room.
   assign m_job_valid   = issue && m_seq_ready;
   assign m_job_desc    = s_cmd_data;
   assign m_job_index   = job_index_reg;
-  assign m_seq_valid   = (issue && m_job_ready) || skip;
+  assign m_seq_valid   = skip || (waiting && (s_rd_req_valid || soft_skip));
   assign m_seq_error   = skip;
-  assign m_seq_tag     = head_tag;
+  assign m_seq_payload = waiting && s_rd_req_valid;
+  assign m_seq_tag     = waiting ? job_tag_reg : head_tag;
   assign s_cmd_ready   = (issue && m_job_ready && m_seq_ready) || (skip && m_seq_ready);
+
+  // Bytes past TKEEP on a TLAST beat read as zero
+  wire [`NRV_AXI_DATA_W-1:0] keep_mask;
+
+  genvar byte_index;
+  generate
+    for (byte_index = 0; byte_index < `NRV_AXI_STRB_W; byte_index = byte_index + 1) begin : g_keep
+      assign keep_mask[8*byte_index+:8] = {8{s_axis_tkeep[byte_index]}};
+    end
+  endgenerate
 
   // Serve the dispatcher's soft-bit read from the stream
   wire serving = (state_reg == ST_SERVE);
@@ -76,7 +94,8 @@ module nrv_inline_in (
 
   assign s_rd_req_ready = (state_reg == ST_WAIT_REQ);
   assign m_rd_valid     = (serving && s_axis_tvalid) || padding;
-  assign m_rd_data      = serving ? s_axis_tdata : {`NRV_AXI_DATA_W{1'b0}};
+  assign m_rd_data      = serving ? (s_axis_tlast ? s_axis_tdata & keep_mask : s_axis_tdata) :
+                          {`NRV_AXI_DATA_W{1'b0}};
   assign m_rd_last      = final_beat;
 
   // Take stream beats while serving, dropping or waiting for a command
@@ -88,6 +107,8 @@ module nrv_inline_in (
   assign m_len_valid = (state_reg == ST_REPORT);
   assign m_len_tag   = job_tag_reg;
 
+  wire [5:0] request_last = s_rd_req_len[5:0] - 1'b1;
+  wire short_final = !s_axis_tkeep[last_byte_reg];
   wire [BEATS_W-1:0] request_beats = s_rd_req_len[BEATS_W+5:6] + {{(BEATS_W - 1) {1'b0}}, |s_rd_req_len[5:0]};
 
   always @(posedge clk) begin
@@ -96,6 +117,7 @@ module nrv_inline_in (
       beats_left_reg <= {BEATS_W{1'b0}};
       job_tag_reg    <= {TAG_W{1'b0}};
       job_index_reg  <= 16'd0;
+      last_byte_reg  <= 6'd0;
     end else begin
       case (state_reg)
         ST_HEAD: begin
@@ -114,6 +136,7 @@ module nrv_inline_in (
           if (s_rd_req_valid) begin
             state_reg      <= ST_SERVE;
             beats_left_reg <= request_beats;
+            last_byte_reg  <= request_last;
           end else if (soft_skip) begin
             state_reg <= ST_HEAD;
           end
@@ -122,7 +145,8 @@ module nrv_inline_in (
         ST_SERVE: begin
           if (s_axis_tvalid && m_rd_ready) begin
             beats_left_reg <= beats_left_reg - 1'b1;
-            if (final_beat && s_axis_tlast) state_reg <= ST_HEAD;
+            if (final_beat && s_axis_tlast && short_final) state_reg <= ST_REPORT;
+            else if (final_beat && s_axis_tlast) state_reg <= ST_HEAD;
             else if (final_beat) state_reg <= ST_DROP_EXTRA;
             else if (s_axis_tlast) state_reg <= ST_PAD;
           end

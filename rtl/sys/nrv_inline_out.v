@@ -8,6 +8,7 @@ module nrv_inline_out (
     input  wire                       s_seq_valid,
     output wire                       s_seq_ready,
     input  wire                       s_seq_error,
+    input  wire                       s_seq_payload,
     input  wire [     `NRV_TAG_W-1:0] s_seq_tag,
     input  wire                       s_len_valid,
     output wire                       s_len_ready,
@@ -53,6 +54,7 @@ module nrv_inline_out (
   wire               seq_valid;
   wire               seq_ready;
   wire               seq_error;
+  wire               seq_payload;
   wire [  TAG_W-1:0] seq_tag;
   wire               len_valid;
   wire               len_ready;
@@ -64,7 +66,7 @@ module nrv_inline_out (
   /* verilator lint_on UNUSEDSIGNAL */
 
   nrv_fifo #(
-      .WIDTH (TAG_W + 1),
+      .WIDTH (TAG_W + 2),
       .DEPTH (16),
       .ADDR_W(4)
   ) u_seq_fifo (
@@ -72,10 +74,10 @@ module nrv_inline_out (
       .rst_n  (rst_n),
       .s_valid(s_seq_valid),
       .s_ready(s_seq_ready),
-      .s_data ({s_seq_error, s_seq_tag}),
+      .s_data ({s_seq_error, s_seq_payload, s_seq_tag}),
       .m_valid(seq_valid),
       .m_ready(seq_ready),
-      .m_data ({seq_error, seq_tag}),
+      .m_data ({seq_error, seq_payload, seq_tag}),
       .level  (seq_level)
   );
 
@@ -128,7 +130,7 @@ module nrv_inline_out (
   // Output beat
   wire               send_half = (state_reg == ST_HALF) && !last_half;
   wire               send_final = (state_reg == ST_FINAL) && s_cpl_valid;
-  wire               send_empty = (state_reg == ST_EMPTY);
+  wire               send_empty = (state_reg == ST_EMPTY) && s_cpl_valid;
   wire               send_seq = (state_reg == ST_SEQ);
 
   assign m_axis_tvalid = send_half || send_final || send_empty || send_seq;
@@ -158,15 +160,14 @@ module nrv_inline_out (
       case (state_reg)
         ST_IDLE: begin
           if (seq_valid && seq_error) state_reg <= ST_SEQ;
-          else if (seq_valid) state_reg <= ST_WAIT;
+          else if (seq_valid && seq_payload) state_reg <= ST_WAIT;
+          else if (seq_valid) state_reg <= ST_EMPTY;
         end
 
         ST_WAIT: begin
           if (s_wr_req_valid) begin
             state_reg      <= ST_LOAD;
             bytes_left_reg <= s_wr_req_len;
-          end else if (s_cpl_valid) begin
-            state_reg <= ST_EMPTY;
           end
         end
 
@@ -195,7 +196,11 @@ module nrv_inline_out (
           if (send_final && m_axis_tready) state_reg <= ST_IDLE;
         end
 
-        ST_EMPTY, ST_SEQ: begin
+        ST_EMPTY: begin
+          if (send_empty && m_axis_tready) state_reg <= ST_IDLE;
+        end
+
+        ST_SEQ: begin
           if (m_axis_tready) state_reg <= ST_IDLE;
         end
 

@@ -62,10 +62,7 @@ module nrv_ldpc_inline_top #(
     input  wire                       s_axis_soft_tvalid,
     output wire                       s_axis_soft_tready,
     input  wire [`NRV_AXI_DATA_W-1:0] s_axis_soft_tdata,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // TKEEP carries no information on the soft-bit stream, which counts whole beats
     input  wire [`NRV_AXI_STRB_W-1:0] s_axis_soft_tkeep,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       s_axis_soft_tlast,
     input  wire [     `NRV_TAG_W-1:0] s_axis_soft_tuser,
     output wire                       m_axis_dec_tvalid,
@@ -85,8 +82,9 @@ module nrv_ldpc_inline_top #(
   localparam DATA_W = `NRV_AXI_DATA_W;
   localparam TAG_W = `NRV_TAG_W;
 
-  // Port gating out of reset
-  reg active_reg;
+  // Port gating in and out of reset
+  reg  active_reg;
+  wire port_enable = active_reg && rst_n;
 
   always @(posedge clk) begin
     if (!rst_n) active_reg <= 1'b0;
@@ -179,6 +177,7 @@ module nrv_ldpc_inline_top #(
   wire                     seq_valid;
   wire                     seq_ready;
   wire                     seq_error;
+  wire                     seq_payload;
   wire [      TAG_W-1:0]   seq_tag;
   wire                     len_valid;
   wire                     len_ready;
@@ -215,18 +214,18 @@ module nrv_ldpc_inline_top #(
   ) u_regfile (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_axil_awvalid (s_axil_awvalid && active_reg),
+      .s_axil_awvalid (s_axil_awvalid && port_enable),
       .s_axil_awready (s_axil_awready_int),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awprot  (s_axil_awprot),
-      .s_axil_wvalid  (s_axil_wvalid && active_reg),
+      .s_axil_wvalid  (s_axil_wvalid && port_enable),
       .s_axil_wready  (s_axil_wready_int),
       .s_axil_wdata   (s_axil_wdata),
       .s_axil_wstrb   (s_axil_wstrb),
       .s_axil_bvalid  (s_axil_bvalid_int),
       .s_axil_bready  (s_axil_bready),
       .s_axil_bresp   (s_axil_bresp),
-      .s_axil_arvalid (s_axil_arvalid && active_reg),
+      .s_axil_arvalid (s_axil_arvalid && port_enable),
       .s_axil_arready (s_axil_arready_int),
       .s_axil_araddr  (s_axil_araddr),
       .s_axil_arprot  (s_axil_arprot),
@@ -267,11 +266,11 @@ module nrv_ldpc_inline_top #(
       .cmd_status     (cmd_status)
   );
 
-  assign s_axil_awready = s_axil_awready_int && active_reg;
-  assign s_axil_wready  = s_axil_wready_int && active_reg;
-  assign s_axil_bvalid  = s_axil_bvalid_int && active_reg;
-  assign s_axil_arready = s_axil_arready_int && active_reg;
-  assign s_axil_rvalid  = s_axil_rvalid_int && active_reg;
+  assign s_axil_awready = s_axil_awready_int && port_enable;
+  assign s_axil_wready  = s_axil_wready_int && port_enable;
+  assign s_axil_bvalid  = s_axil_bvalid_int && port_enable;
+  assign s_axil_arready = s_axil_arready_int && port_enable;
+  assign s_axil_rvalid  = s_axil_rvalid_int && port_enable;
 
   // Command FIFO
   nrv_cmd_fifo u_cmd_fifo (
@@ -293,9 +292,10 @@ module nrv_ldpc_inline_top #(
       .s_cmd_valid   (cmd_valid),
       .s_cmd_ready   (cmd_ready),
       .s_cmd_data    (cmd_data),
-      .s_axis_tvalid (s_axis_soft_tvalid && active_reg),
+      .s_axis_tvalid (s_axis_soft_tvalid && port_enable),
       .s_axis_tready (axis_soft_tready_int),
       .s_axis_tdata  (s_axis_soft_tdata),
+      .s_axis_tkeep  (s_axis_soft_tkeep),
       .s_axis_tlast  (s_axis_soft_tlast),
       .s_axis_tuser  (s_axis_soft_tuser),
       .m_job_valid   (dec_job_valid),
@@ -313,13 +313,14 @@ module nrv_ldpc_inline_top #(
       .m_seq_valid   (seq_valid),
       .m_seq_ready   (seq_ready),
       .m_seq_error   (seq_error),
+      .m_seq_payload (seq_payload),
       .m_seq_tag     (seq_tag),
       .m_len_valid   (len_valid),
       .m_len_ready   (len_ready),
       .m_len_tag     (len_tag)
   );
 
-  assign s_axis_soft_tready = axis_soft_tready_int && active_reg;
+  assign s_axis_soft_tready = axis_soft_tready_int && port_enable;
 
   // Decoded blocks out
   nrv_inline_out u_inline_out (
@@ -328,6 +329,7 @@ module nrv_ldpc_inline_top #(
       .s_seq_valid    (seq_valid),
       .s_seq_ready    (seq_ready),
       .s_seq_error    (seq_error),
+      .s_seq_payload  (seq_payload),
       .s_seq_tag      (seq_tag),
       .s_len_valid    (len_valid),
       .s_len_ready    (len_ready),
@@ -344,7 +346,7 @@ module nrv_ldpc_inline_top #(
       .s_cpl_ready    (dec_cpl_ready),
       .s_cpl_record   (dec_cpl_record),
       .m_axis_tvalid  (axis_dec_tvalid_int),
-      .m_axis_tready  (m_axis_dec_tready && active_reg),
+      .m_axis_tready  (m_axis_dec_tready && port_enable),
       .m_axis_tdata   (m_axis_dec_tdata),
       .m_axis_tkeep   (m_axis_dec_tkeep),
       .m_axis_tlast   (m_axis_dec_tlast),
@@ -353,7 +355,7 @@ module nrv_ldpc_inline_top #(
       .job_done_err   (job_done_err)
   );
 
-  assign m_axis_dec_tvalid = axis_dec_tvalid_int && active_reg;
+  assign m_axis_dec_tvalid = axis_dec_tvalid_int && port_enable;
 
   // Memory traffic
   wire m_axi_awvalid_int;
@@ -393,15 +395,15 @@ module nrv_ldpc_inline_top #(
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot (m_axi_awprot),
       .m_axi_awvalid(m_axi_awvalid_int),
-      .m_axi_awready(m_axi_awready && active_reg),
+      .m_axi_awready(m_axi_awready && port_enable),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_wvalid (m_axi_wvalid_int),
-      .m_axi_wready (m_axi_wready && active_reg),
+      .m_axi_wready (m_axi_wready && port_enable),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid && active_reg),
+      .m_axi_bvalid (m_axi_bvalid && port_enable),
       .m_axi_bready (m_axi_bready_int),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
@@ -411,20 +413,20 @@ module nrv_ldpc_inline_top #(
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
       .m_axi_arvalid(m_axi_arvalid_int),
-      .m_axi_arready(m_axi_arready && active_reg),
+      .m_axi_arready(m_axi_arready && port_enable),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid && active_reg),
+      .m_axi_rvalid (m_axi_rvalid && port_enable),
       .m_axi_rready (m_axi_rready_int)
   );
 
-  assign m_axi_awvalid = m_axi_awvalid_int && active_reg;
-  assign m_axi_wvalid  = m_axi_wvalid_int && active_reg;
-  assign m_axi_bready  = m_axi_bready_int && active_reg;
-  assign m_axi_arvalid = m_axi_arvalid_int && active_reg;
-  assign m_axi_rready  = m_axi_rready_int && active_reg;
+  assign m_axi_awvalid = m_axi_awvalid_int && port_enable;
+  assign m_axi_wvalid  = m_axi_wvalid_int && port_enable;
+  assign m_axi_bready  = m_axi_bready_int && port_enable;
+  assign m_axi_arvalid = m_axi_arvalid_int && port_enable;
+  assign m_axi_rready  = m_axi_rready_int && port_enable;
 
   // Decode path
   nrv_dec_path #(

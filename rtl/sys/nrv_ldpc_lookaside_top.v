@@ -74,8 +74,9 @@ module nrv_ldpc_lookaside_top #(
   localparam LEN_W = `NRV_LEN_W;
   localparam DATA_W = `NRV_AXI_DATA_W;
 
-  // Port gating out of reset
-  reg active_reg;
+  // Port gating in and out of reset
+  reg  active_reg;
+  wire port_enable = active_reg && rst_n;
 
   always @(posedge clk) begin
     if (!rst_n) active_reg <= 1'b0;
@@ -171,18 +172,18 @@ module nrv_ldpc_lookaside_top #(
   ) u_regfile (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_axil_awvalid (s_axil_awvalid && active_reg),
+      .s_axil_awvalid (s_axil_awvalid && port_enable),
       .s_axil_awready (s_axil_awready_int),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awprot  (s_axil_awprot),
-      .s_axil_wvalid  (s_axil_wvalid && active_reg),
+      .s_axil_wvalid  (s_axil_wvalid && port_enable),
       .s_axil_wready  (s_axil_wready_int),
       .s_axil_wdata   (s_axil_wdata),
       .s_axil_wstrb   (s_axil_wstrb),
       .s_axil_bvalid  (s_axil_bvalid_int),
       .s_axil_bready  (s_axil_bready),
       .s_axil_bresp   (s_axil_bresp),
-      .s_axil_arvalid (s_axil_arvalid && active_reg),
+      .s_axil_arvalid (s_axil_arvalid && port_enable),
       .s_axil_arready (s_axil_arready_int),
       .s_axil_araddr  (s_axil_araddr),
       .s_axil_arprot  (s_axil_arprot),
@@ -223,11 +224,11 @@ module nrv_ldpc_lookaside_top #(
       .cmd_status     (32'd0)
   );
 
-  assign s_axil_awready = s_axil_awready_int && active_reg;
-  assign s_axil_wready  = s_axil_wready_int && active_reg;
-  assign s_axil_bvalid  = s_axil_bvalid_int && active_reg;
-  assign s_axil_arready = s_axil_arready_int && active_reg;
-  assign s_axil_rvalid  = s_axil_rvalid_int && active_reg;
+  assign s_axil_awready = s_axil_awready_int && port_enable;
+  assign s_axil_wready  = s_axil_wready_int && port_enable;
+  assign s_axil_bvalid  = s_axil_bvalid_int && port_enable;
+  assign s_axil_arready = s_axil_arready_int && port_enable;
+  assign s_axil_rvalid  = s_axil_rvalid_int && port_enable;
 
   // Descriptor rings
   nrv_job_queue u_job_queue (
@@ -334,15 +335,15 @@ module nrv_ldpc_lookaside_top #(
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot (m_axi_awprot),
       .m_axi_awvalid(m_axi_awvalid_int),
-      .m_axi_awready(m_axi_awready && active_reg),
+      .m_axi_awready(m_axi_awready && port_enable),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_wvalid (m_axi_wvalid_int),
-      .m_axi_wready (m_axi_wready && active_reg),
+      .m_axi_wready (m_axi_wready && port_enable),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid && active_reg),
+      .m_axi_bvalid (m_axi_bvalid && port_enable),
       .m_axi_bready (m_axi_bready_int),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
@@ -352,20 +353,20 @@ module nrv_ldpc_lookaside_top #(
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
       .m_axi_arvalid(m_axi_arvalid_int),
-      .m_axi_arready(m_axi_arready && active_reg),
+      .m_axi_arready(m_axi_arready && port_enable),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid && active_reg),
+      .m_axi_rvalid (m_axi_rvalid && port_enable),
       .m_axi_rready (m_axi_rready_int)
   );
 
-  assign m_axi_awvalid = m_axi_awvalid_int && active_reg;
-  assign m_axi_wvalid  = m_axi_wvalid_int && active_reg;
-  assign m_axi_bready  = m_axi_bready_int && active_reg;
-  assign m_axi_arvalid = m_axi_arvalid_int && active_reg;
-  assign m_axi_rready  = m_axi_rready_int && active_reg;
+  assign m_axi_awvalid = m_axi_awvalid_int && port_enable;
+  assign m_axi_wvalid  = m_axi_wvalid_int && port_enable;
+  assign m_axi_bready  = m_axi_bready_int && port_enable;
+  assign m_axi_arvalid = m_axi_arvalid_int && port_enable;
+  assign m_axi_rready  = m_axi_rready_int && port_enable;
 
   // Encode path
   nrv_enc_path #(

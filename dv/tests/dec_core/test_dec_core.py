@@ -10,7 +10,7 @@ HERE = Path(__file__).parent
 
 
 CORE_CHECKERS = ["rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_dec_core_sva.sv",
-                 "rtl/sva/nrv_dec_input_sva.sv", "rtl/sva/nrv_dec_output_sva.sv"]
+                 "rtl/sva/nrv_dec_input_sva.sv", "rtl/sva/nrv_dec_output_sva.sv", "rtl/sva/nrv_dec_scoreboard_sva.sv"]
 
 
 def core_sources():

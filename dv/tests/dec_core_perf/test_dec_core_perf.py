@@ -21,6 +21,7 @@ SOURCES = [
     "rtl/core/nrv_dec_core.v",
     "rtl/sva/nrv_hs_checker.sv",
     "rtl/sva/nrv_dec_core_sva.sv",
+    "rtl/sva/nrv_dec_scoreboard_sva.sv",
 ]
 
 
