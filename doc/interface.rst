@@ -210,7 +210,7 @@ Port                   Dir    Width  Meaning
 s_axis_soft_tvalid     in     1      soft bits, 64 a beat
 s_axis_soft_tready     out    1
 s_axis_soft_tdata      in     512    soft bit ``i`` of the beat in byte ``i``
-s_axis_soft_tkeep      in     64     ignored, lengths count whole beats
+s_axis_soft_tkeep      in     64     leading bytes valid on the TLAST beat, ignored on others
 s_axis_soft_tlast      in     1      last beat of a TB
 s_axis_soft_tuser      in     16     the command tag of the TB, on every beat
 m_axis_dec_tvalid      out    1      decoded TB bytes, 32 a beat
@@ -376,16 +376,18 @@ the stream, and TLAST marks its last beat.
   dropped up to its TLAST.
 * A TB whose tag is newer completes the oldest command with status sequence
   error and no data, and is then matched against the next command.
-* A TB has the right length when its TLAST is on beat ``ceil(G/64)``. A TB
-  whose TLAST comes earlier is padded with zero LLRs, and one with more beats
-  has them dropped up to TLAST. Both decode and complete with status length
+* A TB has the right length when its TLAST is on beat ``ceil(G/64)`` and the
+  TKEEP of that beat covers soft bit ``G-1``. Bytes past TKEEP on a TLAST beat
+  read as zero LLRs. A TB that ends earlier is padded with zero LLRs, and one
+  with more beats has them dropped up to TLAST. Both decode and complete with status length
   error, unless the job reports another error.
 
 Every command ends with exactly one TLAST beat on ``m_axis_dec``, which
 carries its tag and status. A command with payload sends its A/8 bytes and
-sets TLAST on the last of them. A command without payload (parameter error,
-sequence error, or a HARQ error found before any byte was sent) sends one
-beat with TKEEP all zero. Backpressure on the output stream stalls reassembly,
+sets TLAST on the last of them. A command without payload (parameter error
+or sequence error) sends one beat with TKEEP all zero. A command that fails
+after it started, for example on a HARQ fetch, still sends its A/8 bytes,
+whose content is undefined, and reports its status on the TLAST beat. Backpressure on the output stream stalls reassembly,
 then the cores, then the soft-bit stream.
 
 Reset

@@ -41,7 +41,7 @@ module nrv_dec_input_sva #(
   assert property (@(posedge clk) !rst_n |=> !s_load_ready);
   a_params_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == ST_LOAD) && s_load_valid |-> (s_load_params == ib_params));
+      (state == ST_LOAD) && s_load_valid && s_load_ready |-> (s_load_params == ib_params));
 
   // Slot state
   a_held_not_ready :

@@ -6,7 +6,10 @@ module nrv_fifo_sva #(
 ) (
     input logic          clk,
     input logic          rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bound for completeness of the port list; no property needs it
     input logic          s_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic          s_ready,
     input logic          m_valid,
     input logic          m_ready,

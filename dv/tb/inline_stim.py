@@ -1,0 +1,123 @@
+"""Inline commands, soft bits and expected outputs"""
+import numpy as np
+
+from nrv_model import job, params
+
+LANES = 64
+ST_OK = 0
+ST_PARAM_ERR = 1
+ST_DMA_RD_ERR = 2
+ST_LEN_ERR = 6
+ST_SEQ_ERR = 7
+PH_HARQ_RD = 3
+
+# A bad command whose TB never comes may end either way, because a newer TB can reach it before its check
+ST_BAD_WITHOUT_TB = (ST_PARAM_ERR, ST_SEQ_ERR)
+
+CHECKED_FIELDS = ("tb_crc_ok", "phase", "C", "fail_count", "iter_min", "iter_max")
+
+
+def command(tag, A, G, **fields):
+    """Decode command with the usual defaults; fields override any descriptor field."""
+    desc = job.descriptor(tag=tag & 0xFFFF, opcode=job.OP_DECODE, A=A, G=G, Qm=2, NL=1, max_iter=8, et_en=1,
+                          offset=1, new_data=1)
+    desc.update(fields)
+    desc["tag"] &= 0xFFFF
+    return desc
+
+
+def command_word(desc):
+    return job.pack_descriptor(desc)
+
+
+def derive(desc):
+    return params.derive(desc, LANES, job.OP_DECODE)
+
+
+def harq_stride(desc):
+    return params.harq_stride(derive(desc)["NCB"])
+
+
+def transmit(desc, rng, amplitude=24.0, sigma=8.0, tb=None):
+    """TB bytes and the G soft bytes received for them over a Gaussian channel."""
+    if tb is None:
+        tb = rng.integers(0, 256, desc["A"] // 8, dtype=np.uint8).tobytes()
+    encoded = job.encode_job(dict(desc, opcode=job.OP_ENCODE), tb, lanes=LANES)
+    assert encoded["record"]["status"] == ST_OK, f"encode of tag {desc['tag']} refused"
+    coded = np.asarray(encoded["coded"], dtype=np.int64)
+    llr = amplitude * (1 - 2 * coded) + sigma * rng.standard_normal(len(coded))
+    soft = np.clip(np.rint(llr), -128, 127).astype(np.int8)
+    return tb, soft.tobytes()
+
+
+def expect_decode(desc, soft, harq=None, status=ST_OK):
+    """Model output of one command decoded from exactly G soft bytes."""
+    assert len(soft) == desc["G"]
+    result = job.decode_job(desc, np.frombuffer(bytes(soft), dtype=np.uint8), harq, lanes=LANES)
+    record = result["record"]
+    if record["status"] != ST_OK:
+        return expect_empty(desc["tag"], record["status"], C=0)
+    fields = {name: record[name] for name in CHECKED_FIELDS}
+    return {"tag": desc["tag"], "status": status, "payload": result["output"], "fields": fields,
+            "harq": result["harq"], "tbp": result["tbp"]}
+
+
+def expect_empty(tag, status, **fields):
+    """Output of a command that ends with one beat without payload."""
+    return {"tag": tag & 0xFFFF, "status": status, "payload": None, "fields": fields, "harq": {}}
+
+
+def expect_failed(tag, status, length, **fields):
+    """Output of a command that failed after it started: its payload length is kept, its bytes are undefined."""
+    return {"tag": tag & 0xFFFF, "status": status, "payload": ("undefined", length), "fields": fields, "harq": {}}
+
+
+def padded(soft, count, length):
+    """First count soft bytes followed by zero LLRs up to length."""
+    return bytes(soft[:count]) + bytes(length - count)
+
+
+def _mismatches(name, want, got):
+    problems = []
+    allowed = want["status"] if isinstance(want["status"], tuple) else (want["status"],)
+    if got["status"] not in allowed:
+        problems.append(f"{name}: status {got['status']}, expected {' or '.join(map(str, allowed))}")
+    if want["payload"] is None:
+        if not got["empty"] or got["beats"] != 1:
+            problems.append(f"{name}: {got['beats']} beats and {len(got['payload'])} bytes, expected one beat with "
+                            "TKEEP zero")
+    elif isinstance(want["payload"], tuple):
+        if len(got["payload"]) != want["payload"][1]:
+            problems.append(f"{name}: payload of {len(got['payload'])} bytes, expected {want['payload'][1]}")
+    elif got["payload"] != want["payload"]:
+        length = min(len(got["payload"]), len(want["payload"]))
+        first = next((i for i in range(length) if got["payload"][i] != want["payload"][i]), length)
+        problems.append(f"{name}: payload of {len(got['payload'])} bytes differs from the model's "
+                        f"{len(want['payload'])} from byte {first}")
+    for field, value in want["fields"].items():
+        if got[field] != value:
+            problems.append(f"{name}: {field} {got[field]}, expected {value}")
+    return problems
+
+
+def either(*choices):
+    """Expectation met by any one of several outcomes."""
+    return {"tag": choices[0]["tag"], "choices": choices}
+
+
+def compare(expected, seen, log=None):
+    """Mismatches between the expected and seen outputs, in command order."""
+    problems = []
+    if len(seen) != len(expected):
+        problems.append(f"{len(seen)} TLAST beats for {len(expected)} commands")
+    for index, (want, got) in enumerate(zip(expected, seen)):
+        name = f"command {index} (tag {want['tag']})"
+        if got["tag"] != want["tag"]:
+            problems.append(f"{name}: TLAST beat carries tag {got['tag']}")
+            continue
+        found = [_mismatches(name, choice, got) for choice in want.get("choices", [want])]
+        found = min(found, key=len)
+        if log and not found:
+            log.info("checked tag %d: status %d, %d bytes", want["tag"], got["status"], len(got["payload"]))
+        problems += found
+    return problems

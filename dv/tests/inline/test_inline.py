@@ -1,0 +1,41 @@
+"""Inline top tests"""
+import sys
+from pathlib import Path
+
+# Put the testbench and the model on sys.path, which the runner hands to the simulator
+DV = Path(__file__).resolve().parents[2]
+sys.path[:0] = [str(DV), str(DV / "model")]
+from nrv_sim import run  # noqa: E402
+
+HERE = Path(__file__).parent
+
+
+def run_inline(module, lanes=64):
+    name = "inline" if lanes == 64 else f"inline_lanes{lanes}"
+    run(name, "nrv_ldpc_inline_top", module, filelists=["rtl/inline.f", "rtl/sva.f"],
+        parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE)
+
+
+def test_inline_decode():
+    run_inline("inline_decode")
+
+
+def test_inline_errors():
+    run_inline("inline_errors")
+
+
+def test_inline_harq():
+    run_inline("inline_harq")
+
+
+def test_inline_reset():
+    run_inline("inline_reset")
+
+
+def test_inline_order():
+    run_inline("inline_order")
+
+
+# Several code blocks need Zc of 208 or more, which only a full-width build decodes
+def test_inline_multi_block():
+    run_inline("inline_multi", lanes=384)
