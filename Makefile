@@ -37,7 +37,7 @@ lint-%:
 
 # Self-checking unit and top-level tests
 test:
-	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist load -rfE dv/tests
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadfile -rfE dv/tests
 
 # Yosys reads each build and rejects latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(BUILDS))

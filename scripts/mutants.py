@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants (deliberate test bugs applied to copies of the tree)."""
 import argparse
+import hashlib
 import os
 import re
 import shutil
@@ -73,7 +74,12 @@ def shuf(items, seed):
     """Order items with coreutils shuf and a fixed random source."""
     source = WORK / f"seed-{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((str(seed) * 4096).encode())
+    block = hashlib.sha256(str(seed).encode()).digest()
+    stream = bytearray()
+    while len(stream) < 65536:
+        stream += block
+        block = hashlib.sha256(block).digest()
+    source.write_bytes(bytes(stream))
     data = "\n".join(str(index) for index in range(len(items))) + "\n"
     result = subprocess.run(["shuf", f"--random-source={source}"], input=data, capture_output=True,
                             text=True, check=True)
@@ -88,7 +94,7 @@ def draw(count, seed):
     pools = {}
     for unit, (files, test) in units.items():
         lines = [(unit, path, number, text, test) for path in files for number, text in candidates(path)]
-        pools[unit] = shuf(lines, seed)
+        pools[unit] = shuf(lines, f"{seed}-{unit}")
     added, want_control = [], count // 2
     names = list(units)
     index = 0
