@@ -1,0 +1,450 @@
+"""Lookaside top environment"""
+import logging
+import random
+
+import cocotb
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_sequence, uvm_sequencer,
+                   uvm_subscriber)
+
+from nrv_model import job as model_job
+from nrv_model import params as model_params
+from tb.axi_mem import BEAT, OKAY, AxiMemoryAgent, AxiMemoryConfig
+from tb.top_jobs import IDENTITY_FIELDS, OP_DECODE, ST_OK, ST_PARAM_ERR, HarqPredictor, predict_encode
+
+# Register map
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_CAPS = 0x008
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_STAT_JOBS = 0x020
+REG_STAT_ERRORS = 0x030
+RING_DESC_LO = 0x00
+RING_DESC_HI = 0x04
+RING_SIZE = 0x08
+RING_HEAD = 0x0C
+RING_TAIL = 0x10
+RING_CPL_LO = 0x14
+RING_CPL_HI = 0x18
+RING_CPL_HEAD = 0x1C
+RING_CPL_TAIL = 0x20
+RING_CTRL = 0x24
+RING_STATUS = 0x28
+RING_ERR_SLOT = 0x2C
+RING_ERR_INFO = 0x30
+CTRL_ENABLE = 1 << 0
+CTRL_ENCODE = 1 << 1
+CTRL_ABORT = 1 << 8
+CTRL_FLUSH = 1 << 9
+STATE_IDLE, STATE_RUNNING, STATE_STOPPED, STATE_ERROR = 0, 1, 2, 3
+ID_VALUE = 0x4E52564C
+MEMORY_FILL = 0xA5
+GUARD = 64
+
+
+def ring_register(ring, offset):
+    return 0x100 + 0x40 * ring + offset
+
+
+def pause_generator(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+class RegisterAgent(uvm_component):
+    """AXI4-Lite master on the register port."""
+
+    def __init__(self, name, parent, dut, clk, rng, prefix="s_axil"):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.clk = clk
+        self.rng = rng
+        self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, prefix), clk, dut.rst_n, reset_active_level=False)
+        self.master.write_if.log.setLevel(logging.WARNING)
+        self.master.read_if.log.setLevel(logging.WARNING)
+
+    def set_backpressure(self, probability):
+        channels = (self.master.write_if.aw_channel, self.master.write_if.w_channel,
+                    self.master.write_if.b_channel, self.master.read_if.ar_channel, self.master.read_if.r_channel)
+        for channel in channels:
+            channel.set_pause_generator(pause_generator(self.rng, probability) if probability else None)
+
+    async def read(self, address):
+        response = await self.master.read(address, 4)
+        return int.from_bytes(response.data, "little")
+
+    async def write(self, address, value):
+        await self.master.write(address, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
+
+
+class MemoryAgent(uvm_component):
+    """AXI4 memory on the manager port, with a simple bump allocator."""
+
+    def __init__(self, name, parent, dut, clk, rng, prefix="m_axi_", base=0x1_0000_0000):
+        super().__init__(name, parent)
+        self.model = AxiMemoryAgent(dut, clk, prefix=prefix, rng=rng, config=AxiMemoryConfig())
+        self.memory = self.model.memory
+        self.memory.fill = MEMORY_FILL
+        self.rng = rng
+        self.next_free = base
+
+    def allocate(self, length, align=64, offset=0):
+        """Reserve length bytes at the given alignment plus offset, with unused guard bytes on both sides."""
+        start = -(-(self.next_free + GUARD) // align) * align + offset
+        self.next_free = start + length + GUARD
+        return start
+
+    def set_traffic(self, read_latency=(1, 1), write_latency=(1, 1), ready=1.0):
+        config = self.model.config
+        config.read_latency = read_latency
+        config.write_latency = write_latency
+        config.aw_ready = config.w_ready = config.ar_ready = ready
+        config.r_valid = config.b_valid = ready
+
+
+class JobSequence(uvm_sequence):
+    """Posts a list of jobs in order."""
+
+    def __init__(self, name, items):
+        super().__init__(name)
+        self.items = items
+
+    async def body(self):
+        for item in self.items:
+            await self.start_item(item)
+            await self.finish_item(item)
+
+
+class Ring:
+    def __init__(self, number, size_log2, desc_base, cpl_base, encode):
+        self.number = number
+        self.size = 1 << size_log2
+        self.size_log2 = size_log2
+        self.desc_base = desc_base
+        self.cpl_base = cpl_base
+        self.encode = encode
+        self.head = 0
+        self.cpl_tail = 0
+        self.items = {}
+
+    def desc_address(self, index):
+        return self.desc_base + 64 * (index % self.size)
+
+    def cpl_address(self, index):
+        return self.cpl_base + 64 * (index % self.size)
+
+
+class RingDriver(uvm_driver):
+    """Writes descriptors into their rings, advances HEAD and collects completion records."""
+
+    def __init__(self, name, parent, env):
+        super().__init__(name, parent)
+        self.env = env
+        self.record_port = uvm_analysis_port("record_port", self)
+        self.changed = Event()
+        self.error_irqs = set()
+        self.service_task = None
+
+    async def run_phase(self):
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            await self.post(item)
+            self.seq_item_port.item_done()
+
+    async def post(self, item):
+        env = self.env
+        ring = env.rings[item.ring]
+        while ring.head - ring.cpl_tail >= ring.size:
+            await self.wait_change()
+        item.index = ring.head & 0xFFFF
+        ring.items[item.index] = item
+        env.scoreboard.expect(item)
+
+        # Write the buffers and the descriptor, then advance HEAD
+        for address, data in item.harq_init.items():
+            env.memory.memory.write(address, data)
+        env.memory.memory.write(ring.desc_address(item.index),
+                                model_job.to_bytes(model_job.pack_descriptor(item.desc)))
+        ring.head += 1
+        await env.registers.write(ring_register(ring.number, RING_HEAD), ring.head & 0xFFFF)
+        env.logger.info("posted %s", item)
+
+    async def wait_change(self):
+        self.changed.clear()
+        await self.changed.wait()
+
+    def start_service(self):
+        self.service_task = cocotb.start_soon(self.service())
+
+    def stop_service(self):
+        if self.service_task is not None:
+            self.service_task.cancel()
+            self.service_task = None
+
+    async def service(self):
+        """Wait for the interrupt, or poll now and then, and hand every new record to the scoreboard."""
+        env = self.env
+        irq = env.dut.irq
+        while True:
+            if not irq.value:
+                await First(RisingEdge(irq), Timer(4000, "ns"))
+            # Clear the status before reading CPL_HEAD, so that a record landing in between raises it again
+            status = await env.registers.read(REG_IRQ_STATUS)
+            if status:
+                await env.registers.write(REG_IRQ_STATUS, status)
+            self.error_irqs |= {ring for ring in range(8) if status >> (8 + ring) & 1}
+
+            # Collect new records and free their slots
+            for ring in env.rings.values():
+                cpl_head = await env.registers.read(ring_register(ring.number, RING_CPL_HEAD)) & 0xFFFF
+                while ring.cpl_tail & 0xFFFF != cpl_head:
+                    index = ring.cpl_tail & 0xFFFF
+                    raw = env.memory.memory.read(ring.cpl_address(index), 64)
+                    self.record_port.write((ring.number, index, raw))
+                    ring.cpl_tail += 1
+                if ring.items:
+                    await env.registers.write(ring_register(ring.number, RING_CPL_TAIL), ring.cpl_tail & 0xFFFF)
+            self.changed.set()
+            await RisingEdge(env.clk)
+
+
+class Scoreboard(uvm_subscriber):
+    """Checks every record write and the buffers of its job at the moment the record lands."""
+
+    def __init__(self, name, parent, env):
+        super().__init__(name, parent)
+        self.env = env
+        self.expected = {}
+        self.last_index = {}
+        self.failures = []
+        self.done = Event()
+        self.records = []
+        self.out_bytes = {}
+
+    def fail(self, message):
+        self.failures.append(message)
+        self.logger.error(message)
+
+    def reset(self):
+        """Drop every job in flight, as a reset of the block does."""
+        for key, item in list(self.expected.items()):
+            if not item.completed:
+                del self.expected[key]
+        self.last_index.clear()
+
+    def expect(self, item):
+        key = (item.ring, item.index)
+        item.completed = 0
+        item.result = None
+        item.expected["record"].update(ring=item.ring, desc_index=item.index)
+        self.expected[key] = item
+        self.out_bytes[key] = 0
+        self.done.clear()
+
+    def pending(self, items=None):
+        items = self.expected.values() if items is None else items
+        return [item for item in items if not item.completed]
+
+    async def wait_all(self, items=None):
+        while self.pending(items):
+            self.done.clear()
+            await self.done.wait()
+
+    # Record writes seen on the memory port
+    def memory_write(self, burst, cycle):
+        env = self.env
+        for ring in env.rings.values():
+            low = ring.cpl_base
+            if low <= burst["addr"] < low + 64 * ring.size:
+                if burst["resp"] == OKAY:
+                    self.record_written(ring, (burst["addr"] - low) // 64, burst["data"][0][0], cycle)
+                return
+        self.count_output(burst)
+
+    def count_output(self, burst):
+        if burst["resp"] != OKAY:
+            return
+        start = burst["addr"]
+        stop = start + BEAT * burst["beats"]
+        for key, item in self.expected.items():
+            if item.completed or not item.out_length:
+                continue
+            low = item.desc["out_addr"]
+            high = low + item.out_length
+            if stop <= low or high <= start:
+                continue
+            for beat, (_, strobe) in enumerate(burst["data"]):
+                base = start + beat * BEAT
+                for lane in range(BEAT):
+                    if strobe >> lane & 1 and low <= base + lane < high:
+                        self.out_bytes[key] += 1
+
+    def record_written(self, ring, slot, word, cycle):
+        fields = model_job.unpack_record(word)
+        index = fields["desc_index"]
+        key = (ring.number, index)
+        item = self.expected.get(key)
+        if item is None:
+            self.fail(f"ring {ring.number}: record for index {index} that was never posted")
+            return
+        if index % ring.size != slot:
+            self.fail(f"{item}: record written to slot {slot}")
+        previous = self.last_index.get(ring.number)
+        if previous is not None and index != (previous + 1) & 0xFFFF:
+            self.fail(f"{item}: record follows index {previous} on its ring")
+        self.last_index[ring.number] = index
+        item.completed += 1
+        if item.completed > 1:
+            self.fail(f"{item}: completed {item.completed} times")
+        item.result = fields
+        item.result_cycle = cycle
+        self.records.append((cycle, item))
+        self.check(item, fields)
+        self.env.logger.info("record %s status %d at cycle %d", item, fields["status"], cycle)
+        self.done.set()
+
+    def check(self, item, fields):
+        status = fields["status"]
+        expected = item.expected["record"]
+        if status not in item.allowed:
+            self.fail(f"{item}: status {status}, expected one of {sorted(item.allowed)} "
+                      f"(phase {fields['phase']})")
+            return
+        if status in (ST_OK, ST_PARAM_ERR) and expected["status"] == status:
+            for name, value in expected.items():
+                if fields[name] != value:
+                    self.fail(f"{item}: record {name} is {fields[name]:#x}, model {value:#x}")
+            if status == ST_OK:
+                self.check_buffers(item)
+            return
+        for name in IDENTITY_FIELDS:
+            value = status if name == "status" else expected[name]
+            if fields[name] != value:
+                self.fail(f"{item}: record {name} is {fields[name]:#x}, expected {value:#x}")
+        if item.allowed[status] != fields["phase"]:
+            self.fail(f"{item}: phase {fields['phase']}, expected {item.allowed[status]}")
+
+    def check_buffers(self, item):
+        memory = self.env.memory.memory
+        desc = item.desc
+        key = (item.ring, item.index)
+        output = memory.read(desc["out_addr"], item.out_length)
+        if output != item.expected["output"]:
+            wrong = sum(a != b for a, b in zip(output, item.expected["output"]))
+            self.fail(f"{item}: output differs from the model in {wrong} of {item.out_length} bytes")
+        if self.out_bytes[key] != item.out_length:
+            self.fail(f"{item}: {self.out_bytes[key]} output bytes written for {item.out_length}")
+        guard = memory.read(desc["out_addr"] + item.out_length, GUARD) + memory.read(desc["out_addr"] - GUARD, GUARD)
+        if guard != bytes([MEMORY_FILL]) * (2 * GUARD):
+            self.fail(f"{item}: bytes next to the output buffer were written")
+        if item.opcode == OP_DECODE and desc["harq_en"]:
+            tbp = item.tbp
+            stride = -(-tbp["NCB"] // 64) * 64
+            for r, data in item.expected["harq"].items():
+                held = memory.read(desc["harq_addr"] + r * stride, tbp["NCB"])
+                if held != data:
+                    wrong = sum(a != b for a, b in zip(held, data))
+                    self.fail(f"{item}: HARQ buffer {r} differs from the model in {wrong} of {tbp['NCB']} bytes")
+
+    # Records read back by the ring driver
+    def write(self, record):
+        ring, index, raw = record
+        item = self.expected.get((ring, index))
+        fields = model_job.unpack_record(int.from_bytes(raw, "little"))
+        if item is None or item.result is None:
+            self.fail(f"ring {ring}: CPL_HEAD covers index {index} before its record was written")
+        elif fields != item.result:
+            self.fail(f"{item}: record in memory changed after it was written")
+
+    def final_check(self):
+        for item in self.pending():
+            self.fail(f"{item}: never completed")
+        violations = self.env.memory.model.violations
+        for violation in violations:
+            self.fail(f"AXI rule broken: {violation}")
+        assert not self.failures, f"{len(self.failures)} scoreboard failures, first: {self.failures[0]}"
+
+
+class TopEnv(uvm_env):
+    """Register, memory and ring agents with the scoreboard for nrv_ldpc_lookaside_top."""
+
+    def __init__(self, name, parent, dut, clk, lanes, seed):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.clk = clk
+        self.lanes = lanes
+        self.rng = random.Random(seed)
+        self.rings = {}
+
+    def build_phase(self):
+        self.registers = RegisterAgent("registers", self, self.dut, self.clk, random.Random(self.rng.random()))
+        self.memory = MemoryAgent("memory", self, self.dut, self.clk, random.Random(self.rng.random()))
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = RingDriver("driver", self, self)
+        self.scoreboard = Scoreboard("scoreboard", self, self)
+        self.predictor = HarqPredictor(self.lanes, random.Random(self.rng.random()))
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+        self.driver.record_port.connect(self.scoreboard.analysis_export)
+        self.memory.model.write_listeners.append(self.scoreboard.memory_write)
+
+    async def configure_ring(self, number, encode=False, size_log2=3, priority=0):
+        ring = self.rings.get(number)
+        if ring is None:
+            desc_base = self.memory.allocate(64 << size_log2, align=4096)
+            cpl_base = self.memory.allocate(64 << size_log2, align=4096)
+            ring = Ring(number, size_log2, desc_base, cpl_base, encode)
+            self.rings[number] = ring
+        write = self.registers.write
+        await write(ring_register(number, RING_DESC_LO), ring.desc_base & 0xFFFFFFFF)
+        await write(ring_register(number, RING_DESC_HI), ring.desc_base >> 32)
+        await write(ring_register(number, RING_CPL_LO), ring.cpl_base & 0xFFFFFFFF)
+        await write(ring_register(number, RING_CPL_HI), ring.cpl_base >> 32)
+        await write(ring_register(number, RING_SIZE), size_log2)
+        await self.enable_ring(number, priority)
+        enabled = await self.registers.read(REG_IRQ_ENABLE)
+        await write(REG_IRQ_ENABLE, enabled | (0x101 << number))
+        return ring
+
+    async def enable_ring(self, number, priority=0):
+        ring = self.rings[number]
+        ctrl = CTRL_ENABLE | (CTRL_ENCODE if ring.encode else 0) | (priority << 4)
+        await self.registers.write(ring_register(number, RING_CTRL), ctrl)
+
+    async def ring_status(self, number):
+        return await self.registers.read(ring_register(number, RING_STATUS))
+
+    def place_decode(self, item, ring, unaligned=True):
+        """Allocate the buffers of a decode job and work out what it must produce."""
+        item.ring = ring
+        desc = item.desc
+        rng = self.rng
+        desc["in_addr"] = self.memory.allocate(len(item.data), offset=rng.randrange(64) if unaligned else 0)
+        self.memory.memory.write(desc["in_addr"], item.data)
+        desc["out_addr"] = self.memory.allocate(max(desc["A"] // 8, 1),
+                                                offset=rng.randrange(64) if unaligned else 0)
+        tbp = model_params.derive(desc, self.lanes, OP_DECODE)
+        if desc["harq_en"] and not desc.get("harq_addr") and not tbp["ERR"]:
+            desc["harq_addr"] = self.memory.allocate(tbp["C"] * model_params.harq_stride(tbp["NCB"]))
+        self.predictor.predict_decode(item)
+        return item
+
+    def place_encode(self, item, ring, unaligned=True):
+        item.ring = ring
+        desc = item.desc
+        rng = self.rng
+        desc["in_addr"] = self.memory.allocate(len(item.data), offset=rng.randrange(64) if unaligned else 0)
+        self.memory.memory.write(desc["in_addr"], item.data)
+        desc["out_addr"] = self.memory.allocate(-(-desc["G"] // 8), offset=rng.randrange(64) if unaligned else 0)
+        predict_encode(item, self.lanes)
+        return item
+
+    async def run_jobs(self, items):
+        await JobSequence("jobs", items).start(self.sequencer)
+
+    async def settle(self, items=None):
+        await self.scoreboard.wait_all(items)
+        await FallingEdge(self.clk)

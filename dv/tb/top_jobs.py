@@ -1,0 +1,162 @@
+"""Job stimulus and expected results"""
+import sys
+
+import numpy as np
+from pyuvm import uvm_sequence_item
+
+from nrv_model import job as model_job
+from nrv_model import params as model_params
+from nrv_model.graph import set_index
+
+OP_DECODE = model_job.OP_DECODE
+OP_ENCODE = model_job.OP_ENCODE
+ST_OK, ST_PARAM_ERR, ST_RD_ERR, ST_WR_ERR, ST_ABORTED, ST_FLUSHED = 0, 1, 2, 3, 4, 5
+PH_SOFT_RD, PH_HARQ_RD, PH_HARQ_WR, PH_TB_RD, PH_OUT_WR = 2, 3, 4, 5, 6
+MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
+IDENTITY_FIELDS = ("tag", "opcode", "ring", "status", "desc_index", "cookie")
+
+
+class JobItem(uvm_sequence_item):
+    """One descriptor with its buffers and the outcomes the scoreboard accepts."""
+
+    def __init__(self, name, desc, data=b""):
+        super().__init__(name)
+        self.desc = desc
+        self.data = data
+        self.ring = None
+        self.index = None
+        self.expected = None
+        self.allowed = {ST_OK: 0}
+        self.harq_in = {}
+        self.harq_init = {}
+        self.tbp = None
+        self.out_length = 0
+        self.completed = 0
+        self.result = None
+
+    @property
+    def opcode(self):
+        return self.desc["opcode"]
+
+    def __str__(self):
+        return f"{self.get_name()} ring {self.ring} index {self.index} tag {self.desc['tag']:#06x}"
+
+
+def decode_descriptor(tag, bg2, a, g, qm=2, nl=1, rv=0, max_iter=8, et_en=1, shift=1, offset=1, harq_en=0,
+                      new_data=1, pool_en=0, iter_cap=0, lbrm_en=0, tbs_lbrm=0, harq_addr=0):
+    return model_job.descriptor(tag=tag, opcode=OP_DECODE, bg2=bg2, A=a, G=g, Qm=qm, NL=nl, rv=rv,
+                                max_iter=max_iter, et_en=et_en, shift=shift, offset=offset, harq_en=harq_en,
+                                new_data=new_data, pool_en=pool_en, iter_cap=iter_cap, lbrm_en=lbrm_en,
+                                tbs_lbrm=tbs_lbrm, harq_addr=harq_addr, cookie=(0xC0DE << 48) | tag)
+
+
+def encode_descriptor(tag, bg2, a, g, qm=2, nl=1, rv=0, lbrm_en=0, tbs_lbrm=0):
+    return model_job.descriptor(tag=tag, opcode=OP_ENCODE, bg2=bg2, A=a, G=g, Qm=qm, NL=nl, rv=rv,
+                                lbrm_en=lbrm_en, tbs_lbrm=tbs_lbrm, cookie=(0xE0C0 << 48) | tag)
+
+
+def coded_bits(desc, tb_bytes, lanes):
+    """Rate-matched bits of a TB from the model's encode chain."""
+    encode = dict(desc, opcode=OP_ENCODE)
+    result = model_job.encode_job(encode, tb_bytes, lanes=lanes)
+    assert not result["tbp"]["ERR"], result["tbp"]["error"]
+    return np.asarray(result["coded"], dtype=np.uint8)
+
+
+def noisy_llrs(rng, bits, amplitude=24.0, sigma=12.0):
+    """8-bit soft bits of BPSK or QPSK symbols with Gaussian noise, positive for a zero bit."""
+    noise = np.array([rng.gauss(0.0, sigma) for _ in range(len(bits))])
+    values = np.rint(amplitude * (1 - 2 * bits.astype(np.float64)) + noise)
+    return np.clip(values, -128, 127).astype(np.int8).tobytes()
+
+
+def py3gpp_encode(desc, tb_bytes):
+    """Packed coded bits of a TB from py3gpp's CRC, segmentation, LDPC encoding and rate matching."""
+    from py3gpp import nrCodeBlockSegmentLDPC, nrCRCEncode, nrLDPCEncode, nrRateMatchLDPC
+
+    a = desc["A"]
+    bits = np.unpackbits(np.frombuffer(tb_bytes, dtype=np.uint8))[:a].astype(int)
+    with_crc = nrCRCEncode(bits, "24A" if a > 3824 else "16")[:, 0]
+    bgn = 2 if desc["bg2"] else 1
+    blocks = nrCodeBlockSegmentLDPC(with_crc, bgn)
+    zc = blocks.shape[0] // (10 if desc["bg2"] else 22)
+    if desc["bg2"] and zc <= 64:
+        # Drive py3gpp's encoder core directly with the set of Zc, because its BG2 wrapper picks
+        # the wrong set index for small lifting sizes
+        module = sys.modules["py3gpp.nrLDPCEncode"]
+        matrix = module._load_basegraph(set_index(zc), 2)
+        hm_a, hm_b_inv, hm_c1, hm_c2 = module._gen_submat(matrix, 10, zc, 2)
+        words = []
+        for column in blocks.T:
+            clean = np.where(column < 0, 0, column)
+            word = np.array(module._encode(clean, hm_a, hm_b_inv, hm_c1, hm_c2)[2 * zc:], dtype=int)
+            systematic = word[:len(column) - 2 * zc]
+            systematic[column[2 * zc:] < 0] = -1
+            words.append(word)
+        coded = np.array(words).T
+    else:
+        coded = nrLDPCEncode(blocks, bgn)
+    out = nrRateMatchLDPC(coded, desc["G"], desc["rv"], MODULATION[desc["Qm"]], desc["NL"])
+    return np.packbits(np.array(out, dtype=np.uint8)).tobytes()
+
+
+class HarqPredictor:
+    """Model state of every HARQ buffer, advanced in the order the decode path takes the jobs."""
+
+    def __init__(self, lanes, rng):
+        self.lanes = lanes
+        self.rng = rng
+        self.buffers = {}
+
+    def predict_decode(self, item):
+        desc = item.desc
+        tbp = model_params.derive(desc, self.lanes, OP_DECODE)
+        harq = {}
+        item.harq_init = {}
+        if not tbp["ERR"] and desc["harq_en"]:
+            stride = model_params.harq_stride(tbp["NCB"])
+            for r in range(tbp["C"]):
+                address = desc["harq_addr"] + r * stride
+                held = self.buffers.get(address)
+                if held is not None and not desc["new_data"]:
+                    assert held is not False, f"{item}: HARQ buffer {address:#x} is undefined after a failed job"
+                    harq[r] = held
+                elif not desc["new_data"]:
+                    # Start an unknown buffer from random combined LLRs, written before the job is posted
+                    held = bytes((self.rng.randint(-127, 127) & 0xFF) for _ in range(tbp["NCB"]))
+                    harq[r] = held
+                    item.harq_init[address] = held
+        item.harq_in = harq
+        result = model_job.decode_job(desc, np.frombuffer(item.data, dtype=np.uint8), harq, lanes=self.lanes)
+        item.out_length = desc["A"] // 8 if not tbp["ERR"] else 0
+        item.expected = result
+        item.tbp = tbp
+        if ST_OK in item.allowed and len(item.allowed) == 1:
+            self.commit(item)
+        else:
+            self.forget(item)
+        return result
+
+    def commit(self, item):
+        tbp = item.tbp
+        if tbp["ERR"] or not item.desc["harq_en"]:
+            return
+        stride = model_params.harq_stride(tbp["NCB"])
+        for r, data in item.expected["harq"].items():
+            self.buffers[item.desc["harq_addr"] + r * stride] = data
+
+    def forget(self, item):
+        tbp = item.tbp
+        if tbp["ERR"] or not item.desc["harq_en"]:
+            return
+        stride = model_params.harq_stride(tbp["NCB"])
+        for r in range(tbp["C"]):
+            self.buffers[item.desc["harq_addr"] + r * stride] = False
+
+
+def predict_encode(item, lanes):
+    result = model_job.encode_job(item.desc, item.data, lanes=lanes)
+    item.expected = result
+    item.tbp = result["tbp"]
+    item.out_length = 0 if result["tbp"]["ERR"] else -(-item.desc["G"] // 8)
+    return result

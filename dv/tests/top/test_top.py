@@ -1,0 +1,23 @@
+"""Lookaside top-level tests"""
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+from nrv_sim import run  # noqa: E402
+
+HERE = Path(__file__).parent
+FILELISTS = ["rtl/lookaside.f", "rtl/sva.f"]
+TOP = "nrv_ldpc_lookaside_top"
+
+
+def build(name, lanes, module):
+    run(name, TOP, module, filelists=FILELISTS, parameters={"LANES": lanes}, defines={"NRV_LANES": lanes},
+        test_dir=HERE)
+
+
+def test_top_lanes64():
+    build("top64", 64, "top_tests")
+
+
+def test_top_lanes384():
+    build("top384", 384, "top_wide_tests")
