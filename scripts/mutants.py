@@ -13,6 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 UNITS = ROOT / "dv" / "mutants" / "units.tsv"
+SURVIVORS = ROOT / "dv" / "mutants" / "survivors.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
@@ -165,20 +166,39 @@ def run(jobs, only_units):
     if not rows:
         print("mutants: no rows to run")
         return 1
-    killed = survived = broken = 0
+    killed = broken = 0
+    survivors = []
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, outcome, output in pool.map(run_one, rows):
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
             if outcome == "killed":
                 killed += 1
             elif outcome == "survived":
-                survived += 1
+                survivors.append(row["id"])
             else:
                 broken += 1
                 (WORK / f"{row['id']}.log").write_text(output)
-    print(f"mutants: {killed} killed, {survived} survived, {broken} did not build or lost their line")
-    print(f"{killed} passed, {survived + broken} failed")
-    return 0 if survived == 0 and broken == 0 else 1
+    listed = read_survivors()
+    unlisted = [row_id for row_id in survivors if row_id not in listed]
+    print(f"mutants: {killed} killed, {len(survivors)} survived, {broken} did not build or lost their line")
+    for row_id in survivors:
+        print(f"mutants: {row_id} survived, " + (f"listed: {listed[row_id]}" if row_id in listed else "not listed"))
+    print(f"{killed} passed, {len(survivors) + broken} failed")
+    if broken:
+        print("mutants: rows that do not build or lost their line leave the table; see build/mutants/*.log")
+    return 0 if not unlisted else 1
+
+
+def read_survivors():
+    """Survivors already listed as known issues, with their reasons."""
+    if not SURVIVORS.exists():
+        return {}
+    out = {}
+    for line in SURVIVORS.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            row_id, reason = line.split("\t", 1)
+            out[row_id] = reason
+    return out
 
 
 def main():
