@@ -14,9 +14,12 @@ TOP_core := nrv_dec_core
 export TMPDIR := /tmp
 export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 
-.PHONY: all lint test elab fer fer-short synth pnr formal mutants coverage clean gen
+.PHONY: all ci lint test elab fer synth pnr formal mutants coverage clean gen
 
 all: lint test elab
+
+# Everything the per-landing CI runs
+ci: lint test elab formal mutants
 
 # Generated constant tables
 gen:
@@ -53,9 +56,13 @@ elab-%:
 fer:
 	$(PYTHON) dv/fer.py
 
+# SymbiYosys proofs at small sizes
 formal:
-	@set -e; for job in formal/*.sby; do echo "formal: $$job"; sby -f -d build/formal/$$(basename $$job .sby) $$job; done
+	@set -e; mkdir -p build/formal; for job in formal/*.sby; do \
+	  echo "formal: $$job"; sby -f -d build/formal/$$(basename $$job .sby) $$job; done
+	@echo "formal: passed"
 
+# One-line RTL faults of the units whose own tests pass
 mutants:
 	$(PYTHON) scripts/mutants.py run
 

@@ -25,13 +25,13 @@ that covers it.
      - high
      - The soft-buffer pipeline forwards its adder output to a following
        update of the same word.
-     - TESTS-ROW-1
+     - ``rx_front`` case repetition_same_positions (both configurations, against the model and py3gpp)
    * - 2
      - A gather run that crosses the filler gap or the Ncb wrap (rv3,
        k0 = 301, Ncb = 350) needs two words of one soft-buffer bank at once.
      - high
      - Gather registers flush early at the filler gap and at the wrap.
-     - TESTS-ROW-2
+     - ``rx_front`` case fillers_and_wrap, ``top`` case HarqRetransmission (rv3 start wrapping a limited Ncb)
    * - 3
      - With early termination off, a BG2 Zc 52 code block that starts while a
        BG1 Zc 384 block drains on the same core stalls on the old block's
@@ -40,7 +40,7 @@ that covers it.
      - high
      - Scoreboard marks, forwarded values, layer-written flags and
        convergence state carry the hard-decision slot of their code block.
-     - TESTS-ROW-3
+     - ``dec_core`` case back_to_back, ``dec_core_perf`` case stress_mixed, ``make formal`` (scoreboard.sby, bounded at depth 46, and scoreboard_cover.sby)
    * - 4
      - A job with a parameter error, or with a DMA error before its first code
        block, completes long before the job ahead of it on its ring. An
@@ -48,40 +48,40 @@ that covers it.
      - medium
      - The dispatcher puts a job marker with the dispatched count into the
        dispatch order, and reassembly alone raises decode completions.
-     - TESTS-ROW-4
+     - ``dispatch`` cases dispatch_param_error_behind_long_job and dispatch_abort, ``top`` case ParameterErrorBehindLongJob
    * - 5
      - A completion write fails while the next job of the ring decodes.
        Writing its record breaks the order, dropping it loses a job, and
        running it again combines its soft bits into the HARQ buffer twice.
      - medium
      - Superseded by row 11.
-     - TESTS-ROW-5
+     - as row 11
    * - 6
      - Inline: a TB arrives without TLAST, so every later TB is decoded with
        the wrong command and reported as good.
      - high
      - Every soft-bit beat carries the command tag, and a mismatch completes
        the command with a sequence error and realigns the stream.
-     - TESTS-ROW-6
+     - ``inline`` case errors.missing_tlast
    * - 7
      - A filler LLR of +127 shifted by 3 gives 15 and by 7 gives 0, so the
        known filler bits become weak or erased.
      - medium
      - The core loads filler positions as +31 whatever the shift.
-     - TESTS-ROW-7
+     - ``dec_io`` test_dec_input (shifts 0, 3, 7 with fillers), ``dec_core`` case fillers_at_shifts
    * - 8
      - A BG1 budget of 372 cycles per iteration is 84.95 % utilization,
        below the 85 % target.
      - medium
      - The budget is 371 cycles.
-     - TESTS-ROW-8
+     - ``dec_core_perf`` case perf_bg1: 336 cycles per iteration, 94.0 % (``make test``)
    * - 9
      - A 32-entry Q buffer cannot hold two overlapping degree-19 BG1 rows, and
        two check-node states leave BG2 almost no slack.
      - medium
      - The Q buffer has 64 entries, freed as their writes are formed, and the
        core keeps three check-node states in flight.
-     - TESTS-ROW-9
+     - ``dec_core_perf`` cases perf_bg1 (rows 0 to 3 take 76 cycles for 76 edges) and perf_bg2 (226 cycles, 87.2 %)
    * - 10
      - Inline: soft bits that arrive a few cycles before their command are
        dropped as unmatched, and the command then fails on the next TB. With
@@ -90,7 +90,7 @@ that covers it.
      - Tags are consecutive. The stream stalls while no command is queued, a
        TB older than the oldest command is dropped, and the oldest command
        fails with a sequence error only when the TB is newer.
-     - TESTS-ROW-10
+     - ``inline`` cases decode.soft_bits_before_command, errors.tag_mismatch and errors.parameter_error
    * - 11
      - After a completion-write error, restarting at the failed descriptor
        runs a finished retransmission again and adds its soft bits to the
@@ -99,11 +99,11 @@ that covers it.
      - Jobs already taken run to completion with their records held. On
        re-enable the failed and held records are written and fetching resumes
        at the first descriptor never taken.
-     - TESTS-ROW-11
+     - ``job_queue`` case jq_completion_error, ``top`` case CompletionWriteError
    * - 12
      - Inline: a command that fails without payload has no beat to carry its
        status, so a receiver that counts one status per command loses step.
      - medium
      - Every command ends with exactly one TLAST beat carrying its tag and
        status, with TKEEP all zero when there is no payload.
-     - TESTS-ROW-12
+     - ``inline`` cases errors.parameter_error, errors.tag_mismatch and order.random_mix (one TLAST beat per command)

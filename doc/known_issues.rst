@@ -1,9 +1,10 @@
 Known issues
 ============
 
-Each line names a test that fails, a target that is missed or a feature that
-is not built yet, with its reason. Work may land with these open, but a
-release has all its features and no known data corruption or hang.
+Each entry names a test that fails, a target that is missed, a check that is
+weaker than asked, or a feature that is not built yet, with its reason. Work
+may land with these open, but a release has all its features and no known
+data corruption or hang.
 
 .. list-table::
    :header-rows: 1
@@ -11,3 +12,46 @@ release has all its features and no known data corruption or hang.
 
    * - Issue
      - Reason
+   * - Frame error rate against sum-product
+     - ``make fer`` puts the fixed-point model 0.35 dB behind a floating-point
+       layered sum-product decoder at FER 1e-2 on BG2 rate 1/5 (target 0.3
+       dB), and 0.26 dB behind on BG1 rate 1/3. Two runs differed by about 0.1
+       dB. Against py3gpp's decoder, the peer that the acceptance text names,
+       the model is 0.6 to 1.3 dB better on all four codes, because that
+       decoder is plain min-sum without correction.
+   * - CI time
+     - ``make ci`` aims at ten minutes for lint, test and elab and thirty with
+       formal and mutants. It takes longer, because each 384-lane Verilator
+       build (core, top and inline) compiles for 10 to 25 minutes.
+   * - Unit test wall time
+     - Most unit tests take two to five minutes, over the two-minute aim,
+       almost all of it Verilator build time.
+   * - Scoreboard proof depth
+     - ``formal/scoreboard.sby`` is a bounded proof at depth 46 on a reduced
+       schedule, which covers one BG1 iteration and the start of the next
+       code block. An unbounded attempt with PDR did not close in five
+       minutes. The full schedules are checked only by the same properties as
+       SVA in simulation. The proof takes about 13 minutes on a loaded
+       machine, over the five-minute aim.
+   * - Reassembly proof scope
+     - ``formal/reassembly.sby`` proves record order, marker count and
+       progress bounded at 20 cycles, and ``nrv_seg_rx`` is replaced by a
+       stand-in, so payload correctness rests on simulation.
+   * - ERR_INFO
+     - ERR_INFO reads 2 for both SLVERR and DECERR, because each DMA client
+       port carries a single error bit.
+   * - Hard-decision output rate
+     - For Zc below 64 the output stage of a core sends Zc bits a cycle, and
+       it idles about nine cycles between code blocks. Neither limits the
+       decode throughput, which is set by the core.
+   * - py3gpp 0.6.0 defects
+     - ``nrLDPCEncode`` picks the wrong BG2 set index for Zc up to 64, so
+       those sizes are checked against the parity-check matrix and py3gpp's
+       inner encoder with the right set. ``nrRateMatchLDPC`` has no limited
+       buffer and no layers, so those cases are checked against the model's
+       own second formulation of TS 38.212 clause 5.4.2.
+   * - Top-level test gaps
+     - The top-level tests do not exercise flush, ring priorities,
+       IRQ_ENABLE masking, the 16-bit index wrap or all statistics counters.
+       The job-queue unit test covers flush, priorities and the counters it
+       drives.
