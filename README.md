@@ -58,15 +58,17 @@ The status of each unit is listed under Results, and every gap is in
 The test command is:
 
 ```
-make lint test elab
+make ci
 ```
 
-It needs Verilator, slang and Yosys on the path and the Python packages of
-`dv/requirements.txt`. `.ci/run` installs the packages and runs it.
+It runs lint, test, elab, formal and mutants. It needs Verilator, slang,
+Yosys and SymbiYosys on the path and the Python packages of
+`dv/requirements.txt`, which `.ci/run` installs before it runs the command.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
+| `make ci` | lint, test, elab, formal and mutants |
 | `make test` | every unit and top-level cocotb test and the model checks, on fixed seeds |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make fer` | frame error rate of the fixed-point model against py3gpp's decoder |
@@ -77,4 +79,24 @@ It needs Verilator, slang and Yosys on the path and the Python packages of
 
 ## Results
 
-Measured figures, each with the target that produced it, are listed here.
+Each figure was measured by the test named next to it, which `make test`
+runs. Targets are those of the requirements.
+
+| Figure | Measured | Target | Measured by |
+| --- | --- | --- | --- |
+| Core, BG1 Zc 384, cycles per iteration | 336 (94.0 % check-node use) | at most 371 (85 %) | `dec_core_perf` perf_bg1 |
+| Core, BG2 Zc 384, cycles per iteration | 226 (87.2 %) | at most 231 (85 %) | `dec_core_perf` perf_bg2 |
+| Core, BG1 Zc 384, 8 iterations, back to back | 2,696 cycles per 8,448-bit block, 1.41 Gb/s at 450 MHz | at most 3,800 cycles, 1.0 Gb/s | `dec_core_perf` perf_bg1 |
+| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations | 5.20 bits per cycle over the run, 5.59 in steady state (2.52 Gb/s) | at least 4.0 (1.8 Gb/s) | `top` Throughput |
+| Rate recovery and combine, BG1 Zc 384, E = Ncb, HARQ on | 818 cycles per code block | about (E + N)/64 plus two latencies (832) | `rx_front` throughput_bg1_zc384 |
+| Encoder, BG1 Zc 384 | 322 cycles per code block | one circulant a cycle | `encoder` |
+| Rate matcher, E = 25,344, Qm 2 | 411 cycles per code block | | `rate_match` |
+| DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
+| Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK | BG1 R 1/3: 0.26 dB, BG1 R 2/3: 0.14 dB, BG2 R 1/5: 0.35 dB, BG2 R 1/2: 0.10 dB | at most 0.3 dB | `make fer` |
+
+`make pnr` runs the OpenROAD flow on the decoder core at a reduced lane
+count (16 lanes by default) from the same configuration as the full design,
+because the full 384-lane core is far beyond what the flow routes in an hour.
+`make synth` synthesizes the full-size design. Their results are listed in
+[doc/known_issues.rst](doc/known_issues.rst) and in this section once they
+have been run.
