@@ -1,29 +1,49 @@
-# OpenROAD flow configuration for the decoder core at a reduced lane count
+# Narva-LDPC OpenROAD flow configuration
+
+# Source tree and build selection
+NRV_ROOT ?= $(PROJECT)
+LANES ?= 16
+FILELIST ?= rtl/lookaside.f
+TOP ?= nrv_dec_core
+BLACKBOXES ?=
+
+# Expand a file list, following nested -f entries
+nrv_files = $(if $(1),$(foreach entry,$(shell sed -n -e 's/^-f  */-f:/p' -e '/^[^-+]/p' $(NRV_ROOT)/$(1)),$(if $(filter -f:%,$(entry)),$(call nrv_files,$(patsubst -f:%,%,$(entry))),$(NRV_ROOT)/$(entry))))
 
 export PLATFORM = asap7
-export DESIGN_NAME = nrv_dec_core
-export DESIGN_NICKNAME = nrv_dec_core_$(LANES)
+export DESIGN_NAME = $(TOP)
+export DESIGN_NICKNAME = $(TOP)_$(LANES)
 
-export VERILOG_FILES = $(shell sed -e 's|^|$(PROJECT)/|' $(PROJECT)/rtl/core.f | grep -v '+incdir')
-export VERILOG_INCLUDE_DIRS = $(PROJECT)/rtl/common
+export VERILOG_FILES := $(call nrv_files,$(FILELIST))
+export VERILOG_INCLUDE_DIRS = $(NRV_ROOT)/rtl/common
 export VERILOG_DEFINES = -DNRV_ASAP7_MACROS -DNRV_LANES=$(LANES)
 export SDC_FILE = $(PROJECT)/syn/constraint.sdc
 
+# Synthesis
 export SYNTH_HDL_FRONTEND = slang
+export SYNTH_BLACKBOXES = $(BLACKBOXES)
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Register-file and single-port macros behind the RAM wrappers
-MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39
-export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Allow the two-column assembly register of nrv_dec_input (2 x 2304 bits at
+# 384 lanes). Yosys infers it as a memory, but it maps to flip-flops.
+export SYNTH_MEMORY_MAX_BITS = 4608
 
+# RAM macros behind nrv_ram_1r1w and nrv_ram_1rw
+MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+         fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+# Floorplan and placement
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.50
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100
