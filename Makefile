@@ -10,6 +10,8 @@ LANES_PNR ?= 16
 TOP_lookaside := nrv_ldpc_lookaside_top
 TOP_inline := nrv_ldpc_inline_top
 TOP_core := nrv_dec_core
+SVA_lookaside := rtl/sva.f
+SVA_inline := rtl/sva_inline.f
 
 export TMPDIR := /tmp
 export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
@@ -34,9 +36,9 @@ lint-%:
 	@echo "lint: verilator $*"
 	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$*.f --top-module $(TOP_$*)
 	@echo "lint: verilator $* with checkers"
-	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$*.f -f rtl/sva.f --top-module $(TOP_$*)
+	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$*.f -f $(SVA_$*) --top-module $(TOP_$*)
 	@echo "lint: slang $*"
-	slang -q -Irtl/common -f rtl/$*.f -f rtl/sva.f --top $(TOP_$*)
+	slang -q -Irtl/common -f rtl/$*.f -f $(SVA_$*) --top $(TOP_$*)
 
 # Self-checking unit and top-level tests
 test:

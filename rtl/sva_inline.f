@@ -1,0 +1,15 @@
+rtl/sva/nrv_dec_core_sva.sv
+rtl/sva/nrv_dec_input_sva.sv
+rtl/sva/nrv_dec_output_sva.sv
+rtl/sva/nrv_dec_scoreboard_sva.sv
+rtl/sva/nrv_dispatch_sva.sv
+rtl/sva/nrv_dma_rd_chan_sva.sv
+rtl/sva/nrv_dma_sva.sv
+rtl/sva/nrv_dma_wr_chan_sva.sv
+rtl/sva/nrv_fifo_sva.sv
+rtl/sva/nrv_harq_combine_sva.sv
+rtl/sva/nrv_hs_checker.sv
+rtl/sva/nrv_iter_pool_sva.sv
+rtl/sva/nrv_rate_recover_sva.sv
+rtl/sva/nrv_reassembly_sva.sv
+rtl/sva/nrv_tb_params_sva.sv
