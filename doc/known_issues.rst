@@ -55,3 +55,26 @@ data corruption or hang.
        IRQ_ENABLE masking, the 16-bit index wrap or all statistics counters.
        The job-queue unit test covers flush, priorities and the counters it
        drives.
+   * - Decoder core timing at 450 MHz
+     - ``make synth`` (unit by unit, WC corner, before placement) gives the
+       384-lane core a worst setup slack of -9,830 ps. The failing nets are
+       lane-wide controls of the layer scheduler (the offset selected by the
+       read slot, the old-state load enable and the finalize select), each
+       with 1,500 to 2,700 loads behind logic. They need a registered copy per
+       group of lanes. No timing fix has been attempted yet, so the target
+       stays open. The shifter, input and output stages pass with more than
+       900 ps to spare.
+   * - Job queue timing
+     - ``make synth`` gives ``nrv_job_queue`` -196 ps on the path from the
+       completion tail through the per-ring checks and the priority pick (34
+       logic levels). Registering the per-ring checks one stage ahead is the
+       planned fix, not yet made.
+   * - Layout
+     - ``make pnr`` on the 16-lane core reached clock-tree synthesis with +9.3
+       ps setup at WC and no hold violation after repair, and was stopped in
+       global routing. No routed result, router DRC count or BC timing exists
+       yet.
+   * - Full-size synthesis
+     - A flat synthesis of the whole lookaside top did not finish in 20
+       minutes, so ``make synth`` runs unit by unit and leaves out the glue
+       logic of the two tops and ``nrv_dec_path``.

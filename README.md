@@ -97,6 +97,10 @@ runs. Targets are those of the requirements.
 `make pnr` runs the OpenROAD flow on the decoder core at a reduced lane
 count (16 lanes by default) from the same configuration as the full design,
 because the full 384-lane core is far beyond what the flow routes in an hour.
-`make synth` synthesizes the full-size design. Their results are listed in
-[doc/known_issues.rst](doc/known_issues.rst) and in this section once they
-have been run.
+`make synth` synthesizes the full-size design unit by unit, because a flat
+run of the whole top does not finish in reasonable time. At the slow corner
+before placement, every unit except the decoder core and the job queue meets
+the 2,222 ps clock, and the two exceptions are listed in
+[doc/known_issues.rst](doc/known_issues.rst) with the figures. The 16-lane
+core layout reached clock-tree synthesis with positive setup and hold slack
+but has not been routed yet. See [syn/README.md](syn/README.md).
