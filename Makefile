@@ -64,6 +64,10 @@ formal:
 	  echo "formal: $$job"; sby -f -d build/formal/$$(basename $$job .sby) $$job; done
 	@echo "formal: passed"
 
+# Line and branch coverage of the RTL over the unit and top-level tests
+coverage:
+	$(PYTHON) scripts/coverage.py
+
 # One-line RTL faults of the units whose own tests pass
 mutants:
 	$(PYTHON) scripts/mutants.py run

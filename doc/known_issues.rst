@@ -78,3 +78,12 @@ data corruption or hang.
      - A flat synthesis of the whole lookaside top did not finish in 20
        minutes, so ``make synth`` runs unit by unit and leaves out the glue
        logic of the two tops and ``nrv_dec_path``.
+   * - Coverage
+     - ``make coverage`` has not completed a full run. On the 21 test builds
+       that finished it measured 99.9 % of lines and 98.9 % of branches of the
+       files they reach, but ``nrv_rate_recover``, ``nrv_harq_combine``, the
+       inline adapters, the command FIFO, ``nrv_dec_path`` and both tops were
+       not measured, the 384-lane builds are left out for their build time,
+       and Verilator counts procedural code only. The checkers hold no cover
+       points yet, so the test plan's cover points are not measured. Coverage
+       is therefore not part of ``make ci``.

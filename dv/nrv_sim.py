@@ -10,6 +10,10 @@ ROOT = Path(__file__).resolve().parents[1]
 RTL_ROOT = Path(os.environ.get("NRV_RTL_ROOT", ROOT))
 BUILD = Path(os.environ.get("NRV_BUILD_ROOT", ROOT / "build" / "sim"))
 
+# Coverage builds go to <name>_cov so that they never replace a normal build
+COVERAGE = os.environ.get("NRV_COVERAGE") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 
 def _rtl(path):
     path = Path(path)
@@ -44,6 +48,9 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
         incs += inc
     srcs += [_rtl(s) for s in sources]
     srcs = list(dict.fromkeys(srcs))
+    if COVERAGE:
+        name = f"{name}_cov"
+        build_args = [*COVERAGE_ARGS, *build_args]
     build_dir = BUILD / name
     runner = get_runner("verilator")
     try:
@@ -67,6 +74,11 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
     # Remove an old results file so that a crashed run cannot read as a pass
     results_xml = build_dir / f"{name}.results.xml"
     results_xml.unlink(missing_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        coverage_file = build_dir / f"coverage_{test_module}_seed{seed}.dat"
+        coverage_file.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     results = runner.test(
         results_xml=str(results_xml),
         hdl_toplevel=toplevel,
@@ -74,7 +86,7 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
         build_dir=build_dir,
         test_dir=test_dir or build_dir,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"),
                                                    str(Path(test_dir or ".").resolve()),
                                                    os.environ.get("PYTHONPATH", "")])},
@@ -82,3 +94,5 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
     total, failed = get_results(results)
     assert total > 0, f"{name}: no cocotb test ran"
     assert failed == 0, f"{name}: {failed} of {total} cocotb tests failed"
+    if COVERAGE:
+        assert coverage_file.is_file(), f"{name}: the simulation wrote no coverage data"

@@ -73,6 +73,7 @@ Yosys and SymbiYosys on the path and the Python packages of
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make fer` | frame error rate of the fixed-point model against py3gpp's decoder |
 | `make formal` | SymbiYosys proofs |
+| `make coverage` | line and branch coverage of the RTL over the tests |
 | `make mutants` | one-line RTL mutants against the tests that should catch them |
 | `make synth` | synthesis of the full-size design |
 | `make pnr` | the OpenROAD flow on the decoder core at a reduced lane count (`LANES_PNR`, 16 by default) |
