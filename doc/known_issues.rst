@@ -87,3 +87,9 @@ data corruption or hang.
        and Verilator counts procedural code only. The checkers hold no cover
        points yet, so the test plan's cover points are not measured. Coverage
        is therefore not part of ``make ci``.
+   * - Surviving mutants
+     - Three of the 30 mutants survive their tests (``make mutants``). M03
+       and M05 are waived as equivalent by reasoning, each with its reason in
+       ``dv/mutants/survivors.tsv``. M30 (``nrv_dec_input``) also looks
+       equivalent, but with two waivers used it stays open until an eqy proof
+       or a test settles it. No survivor has an eqy or mcy proof yet.
