@@ -182,7 +182,6 @@ class CoreBench:
                 self.decoding.append(self.loading)
                 self.last_load_cycle[self.loading.tag] = self.cycle
                 self.loading = None
-        self.load_held = False
 
         # Pool request
         if int(dut.pool_req_valid.value) and int(dut.pool_req_ready.value):
