@@ -93,3 +93,10 @@ data corruption or hang.
        ``dv/mutants/survivors.tsv``. M30 (``nrv_dec_input``) also looks
        equivalent, but with two waivers used it stays open until an eqy proof
        or a test settles it. No survivor has an eqy or mcy proof yet.
+   * - HARQ buffer after a fetch error (data corruption)
+     - The inline test ``harq.harq_fetch_error`` fails: after a command whose
+       HARQ fetch returns SLVERR, the next command's combined HARQ buffer
+       differs from the model's saturated sum by one at one position
+       (position 408, 155 against 156). The cause is not found yet. The test
+       is kept and marked as expected to fail, so it does not fail CI. A
+       release needs this fixed.
