@@ -110,6 +110,7 @@ Word   Bits    Field             Meaning
 0      22:20   ring              ring number
 0      31:24   status            see the status codes
 1      0       tb_crc_ok         decode: the TB CRC passed
+1      3:2     resp              AXI response of the first DMA error (2 SLVERR, 3 DECERR), zero otherwise
 1      7:4     phase             DMA error phase, zero otherwise
 1      14:8    C                 number of code blocks (zero after a parameter error)
 1      22:16   fail_count        decode: code blocks that are not good
@@ -222,7 +223,7 @@ m_axis_dec_tuser       out    64     status sideband, valid on the TLAST beat
 =====================  =====  =====  ====================================================
 
 The status sideband carries the tag (bits 15:0), the status (23:16),
-tb_crc_ok (24), the phase (31:28), C (38:32), fail_count (46:40), iter_min
+tb_crc_ok (24), resp (27:26), the phase (31:28), C (38:32), fail_count (46:40), iter_min
 (55:48) and iter_max (63:56), with the meanings of the completion record.
 
 Registers
@@ -271,7 +272,8 @@ Offset  Register           Access  Contents
                                    3 error), [4] jobs in flight, [11:8] error cause
                                    (1 descriptor fetch, 2 completion write)
 0x2C    ERR_SLOT           RO      [15:0] descriptor index of the failed transfer
-0x30    ERR_INFO           RO      [1:0] 2 after an error response of either kind
+0x30    ERR_INFO           RO      [1:0] AXI response of the failed transfer (2 SLVERR,
+                                   3 DECERR)
 ======  =================  ======  ===================================================
 
 SIZE, DESC and CPL must only be written while the ring is idle or stopped.
@@ -339,8 +341,9 @@ Memory ordering
   is descriptor order.
 * A read or write that returns SLVERR or DECERR marks its job failed. Its
   remaining work is dropped, bursts already issued still complete, and the job
-  completes with the DMA error status and the phase of the transfer. The next
-  job on the ring runs normally.
+  completes with the DMA error status, the phase and the response (resp) of
+  the first transfer of the job that failed. Later error responses of the
+  same job change neither. The next job on the ring runs normally.
 * Bursts are at most 16 beats long, and no burst crosses a 4 KB boundary.
   At most 16 read bursts and 16 write bursts are outstanding. Reads are issued only when their data can
   be accepted, so RREADY is held high by every client.
