@@ -77,7 +77,10 @@ that is ``R_LBRM = 2/3``. The start of each redundancy version is
 ``E_r = NL Qm ceil(Q / C)`` otherwise.
 
 The HARQ buffer of code block r holds Ncb bytes, one combined LLR per
-circular-buffer position, at ``harq_addr + r * ceil(Ncb/64) * 64``.
+circular-buffer position, at ``harq_addr + r * ceil(Ncb/64) * 64``. The
+block writes values from -127 to 127 only. A fetched byte of -128, which
+software or a previous owner of the memory may leave there, is read as -127,
+as a soft bit is.
 
 Limits and parameter errors
 ---------------------------
