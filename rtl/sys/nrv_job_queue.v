@@ -110,41 +110,45 @@ module nrv_job_queue #(
   localparam PRE_W = 3;
   localparam [PRE_W-1:0] PRE_LIMIT = PREFETCH;
 
-  // Highest priority first, round robin within a level
-  function [3:0] prio_pick;
-    input [7:0] eligible;
+  // Keep the requesters of the highest priority present
+  function [7:0] top_level;
+    input [7:0] request;
     input [23:0] prio;
-    input [2:0] last;
-    integer p;
-    integer k;
-    reg [7:0] level;
-    reg [2:0] candidate;
+    integer a;
+    integer b;
     begin
-      level = 8'd0;
-      for (p = 7; p >= 0; p = p - 1) begin
-        if (level == 8'd0) begin
-          for (k = 0; k < 8; k = k + 1) level[k] = eligible[k] && (prio[3*k+:3] == p[2:0]);
-        end
-      end
-      prio_pick = 4'd0;
-      for (k = 1; k <= 8; k = k + 1) begin
-        candidate = last + k[2:0];
-        if (!prio_pick[3] && level[candidate]) prio_pick = {1'b1, candidate};
+      for (a = 0; a < 8; a = a + 1) begin
+        top_level[a] = request[a];
+        for (b = 0; b < 8; b = b + 1)
+        if (request[b] && (prio[3*b+:3] > prio[3*a+:3])) top_level[a] = 1'b0;
       end
     end
   endfunction
 
+  function [2:0] lowest_index;
+    input [7:0] bits;
+    begin
+      casez (bits)
+        8'b???????1: lowest_index = 3'd0;
+        8'b??????10: lowest_index = 3'd1;
+        8'b?????100: lowest_index = 3'd2;
+        8'b????1000: lowest_index = 3'd3;
+        8'b???10000: lowest_index = 3'd4;
+        8'b??100000: lowest_index = 3'd5;
+        8'b?1000000: lowest_index = 3'd6;
+        default:     lowest_index = 3'd7;
+      endcase
+    end
+  endfunction
+
+  // Take the first requester after the last one, wrapping
   function [3:0] rr_pick;
     input [7:0] request;
     input [2:0] last;
-    integer k;
-    reg [2:0] candidate;
+    reg [7:0] after;
     begin
-      rr_pick = 4'd0;
-      for (k = 1; k <= 8; k = k + 1) begin
-        candidate = last + k[2:0];
-        if (!rr_pick[3] && request[candidate]) rr_pick = {1'b1, candidate};
-      end
+      after   = request & ~((8'd2 << last) - 8'd1);
+      rr_pick = {|request, (|after) ? lowest_index(after) : lowest_index(request)};
     end
   endfunction
 
@@ -157,74 +161,83 @@ module nrv_job_queue #(
   end
 
   // Per-ring state
-  reg     [     15:0] tail_reg     [0:RINGS-1];
-  reg     [     15:0] cpl_head_reg [0:RINGS-1];
-  reg     [     15:0] rec_next_reg [0:RINGS-1];
-  reg     [     15:0] iss_index_reg[0:RINGS-1];
-  reg     [      1:0] state_reg    [0:RINGS-1];
-  reg     [      3:0] cause_reg    [0:RINGS-1];
-  reg     [     15:0] err_slot_reg [0:RINGS-1];
-  reg     [      1:0] err_info_reg [0:RINGS-1];
-  reg                 busy_reg     [0:RINGS-1];
-  reg                 aborting_reg [0:RINGS-1];
-  reg                 flushing_reg [0:RINGS-1];
-  reg                 cpl_hold_reg [0:RINGS-1];
-  reg     [ REC_AW:0] open_reg     [0:RINGS-1];
-  reg     [      4:0] stale_reg    [0:RINGS-1];
-  reg     [PTR_W-1:0] wr_ptr_reg   [0:RINGS-1];
-  reg     [PTR_W-1:0] iss_ptr_reg  [0:RINGS-1];
-  reg     [PTR_W-1:0] ack_ptr_reg  [0:RINGS-1];
+  reg     [     15:0] tail_reg                                                          [0:RINGS-1];
+  reg     [     15:0] cpl_head_reg                                                      [0:RINGS-1];
+  reg     [     15:0] rec_next_reg                                                      [0:RINGS-1];
+  reg     [     15:0] iss_index_reg                                                     [0:RINGS-1];
+  reg     [      1:0] state_reg                                                         [0:RINGS-1];
+  reg     [      3:0] cause_reg                                                         [0:RINGS-1];
+  reg     [     15:0] err_slot_reg                                                      [0:RINGS-1];
+  reg     [      1:0] err_info_reg                                                      [0:RINGS-1];
+  reg                 busy_reg                                                          [0:RINGS-1];
+  reg                 aborting_reg                                                      [0:RINGS-1];
+  reg                 flushing_reg                                                      [0:RINGS-1];
+  reg                 cpl_hold_reg                                                      [0:RINGS-1];
+  reg     [ REC_AW:0] open_reg                                                          [0:RINGS-1];
+  reg     [      4:0] stale_reg                                                         [0:RINGS-1];
+  reg     [PTR_W-1:0] wr_ptr_reg                                                        [0:RINGS-1];
+  reg     [PTR_W-1:0] iss_ptr_reg                                                       [0:RINGS-1];
+  reg     [PTR_W-1:0] ack_ptr_reg                                                       [0:RINGS-1];
 
   // Fetch eligibility
-  reg     [PRE_W-1:0] pre_cnt_reg  [      0:1];
+  //
+  // The ring checks are registered from the next ring state, so the pick
+  // sees exactly the current ring state. Only HEAD, CPL_TAIL and SIZE are
+  // sampled one cycle earlier, which is safe because HEAD and CPL_TAIL only
+  // move forward and SIZE only changes while the ring is not running.
+  reg     [PRE_W-1:0] pre_cnt_reg                                                       [      0:1];
+  reg     [      7:0] job_base_reg;
+  reg     [      7:0] flush_base_reg;
   reg     [      7:0] job_ok;
   reg     [      7:0] flush_ok;
   integer             r;
 
+  wire    [      1:0] pre_ok = {pre_cnt_reg[1] < PRE_LIMIT, pre_cnt_reg[0] < PRE_LIMIT};
+
   always @(*) begin
-    for (r = 0; r < RINGS; r = r + 1) begin : eligibility
-      reg [15:0] ring_len;
-      reg        pending;
-      reg        room;
-      ring_len = 16'd1 << ring_size[r*4+:4];
-      pending = (ring_head[r*16+:16] != tail_reg[r]);
-      room = ((tail_reg[r] - ring_cpl_tail[r*16+:16]) < ring_len) && ((tail_reg[r] - cpl_head_reg[r]) < REC_LIMIT);
-      job_ok[r] = (state_reg[r] == ST_RUNNING) && !busy_reg[r] && !aborting_reg[r] && pending && room &&
-                  (pre_cnt_reg[ring_type[r]] < PRE_LIMIT);
-      flush_ok[r] = flushing_reg[r] && (state_reg[r] != ST_RUNNING) && !busy_reg[r] && !aborting_reg[r] &&
-                    (open_reg[r] == {(REC_AW + 1) {1'b0}}) && pending && room;
+    for (r = 0; r < RINGS; r = r + 1) begin
+      job_ok[r]   = job_base_reg[r] && !busy_reg[r] && pre_ok[ring_type[r]];
+      flush_ok[r] = flush_base_reg[r] && !busy_reg[r];
     end
   end
 
-  // Pick a ring to fetch from
-  reg         pick_valid_reg;
-  reg  [ 2:0] pick_ring_reg;
-  reg         pick_kind_reg;
-  reg         pick_path_reg;
-  reg  [14:0] pick_slot_reg;
-  reg  [ 2:0] pick_last_reg;
+  // Pick a ring per path, then alternate between the paths
+  reg pick_valid_reg;
+  reg [2:0] pick_ring_reg;
+  reg pick_kind_reg;
+  reg pick_path_reg;
+  reg [14:0] pick_slot_reg;
+  reg [2:0] pick_last_reg[0:1];
+  reg path_last_reg;
 
-  reg         req_valid_reg;
-  reg  [63:0] req_addr_reg;
+  reg req_valid_reg;
+  reg [63:0] req_addr_reg;
 
-  wire        info_ready;
-  wire [ 3:0] pick = prio_pick(job_ok | flush_ok, ring_prio, pick_last_reg);
-  wire        stage_b_free = !req_valid_reg || m_desc_req_ready;
-  wire        pick_free = !pick_valid_reg || (stage_b_free && info_ready);
-  wire        pick_load = run_reg && pick_free && pick[3];
-  wire        pick_flush = !job_ok[pick[2:0]];
+  wire info_ready;
+  wire [7:0] request = job_ok | flush_ok;
+  wire [3:0] dec_pick = rr_pick(top_level(request & ~ring_type, ring_prio), pick_last_reg[0]);
+  wire [3:0] enc_pick = rr_pick(top_level(request & ring_type, ring_prio), pick_last_reg[1]);
+  wire pick_enc = enc_pick[3] && (!dec_pick[3] || !path_last_reg);
+  wire [3:0] pick = pick_enc ? enc_pick : dec_pick;
+  wire stage_b_free = !req_valid_reg || m_desc_req_ready;
+  wire pick_free = !pick_valid_reg || (stage_b_free && info_ready);
+  wire pick_load = run_reg && pick_free && pick[3];
+  wire pick_flush = flush_base_reg[pick[2:0]];
   wire [14:0] pick_mask = (15'd1 << ring_size[pick[2:0]*4+:4]) - 15'd1;
-  wire        req_load = pick_valid_reg && stage_b_free && info_ready;
+  wire req_load = pick_valid_reg && stage_b_free && info_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid_reg <= 1'b0;
-      pick_last_reg  <= 3'd0;
-      req_valid_reg  <= 1'b0;
+      pick_valid_reg   <= 1'b0;
+      pick_last_reg[0] <= 3'd0;
+      pick_last_reg[1] <= 3'd0;
+      path_last_reg    <= 1'b0;
+      req_valid_reg    <= 1'b0;
     end else begin
       if (pick_load) begin
         pick_valid_reg <= 1'b1;
-        pick_last_reg  <= pick[2:0];
+        pick_last_reg[pick_enc] <= pick[2:0];
+        path_last_reg <= pick_enc;
       end else if (req_load) begin
         pick_valid_reg <= 1'b0;
       end
@@ -237,7 +250,7 @@ module nrv_job_queue #(
     if (pick_load) begin
       pick_ring_reg <= pick[2:0];
       pick_kind_reg <= pick_flush ? KIND_FLUSH : KIND_JOB;
-      pick_path_reg <= ring_type[pick[2:0]];
+      pick_path_reg <= pick_enc;
       pick_slot_reg <= tail_reg[pick[2:0]][14:0] & pick_mask;
     end
     if (req_load)
@@ -576,11 +589,88 @@ module nrv_job_queue #(
 
   assign s_rec_resp_ready = run_reg && resp_valid;
 
-  wire              resp_stale = (stale_reg[resp_ring] != 5'd0);
-  wire              resp_ack = resp_take && !resp_stale && !s_rec_resp_err;
-  wire              resp_fail = resp_take && !resp_stale && s_rec_resp_err;
-  wire [REC_AW-1:0] resp_ack_slot = ack_ptr_reg[resp_ring][REC_AW-1:0];
+  wire                   resp_stale = (stale_reg[resp_ring] != 5'd0);
+  wire                   resp_ack = resp_take && !resp_stale && !s_rec_resp_err;
+  wire                   resp_fail = resp_take && !resp_stale && s_rec_resp_err;
+  wire [     REC_AW-1:0] resp_ack_slot = ack_ptr_reg[resp_ring][REC_AW-1:0];
 
+  // Next ring state
+  reg  [   RINGS*16-1:0] tail_next;
+  reg  [   RINGS*16-1:0] cpl_head_next;
+  reg  [    RINGS*2-1:0] state_next;
+  reg  [      RINGS-1:0] aborting_next;
+  reg  [      RINGS-1:0] flushing_next;
+  reg  [RINGS*PTR_W-1:0] open_next;
+
+  always @(*) begin
+    for (r = 0; r < RINGS; r = r + 1) begin
+      tail_next[r*16+:16] = tail_reg[r] + {15'd0, ret_take && (info_ring == r[2:0])};
+      cpl_head_next[r*16+:16] = cpl_head_reg[r] + {15'd0, resp_ack && (resp_ring == r[2:0])};
+      open_next[r*PTR_W+:PTR_W] = open_reg[r] + {{REC_AW{1'b0}}, ret_take && (info_ring == r[2:0])}
+                                  - {{REC_AW{1'b0}}, push && (push_ring == r[2:0])};
+      state_next[r*2+:2] = state_reg[r];
+      aborting_next[r] = aborting_reg[r];
+      flushing_next[r] = flushing_reg[r];
+
+      // Apply software control
+      if (ring_ctrl_write[r]) begin
+        if (ring_abort[r]) begin
+          state_next[r*2+:2] = ST_STOPPED;
+          aborting_next[r]   = 1'b1;
+          flushing_next[r]   = 1'b0;
+        end else if (ring_enable[r]) begin
+          state_next[r*2+:2] = ST_RUNNING;
+          flushing_next[r]   = 1'b0;
+        end else begin
+          if (state_reg[r] == ST_RUNNING) state_next[r*2+:2] = ST_STOPPED;
+          if (ring_flush[r]) flushing_next[r] = 1'b1;
+        end
+      end
+
+      if (aborting_reg[r] && !busy_reg[r] && (open_reg[r] == {(REC_AW + 1) {1'b0}}))
+        aborting_next[r] = 1'b0;
+      if (flushing_reg[r] && !busy_reg[r] && (ring_head[r*16+:16] == tail_reg[r]))
+        flushing_next[r] = 1'b0;
+
+      // Stop on a fetch or record write error
+      if ((ret_error && (info_ring == r[2:0])) || (resp_fail && (resp_ring == r[2:0]))) begin
+        state_next[r*2+:2] = ST_ERROR;
+        flushing_next[r]   = 1'b0;
+      end
+    end
+  end
+
+  // Check each ring against its next state
+  reg [7:0] job_base_next;
+  reg [7:0] flush_base_next;
+
+  always @(*) begin
+    for (r = 0; r < RINGS; r = r + 1) begin : eligibility
+      reg [15:0] ring_len;
+      reg [15:0] tail;
+      reg        pending;
+      reg        room;
+      ring_len = 16'd1 << ring_size[r*4+:4];
+      tail = tail_next[r*16+:16];
+      pending = (ring_head[r*16+:16] != tail);
+      room = ((tail - ring_cpl_tail[r*16+:16]) < ring_len) && ((tail - cpl_head_next[r*16+:16]) < REC_LIMIT);
+      job_base_next[r] = (state_next[r*2+:2] == ST_RUNNING) && !aborting_next[r] && pending && room;
+      flush_base_next[r] = flushing_next[r] && (state_next[r*2+:2] != ST_RUNNING) && !aborting_next[r] &&
+                           (open_next[r*PTR_W+:PTR_W] == {PTR_W{1'b0}}) && pending && room;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_base_reg   <= 8'd0;
+      flush_base_reg <= 8'd0;
+    end else begin
+      job_base_reg   <= job_base_next;
+      flush_base_reg <= flush_base_next;
+    end
+  end
+
+  // Ring state updates
   // Ring state updates
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -623,43 +713,28 @@ module nrv_job_queue #(
         if (abort_send[r]) abort_ring <= r[2:0];
 
         // Software control
-        if (ring_ctrl_write[r]) begin
-          if (ring_abort[r]) begin
-            state_reg[r]    <= ST_STOPPED;
-            aborting_reg[r] <= 1'b1;
-            flushing_reg[r] <= 1'b0;
-          end else if (ring_enable[r]) begin
-            state_reg[r]    <= ST_RUNNING;
-            cause_reg[r]    <= CAUSE_NONE;
-            cpl_hold_reg[r] <= 1'b0;
-            flushing_reg[r] <= 1'b0;
-          end else begin
-            if (state_reg[r] == ST_RUNNING) state_reg[r] <= ST_STOPPED;
-            if (ring_flush[r]) flushing_reg[r] <= 1'b1;
-          end
+        state_reg[r]    <= state_next[r*2+:2];
+        aborting_reg[r] <= aborting_next[r];
+        flushing_reg[r] <= flushing_next[r];
+        tail_reg[r]     <= tail_next[r*16+:16];
+        cpl_head_reg[r] <= cpl_head_next[r*16+:16];
+        open_reg[r]     <= open_next[r*PTR_W+:PTR_W];
+        if (ring_ctrl_write[r] && !ring_abort[r] && ring_enable[r]) begin
+          cause_reg[r]    <= CAUSE_NONE;
+          cpl_hold_reg[r] <= 1'b0;
         end
-
-        if (aborting_reg[r] && !busy_reg[r] && (open_reg[r] == {(REC_AW + 1) {1'b0}}))
-          aborting_reg[r] <= 1'b0;
-        if (flushing_reg[r] && !busy_reg[r] && (ring_head[r*16+:16] == tail_reg[r]))
-          flushing_reg[r] <= 1'b0;
 
         // Fetch issue and return
         if (pick_load && (pick[2:0] == r[2:0])) busy_reg[r] <= 1'b1;
         if (ret && (info_ring == r[2:0])) busy_reg[r] <= 1'b0;
-        if (ret_take && (info_ring == r[2:0])) tail_reg[r] <= tail_reg[r] + 16'd1;
         if (ret_error && (info_ring == r[2:0])) begin
-          state_reg[r]    <= ST_ERROR;
           cause_reg[r]    <= CAUSE_FETCH;
           err_slot_reg[r] <= tail_reg[r];
           err_info_reg[r] <= RESP_SLVERR;
-          flushing_reg[r] <= 1'b0;
           irq_err_set[r]  <= 1'b1;
         end
 
-        // Jobs open until their record is in the buffer
-        open_reg[r] <= open_reg[r] + {{REC_AW{1'b0}}, ret_take && (info_ring == r[2:0])}
-                       - {{REC_AW{1'b0}}, push && (push_ring == r[2:0])};
+        // Records entering the buffer
         if (push && (push_ring == r[2:0])) begin
           wr_ptr_reg[r]   <= wr_ptr_reg[r] + 1'b1;
           rec_next_reg[r] <= rec_next_reg[r] + 16'd1;
@@ -672,17 +747,14 @@ module nrv_job_queue #(
         end
         if (resp_take && (resp_ring == r[2:0]) && resp_stale) stale_reg[r] <= stale_reg[r] - 5'd1;
         if (resp_ack && (resp_ring == r[2:0])) begin
-          ack_ptr_reg[r]  <= ack_ptr_reg[r] + 1'b1;
-          cpl_head_reg[r] <= cpl_head_reg[r] + 16'd1;
+          ack_ptr_reg[r] <= ack_ptr_reg[r] + 1'b1;
         end
 
         // A failed record and every later one of its ring are written again after re-enable
         if (resp_fail && (resp_ring == r[2:0])) begin
-          state_reg[r] <= ST_ERROR;
           cause_reg[r] <= CAUSE_CPL;
           err_slot_reg[r] <= cpl_head_reg[r];
           err_info_reg[r] <= RESP_SLVERR;
-          flushing_reg[r] <= 1'b0;
           cpl_hold_reg[r] <= 1'b1;
           irq_err_set[r] <= 1'b1;
           stale_reg[r] <= {
@@ -709,7 +781,7 @@ module nrv_job_queue #(
     end else begin
       for (r = 0; r < 2; r = r + 1) begin
         pre_cnt_reg[r] <= pre_cnt_reg[r]
-                          + {{(PRE_W - 1) {1'b0}}, pick_load && !pick_flush && (ring_type[pick[2:0]] == r[0])}
+                          + {{(PRE_W - 1) {1'b0}}, pick_load && !pick_flush && (pick_enc == r[0])}
                           - {{(PRE_W - 1) {1'b0}}, ret && (info_kind == KIND_JOB) && (info_path == r[0]) && !ret_job}
                           - {{(PRE_W - 1) {1'b0}}, job_taken[r] || job_to_self[r]};
       end
