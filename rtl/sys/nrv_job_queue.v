@@ -444,29 +444,55 @@ module nrv_job_queue #(
   end
 
   // Take records in descriptor order per ring
+  //
+  // Whether a waiting record is next in its ring is registered, so a record
+  // is taken at the earliest in the cycle after it is offered. The compare
+  // uses the next ring index, and a record offered in the cycle another one
+  // was taken is compared again, because both stay stable until taken.
   wire [2:0] dec_rec_ring = s_dec_cpl_record[`NRV_R_RING];
   wire [2:0] enc_rec_ring = s_enc_cpl_record[`NRV_R_RING];
-  wire self_turn = self_valid && (self_index == rec_next_reg[self_ring]);
-  wire        dec_turn = s_dec_cpl_valid && (s_dec_cpl_record[`NRV_R_DESC_INDEX] == rec_next_reg[dec_rec_ring]);
-  wire        enc_turn = s_enc_cpl_valid && (s_enc_cpl_record[`NRV_R_DESC_INDEX] == rec_next_reg[enc_rec_ring]);
+  reg self_turn_reg;
+  reg dec_turn_reg;
+  reg enc_turn_reg;
   reg enc_first_reg;
 
+  wire self_turn = self_valid && self_turn_reg;
+  wire dec_turn = s_dec_cpl_valid && dec_turn_reg;
+  wire enc_turn = s_enc_cpl_valid && enc_turn_reg;
   wire push_self = run_reg && self_turn;
   wire push_dec = run_reg && !self_turn && dec_turn && !(enc_turn && enc_first_reg);
   wire push_enc = run_reg && !self_turn && enc_turn && !push_dec;
   wire push = push_self || push_dec || push_enc;
   wire [`NRV_CPL_W-1:0] push_record = push_self ? self_record : push_dec ? s_dec_cpl_record : s_enc_cpl_record;
-  wire [2:0] push_ring = push_record[`NRV_R_RING];
+  wire [2:0] push_ring = push_self ? self_ring : push_dec ? dec_rec_ring : enc_rec_ring;
   wire push_err = (push_record[`NRV_R_STATUS] != `NRV_ST_OK);
 
   assign self_pop        = push_self;
   assign s_dec_cpl_ready = push_dec;
   assign s_enc_cpl_ready = push_enc;
 
+  reg [RINGS*16-1:0] rec_next_next;
+
+  always @(*) begin
+    for (r = 0; r < RINGS; r = r + 1)
+    rec_next_next[r*16+:16] = rec_next_reg[r] + {15'd0, push && (push_ring == r[2:0])};
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) enc_first_reg <= 1'b0;
-    else if (push_dec) enc_first_reg <= 1'b1;
-    else if (push_enc) enc_first_reg <= 1'b0;
+    if (!rst_n) begin
+      self_turn_reg <= 1'b0;
+      dec_turn_reg  <= 1'b0;
+      enc_turn_reg  <= 1'b0;
+      enc_first_reg <= 1'b0;
+    end else begin
+      self_turn_reg <= self_valid && !push_self && (self_index == rec_next_next[self_ring*16+:16]);
+      dec_turn_reg <= s_dec_cpl_valid && !push_dec &&
+                      (s_dec_cpl_record[`NRV_R_DESC_INDEX] == rec_next_next[dec_rec_ring*16+:16]);
+      enc_turn_reg <= s_enc_cpl_valid && !push_enc &&
+                      (s_enc_cpl_record[`NRV_R_DESC_INDEX] == rec_next_next[enc_rec_ring*16+:16]);
+      if (push_dec) enc_first_reg <= 1'b1;
+      else if (push_enc) enc_first_reg <= 1'b0;
+    end
   end
 
   // Records stay in this buffer until their write is acknowledged
@@ -737,7 +763,7 @@ module nrv_job_queue #(
         // Records entering the buffer
         if (push && (push_ring == r[2:0])) begin
           wr_ptr_reg[r]   <= wr_ptr_reg[r] + 1'b1;
-          rec_next_reg[r] <= rec_next_reg[r] + 16'd1;
+          rec_next_reg[r] <= rec_next_next[r*16+:16];
         end
 
         // Record writes
