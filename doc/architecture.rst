@@ -573,16 +573,26 @@ records through write client 3. A fetch passes four steps.
    in flight, and its path holds fewer than two jobs that it has not taken. A
    ring with a flush pending is eligible for a flush fetch once it has left
    the running state and all jobs it took have their records buffered.
-2. The pick takes the highest priority among the eligible rings of both
-   types and rotates within a priority level.
+2. The pick takes, for each path, the highest priority among its eligible
+   rings and rotates within a priority level from that path's last pick.
+   When both paths have a ring to fetch, the fetch alternates between them.
 3. The request reads 64 bytes at ``DESC + 64 slot``, and an 8-entry FIFO
    keeps the ring and kind of each fetch in flight.
 4. A returned job descriptor enters the two-entry job FIFO of its path, and a
    flush descriptor becomes a flushed record at once. A descriptor that
    returns after its ring has stopped is dropped without advancing TAIL.
 
+The per-ring checks of step 1 are registered. They are computed from the
+next state of each ring, so a pick sees the ring's own state of that cycle.
+HEAD, CPL_TAIL and SIZE are sampled one cycle earlier, which is safe because
+HEAD and CPL_TAIL only move forward and SIZE is written only while the ring
+is not running. The fetch-in-flight flag and the path's job count are applied
+in the pick cycle itself.
+
 Records are accepted in descriptor order per ring, which means that a record's
-``NRV_R_DESC_INDEX`` must equal the next index of its ring. They come from the
+``NRV_R_DESC_INDEX`` must equal the next index of its ring. That comparison is
+registered as well, so a record is accepted at the earliest in the cycle after
+it is offered. They come from the
 decode path, the encode path and a four-entry FIFO of records made by the queue
 itself, for flushed descriptors, for jobs of an aborted ring still waiting in a
 path FIFO and for jobs whose opcode does not match the ring type (parameter

@@ -1,5 +1,7 @@
 // Job queue checker
 
+`include "nrv_defs.vh"
+
 module nrv_job_queue_sva #(
     parameter REC_DEPTH = 8,
     parameter REC_AW = 3,
@@ -8,6 +10,7 @@ module nrv_job_queue_sva #(
     input logic            clk,
     input logic            rst_n,
     input logic [ 8*4-1:0] ring_size,
+    input logic [8*16-1:0] ring_head,
     input logic [8*16-1:0] ring_cpl_tail,
     input logic [8*16-1:0] ring_tail,
     input logic [8*16-1:0] ring_cpl_head,
@@ -33,7 +36,11 @@ module nrv_job_queue_sva #(
     input logic [REC_AW:0] iss_ptr         [0:7],
     input logic [REC_AW:0] ack_ptr         [0:7],
     input logic [REC_AW:0] open_count      [0:7],
-    input logic [     2:0] pre_count       [0:1]
+    input logic [     2:0] pre_count       [0:1],
+    input logic            push,
+    input logic [     2:0] push_ring,
+    input logic [    15:0] push_index,
+    input logic [    15:0] rec_next        [0:7]
 );
 
   // Outputs hold until accepted
@@ -100,6 +107,10 @@ module nrv_job_queue_sva #(
   a_prefetch_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pre_count[0] <= PREFETCH && pre_count[1] <= PREFETCH);
 
+  // Records enter the buffer in descriptor order
+  a_push_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_index == rec_next[push_ring]);
+
   genvar r;
   generate
     for (r = 0; r < 8; r = r + 1) begin : g_ring
@@ -128,6 +139,14 @@ module nrv_job_queue_sva #(
           ring_tail[r*16+:16]
       ) |-> {1'b0, reserved} <= ring_len);
 
+      // Only posted descriptors are taken
+      a_tail_posted :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          ring_tail[r*16+:16]
+      ) |-> ring_head[r*16+:16] != $past(
+          ring_tail[r*16+:16]
+      ));
+
       // The completion head only moves forward by one
       a_head_step :
       assert property (@(posedge clk) disable iff (!rst_n) $changed(
@@ -148,6 +167,7 @@ bind nrv_job_queue nrv_job_queue_sva #(
     .clk             (clk),
     .rst_n           (rst_n),
     .ring_size       (ring_size),
+    .ring_head       (ring_head),
     .ring_cpl_tail   (ring_cpl_tail),
     .ring_tail       (ring_tail),
     .ring_cpl_head   (ring_cpl_head),
@@ -173,5 +193,9 @@ bind nrv_job_queue nrv_job_queue_sva #(
     .iss_ptr         (iss_ptr_reg),
     .ack_ptr         (ack_ptr_reg),
     .open_count      (open_reg),
-    .pre_count       (pre_cnt_reg)
+    .pre_count       (pre_cnt_reg),
+    .push            (push),
+    .push_ring       (push_ring),
+    .push_index      (push_record[`NRV_R_DESC_INDEX]),
+    .rec_next        (rec_next_reg)
 );
