@@ -472,11 +472,24 @@ module nrv_job_queue #(
   assign s_enc_cpl_ready = push_enc;
 
   reg [RINGS*16-1:0] rec_next_next;
+  reg [RINGS*16-1:0] rec_next_plus;
 
   always @(*) begin
-    for (r = 0; r < RINGS; r = r + 1)
-    rec_next_next[r*16+:16] = rec_next_reg[r] + {15'd0, push && (push_ring == r[2:0])};
+    for (r = 0; r < RINGS; r = r + 1) begin
+      rec_next_plus[r*16+:16] = rec_next_reg[r] + 16'd1;
+      rec_next_next[r*16+:16] = (push && (push_ring == r[2:0])) ? rec_next_plus[r*16+:16] : rec_next_reg[r];
+    end
   end
+
+  // Compare with both candidates of the next index, then pick one by the push
+  function next_turn;
+    input [15:0] index;
+    input [2:0] ring;
+    begin
+      next_turn = (push && (push_ring == ring)) ? (index == rec_next_plus[ring*16+:16]) :
+                                                 (index == rec_next_reg[ring]);
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -485,11 +498,13 @@ module nrv_job_queue #(
       enc_turn_reg  <= 1'b0;
       enc_first_reg <= 1'b0;
     end else begin
-      self_turn_reg <= self_valid && !push_self && (self_index == rec_next_next[self_ring*16+:16]);
-      dec_turn_reg <= s_dec_cpl_valid && !push_dec &&
-                      (s_dec_cpl_record[`NRV_R_DESC_INDEX] == rec_next_next[dec_rec_ring*16+:16]);
-      enc_turn_reg <= s_enc_cpl_valid && !push_enc &&
-                      (s_enc_cpl_record[`NRV_R_DESC_INDEX] == rec_next_next[enc_rec_ring*16+:16]);
+      self_turn_reg <= self_valid && !push_self && next_turn(self_index, self_ring);
+      dec_turn_reg <= s_dec_cpl_valid && !push_dec && next_turn(
+          s_dec_cpl_record[`NRV_R_DESC_INDEX], dec_rec_ring
+      );
+      enc_turn_reg <= s_enc_cpl_valid && !push_enc && next_turn(
+          s_enc_cpl_record[`NRV_R_DESC_INDEX], enc_rec_ring
+      );
       if (push_dec) enc_first_reg <= 1'b1;
       else if (push_enc) enc_first_reg <= 1'b0;
     end
