@@ -642,6 +642,8 @@ module nrv_job_queue #(
   reg  [      RINGS-1:0] aborting_next;
   reg  [      RINGS-1:0] flushing_next;
   reg  [RINGS*PTR_W-1:0] open_next;
+  reg  [   RINGS*16-1:0] flush_end_next;
+  reg  [   RINGS*16-1:0] flush_end_reg;
 
   always @(*) begin
     for (r = 0; r < RINGS; r = r + 1) begin
@@ -652,6 +654,7 @@ module nrv_job_queue #(
       state_next[r*2+:2] = state_reg[r];
       aborting_next[r] = aborting_reg[r];
       flushing_next[r] = flushing_reg[r];
+      flush_end_next[r*16+:16] = flush_end_reg[r*16+:16];
 
       // Apply software control
       if (ring_ctrl_write[r]) begin
@@ -664,13 +667,17 @@ module nrv_job_queue #(
           flushing_next[r]   = 1'b0;
         end else begin
           if (state_reg[r] == ST_RUNNING) state_next[r*2+:2] = ST_STOPPED;
-          if (ring_flush[r]) flushing_next[r] = 1'b1;
+          // A flush covers the descriptors posted before its write
+          if (ring_flush[r]) begin
+            flushing_next[r] = 1'b1;
+            flush_end_next[r*16+:16] = ring_head[r*16+:16];
+          end
         end
       end
 
       if (aborting_reg[r] && !busy_reg[r] && (open_reg[r] == {(REC_AW + 1) {1'b0}}))
         aborting_next[r] = 1'b0;
-      if (flushing_reg[r] && !busy_reg[r] && (ring_head[r*16+:16] == tail_reg[r]))
+      if (flushing_reg[r] && !busy_reg[r] && (flush_end_reg[r*16+:16] == tail_reg[r]))
         flushing_next[r] = 1'b0;
 
       // Stop on a fetch or record write error
@@ -690,14 +697,16 @@ module nrv_job_queue #(
       reg [15:0] ring_len;
       reg [15:0] tail;
       reg        pending;
+      reg        flush_pending;
       reg        room;
       ring_len = 16'd1 << ring_size[r*4+:4];
       tail = tail_next[r*16+:16];
       pending = (ring_head[r*16+:16] != tail);
+      flush_pending = (flush_end_next[r*16+:16] != tail);
       room = ((tail - ring_cpl_tail[r*16+:16]) < ring_len) && ((tail - cpl_head_next[r*16+:16]) < REC_LIMIT);
       job_base_next[r] = (state_next[r*2+:2] == ST_RUNNING) && !aborting_next[r] && pending && room;
       flush_base_next[r] = flushing_next[r] && (state_next[r*2+:2] != ST_RUNNING) && !aborting_next[r] &&
-                           (open_next[r*PTR_W+:PTR_W] == {PTR_W{1'b0}}) && pending && room;
+                           (open_next[r*PTR_W+:PTR_W] == {PTR_W{1'b0}}) && flush_pending && room;
     end
   end
 
@@ -705,9 +714,11 @@ module nrv_job_queue #(
     if (!rst_n) begin
       job_base_reg   <= 8'd0;
       flush_base_reg <= 8'd0;
+      flush_end_reg  <= {(RINGS * 16) {1'b0}};
     end else begin
       job_base_reg   <= job_base_next;
       flush_base_reg <= flush_base_next;
+      flush_end_reg  <= flush_end_next;
     end
   end
 

@@ -278,6 +278,28 @@ async def jq_flush(dut):
 
 
 @cocotb.test()
+async def jq_flush_then_post(dut):
+    """A flush covers the descriptors posted before its write, and later ones run after enable."""
+    bench = await start(dut, 26, 60000, "jq_flush_then_post")
+    ring = RingSoftware(bench, 2, 4, OP_DECODE, 0)
+    await ring.setup(enable=False)
+    await ring.post(3)
+    await ring.flush()
+    await ring.post(2)
+    for _ in range(400):
+        await RisingEdge(bench.clk)
+    tail = await ring.read(RING_TAIL)
+    dut._log.info("flush then post: TAIL %d after the flush", tail)
+    assert tail == 3, f"TAIL {tail}, the flush took descriptors posted after it"
+    await ring.enable()
+    statuses = {}
+    await drain(bench, [ring], 20000, statuses)
+    assert [s for _, s in statuses[2]] == [ST_FLUSHED] * 3 + [ST_OK] * 2
+    assert [index for ring_id, index, _ in bench.dec.seen] == [3, 4]
+    dut._log.info("flush then post: three flushed, the two later descriptors ran")
+
+
+@cocotb.test()
 async def jq_fetch_error(dut):
     """A descriptor fetch error stops the ring at that descriptor and it restarts there."""
     bench = await start(dut, 26, 80000, "jq_fetch_error")
