@@ -572,7 +572,9 @@ records through write client 3. A fetch passes four steps.
    slot free, has fewer than eight jobs without a written record and no fetch
    in flight, and its path holds fewer than two jobs that it has not taken. A
    ring with a flush pending is eligible for a flush fetch once it has left
-   the running state and all jobs it took have their records buffered.
+   the running state and all jobs it took have their records buffered. The
+   flush stops at the HEAD value latched when its CTRL write arrived, so
+   descriptors posted after that write stay posted.
 2. The pick takes, for each path, the highest priority among its eligible
    rings and rotates within a priority level from that path's last pick.
    When both paths have a ring to fetch, the fetch alternates between them.
