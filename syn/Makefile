@@ -7,54 +7,102 @@ WORK ?= $(PROJECT)/build/syn
 NUM_CORES ?= 4
 LANES ?= 16
 
-# Units of the lookaside top, synthesized one at a time at full size. A flat
-# synthesis of the whole top (about two million cells) does not finish within
+# Units of both tops, each synthesized on its own at 384 lanes. A flat
+# synthesis of a whole top (about two million cells) does not finish within
 # the 40-minute budget on a shared machine.
-UNITS ?= nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly nrv_enc_path \
-  nrv_dma nrv_job_queue nrv_regfile
+UNITS ?= nrv_dec_cnu nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly \
+  nrv_enc_path nrv_dma nrv_job_queue nrv_regfile nrv_regfile_inline nrv_cmd_fifo nrv_inline_in \
+  nrv_inline_out
+
+# Levels above the units, synthesized with their units as black boxes and
+# timed with the units' timing models, in this order
+GLUE ?= nrv_dec_path nrv_ldpc_lookaside_top nrv_ldpc_inline_top
+
+# Module, file list, top parameters and black boxes of each run
+module = $(or $(module_$(1)),$(1))
+filelist = $(or $(filelist_$(1)),rtl/lookaside.f)
+module_nrv_regfile_inline := nrv_regfile
+params_nrv_regfile_inline := ENCODER 0 INLINE 1
+filelist_nrv_regfile_inline := rtl/inline.f
+filelist_nrv_cmd_fifo := rtl/inline.f
+filelist_nrv_inline_in := rtl/inline.f
+filelist_nrv_inline_out := rtl/inline.f
+filelist_nrv_ldpc_inline_top := rtl/inline.f
+blackboxes_nrv_dec_core := nrv_dec_cnu
+blackboxes_nrv_dec_path := nrv_dispatch nrv_rx_front nrv_dec_core nrv_iter_pool nrv_reassembly
+blackboxes_nrv_ldpc_lookaside_top := nrv_regfile nrv_job_queue nrv_dma nrv_enc_path nrv_dec_path
+blackboxes_nrv_ldpc_inline_top := nrv_regfile nrv_cmd_fifo nrv_inline_in nrv_inline_out nrv_dma \
+  nrv_dec_path
+
+# Black boxes timed by another run's model than their own module name
+model_nrv_ldpc_inline_top_nrv_regfile := nrv_regfile_inline
+model_name = $(or $(model_$(1)_$(2)),$(2))
 
 export TMPDIR := /tmp
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
-  PROJECT=$(PROJECT) NRV_ROOT=$(NRV_ROOT) NUM_CORES=$(NUM_CORES) FILELIST=rtl/lookaside.f
+  PROJECT=$(PROJECT) NRV_ROOT=$(NRV_ROOT) NUM_CORES=$(NUM_CORES)
 SYNTH_WORK = $(WORK)/synth
+MODELS = $(SYNTH_WORK)/models
 netlist = $(SYNTH_WORK)/results/asap7/$(1)_384/base/1_2_yosys.v
 
 # Liberty files of one corner, as the platform lists them
 corner_libs = $(shell $(ORFS) TOP=nrv_dec_core print-$(1)_LIB_FILES 2>/dev/null | sed -n 's/^$(1)_LIB_FILES: //p')
 
-# Time one run with OpenSTA: stage, work folder, top, lane count, submodule netlists
-sta_report = NRV_STAGE=$(1) NRV_RESULTS=$(2)/results/asap7/$(3)_$(4)/base NRV_TOP=$(3) \
-  NRV_REPORT=$(2)/$(3)_$(4)_$(1).rpt NRV_SUBMODULES="$(5)" \
+# Time one run with OpenSTA: stage, work folder, run name, lane count
+sta_report = NRV_STAGE=$(1) NRV_RESULTS=$(2)/results/asap7/$(3)_$(4)/base NRV_TOP=$(call module,$(3)) \
+  NRV_REPORT=$(2)/$(3)_$(4)_$(1).rpt \
   WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" \
   sta -no_splash -exit sta_report.tcl
 
-.PHONY: synth pnr pnr-report
+.PHONY: synth pnr pnr-report FORCE
 
-# Synthesize every unit at 384 lanes and time it at the slow corner. The
-# check-node lane is synthesized once and linked into every lane of the
-# core, because 384 flat copies would triple the core run time. OpenSTA does
-# not read parameter overrides on an instance, so they are stripped from the
-# lane instances before timing.
-synth:
-	@echo "synth: nrv_dec_cnu"
-	$(ORFS) WORK_HOME=$(SYNTH_WORK) TOP=nrv_dec_cnu LANES=384 $(call netlist,nrv_dec_cnu)
-	@set -e; for unit in $(UNITS); do \
-	  echo "synth: $$unit at 384 lanes"; \
-	  if [ $$unit = nrv_dec_core ]; then \
-	    blackboxes=nrv_dec_cnu; submodules="$(call netlist,nrv_dec_cnu)"; \
-	  else \
-	    blackboxes=; submodules=; \
-	  fi; \
-	  $(ORFS) WORK_HOME=$(SYNTH_WORK) TOP=$$unit LANES=384 BLACKBOXES=$$blackboxes \
-	    $(SYNTH_WORK)/results/asap7/$${unit}_384/base/1_2_yosys.v; \
-	  if [ -n "$$blackboxes" ]; then \
-	    sed -e '/^  nrv_dec_cnu #($$/,/^  ) /{/^  ) /!d;s/^  ) /  nrv_dec_cnu /}' $(call netlist,nrv_dec_core) \
-	      > $(SYNTH_WORK)/results/asap7/nrv_dec_core_384/base/1_2_yosys_sta.v; \
-	  fi; \
-	  $(call sta_report,synth,$(SYNTH_WORK),$${unit},384,$$submodules); \
-	done
-	@head -q -n 2 $(SYNTH_WORK)/*_384_synth.rpt
+# Synthesize every unit and glue level at 384 lanes, time each at the slow
+# corner and collect the figures in one summary
+synth: $(SYNTH_WORK)/summary.rpt
+
+$(SYNTH_WORK)/summary.rpt: $(foreach run,$(UNITS) $(GLUE),$(SYNTH_WORK)/$(run)_384_synth.rpt)
+	@NRV_STAGE=summary NRV_REPORT=$@ NRV_REPORTS="$^" sta -no_splash -exit sta_report.tcl
+	@cat $@
+
+# Glue levels need the models of their units
+$(foreach run,$(GLUE) nrv_dec_core,$(eval $(SYNTH_WORK)/$(run)_384_synth.rpt: \
+  $(foreach box,$(blackboxes_$(run)),$(MODELS)/$(call model_name,$(run),$(box)).lib)))
+
+$(MODELS)/%.lib: $(SYNTH_WORK)/%_384_synth.rpt ;
+
+# Units named in BUDGET are not synthesized. Their model is written from
+# their port list and the port budget of constraint.sdc, and every report
+# above them names it.
+BUDGET ?=
+parent_nrv_dec_core := nrv_dec_path
+parent = $(or $(parent_$(1)),$(firstword $(foreach run,$(GLUE),$(if $(filter $(1),$(blackboxes_$(run))),$(run)))))
+
+define budget_model
+$(MODELS)/$(1).lib: FORCE
+	@echo "synth: port budget model of $(1)"
+	@mkdir -p $(MODELS)
+	cd $(NRV_ROOT) && yosys -q -p "read_slang -Irtl/common -DNRV_LANES=384 -f $(call filelist,$(call parent,$(1))) \
+	  --top $(call parent,$(1)) --blackboxed-module $(1); write_verilog -blackboxes $(MODELS)/$(1)_ports.v"
+	NRV_STAGE=budget NRV_REPORT=/dev/null NRV_SDC=constraint.sdc NRV_MODEL_NAME=$(1) \
+	  NRV_SHELL=$(MODELS)/$(1)_ports.v NRV_MODEL_OUT=$$@ sta -no_splash -exit sta_report.tcl
+endef
+$(foreach unit,$(BUDGET),$(eval $(call budget_model,$(unit))))
+
+# Synthesize one run, strip the parameter overrides of black-box instances
+# (OpenSTA does not read them), point each black box at its model, then time
+# the run and write its own model
+$(SYNTH_WORK)/%_384_synth.rpt: FORCE
+	@echo "synth: $* at 384 lanes"
+	$(ORFS) WORK_HOME=$(SYNTH_WORK) TOP=$(call module,$*) NICKNAME=$* FILELIST=$(call filelist,$*) \
+	  TOP_PARAMS="$(params_$*)" BLACKBOXES="$(blackboxes_$*)" LANES=384 $(call netlist,$*)
+	@mkdir -p $(MODELS)
+	perl -0pe 's/^  (\w+) #\(\n.*?^  \) /  $$1 /gms;$(foreach box,$(blackboxes_$*),s/^  $(box) /  $(call model_name,$*,$(box)) /gm;)' \
+	  $(call netlist,$*) > $(SYNTH_WORK)/results/asap7/$*_384/base/1_2_yosys_sta.v
+	NRV_MODELS="$(foreach box,$(blackboxes_$*),$(MODELS)/$(call model_name,$*,$(box)).lib)" \
+	  NRV_BUDGET="$(BUDGET)" NRV_MODEL_OUT=$(MODELS)/$*.lib NRV_MODEL_NAME=$* $(call sta_report,synth,$(SYNTH_WORK),$*,384)
+
+FORCE:
 
 # Place and route the decoder core at a reduced lane count
 pnr:

@@ -5,6 +5,8 @@ NRV_ROOT ?= $(PROJECT)
 LANES ?= 16
 FILELIST ?= rtl/lookaside.f
 TOP ?= nrv_dec_core
+NICKNAME ?= $(TOP)
+TOP_PARAMS ?=
 BLACKBOXES ?=
 
 # Expand a file list, following nested -f entries
@@ -12,7 +14,7 @@ nrv_files = $(if $(1),$(foreach entry,$(shell sed -n -e 's/^-f  */-f:/p' -e '/^[
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(TOP)
-export DESIGN_NICKNAME = $(TOP)_$(LANES)
+export DESIGN_NICKNAME = $(NICKNAME)_$(LANES)
 
 export VERILOG_FILES := $(call nrv_files,$(FILELIST))
 export VERILOG_INCLUDE_DIRS = $(NRV_ROOT)/rtl/common
@@ -22,6 +24,7 @@ export SDC_FILE = $(PROJECT)/syn/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_BLACKBOXES = $(BLACKBOXES)
+export VERILOG_TOP_PARAMS = $(TOP_PARAMS)
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 

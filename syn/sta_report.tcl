@@ -1,9 +1,153 @@
 # Timing report for a synthesized or routed netlist
 
+# Stop with an error status, so that make fails
+proc fail {message} {
+  puts "sta: error: $message"
+  exit 1
+}
+
 set stage $::env(NRV_STAGE)
+set report $::env(NRV_REPORT)
+
+# Collect the first lines of every synthesis report into one table
+if {$stage == "summary"} {
+  set rows {}
+  set budget_notes {}
+  foreach path $::env(NRV_REPORTS) {
+    if {![file exists $path]} {
+      fail "missing report $path"
+    }
+    set in [open $path r]
+    set cells_line [gets $in]
+    set models_line [gets $in]
+    set setup_line [gets $in]
+    close $in
+    set run [regsub {_384_synth\.rpt$} [file tail $path] {}]
+    if {![regexp {^(\S+): (\d+) cells \((\d+) macros, (\d+) unit instances\), area ([0-9.]+) um2, (\d+) of (\d+) endpoints untimed$} \
+          $cells_line -> top cells macros units area untimed endpoints]} {
+      fail "unparsed cell line in $path: $cells_line"
+    }
+    if {![regexp {^\S+ models: (.*)$} $models_line -> models]} {
+      fail "unparsed model line in $path: $models_line"
+    }
+    foreach note [split $models {,}] {
+      if {[string match "*port budget*" $note]} {
+        lappend budget_notes "$run: [string trim $note]"
+      }
+    }
+    if {![regexp {^\S+ WC setup: worst (-?[0-9.]+) ps, total (-?[0-9.]+) ps, (.*)$} \
+          $setup_line -> worst total path]} {
+      fail "unparsed setup line in $path: $setup_line"
+    }
+    if {$untimed > 0} {
+      fail "$untimed of $endpoints endpoints of $run are untimed"
+    }
+    lappend rows [format "%-24s %9d %6d %6d %11.1f %10.1f %12.1f  %s" \
+      $run $cells $macros $units $area $worst $total $path]
+  }
+  set out [open $report w]
+  puts $out [format "%-24s %9s %6s %6s %11s %10s %12s  %s" \
+    run cells macros units "area um2" "WNS ps" "TNS ps" "worst path"]
+  foreach row $rows {
+    puts $out $row
+  }
+  foreach note $budget_notes {
+    puts $out "timed against a port budget, not a netlist: $note"
+  }
+  close $out
+  exit 0
+}
+
+# Write a timing model of a unit from its port list and the port budget of
+# constraint.sdc. Its outputs are valid 30 % of the period after the clock
+# and its inputs must arrive 30 % of the period before the next one, so the
+# logic between two units sees the same budget as a unit between its ports.
+if {$stage == "budget"} {
+  set sdc [open $::env(NRV_SDC) r]
+  set sdc_text [read $sdc]
+  close $sdc
+  if {![regexp {set clk_period ([0-9.]+)} $sdc_text -> period]} {
+    fail "no clock period in $::env(NRV_SDC)"
+  }
+  set budget [format %.1f [expr {$period * 0.3}]]
+  set name $::env(NRV_MODEL_NAME)
+  set shell [open $::env(NRV_SHELL) r]
+  set in_module 0
+  set ports {}
+  while {[gets $shell line] >= 0} {
+    if {[regexp "^module $name\\(" $line]} {
+      set in_module 1
+    } elseif {$in_module && [regexp {^endmodule} $line]} {
+      break
+    } elseif {$in_module && [regexp {^\s*(input|output)\s+(\[(\d+):(\d+)\]\s+)?(\w+);} $line -> \
+              direction range msb lsb port]} {
+      lappend ports [list $direction $port [expr {$range == "" ? 0 : $msb - $lsb + 1}]]
+    }
+  }
+  close $shell
+  if {[llength $ports] == 0} {
+    fail "no ports of $name in $::env(NRV_SHELL)"
+  }
+  # Braces of the Liberty text are kept in variables, so Tcl does not count them
+  set lb "\x7b"
+  set rb "\x7d"
+  set out [open $::env(NRV_MODEL_OUT) w]
+  puts $out "library ($name) $lb"
+  puts $out "  comment : \"port budget of $name, $budget ps\";"
+  puts $out "  delay_model : table_lookup;"
+  puts $out "  time_unit : \"1ps\";"
+  puts $out "  voltage_unit : \"1V\";"
+  puts $out "  current_unit : \"1mA\";"
+  puts $out "  pulling_resistance_unit : \"1kohm\";"
+  puts $out "  leakage_power_unit : \"1pW\";"
+  puts $out "  capacitive_load_unit (1,fF);"
+  puts $out "  nom_process : 1.0;"
+  puts $out "  nom_temperature : 100.0;"
+  puts $out "  nom_voltage : 0.63;"
+  foreach port $ports {
+    lassign $port direction port width
+    if {$width > 0} {
+      set msb [expr {$width - 1}]
+      puts $out "  type (${port}_type) $lb base_type : array; data_type : bit; bit_width : $width;"
+      puts $out "    bit_from : $msb; bit_to : 0; $rb"
+    }
+  }
+  puts $out "  cell ($name) $lb"
+  foreach port $ports {
+    lassign $port direction port width
+    if {$width > 0} {
+      puts $out "    bus ($port) $lb"
+      puts $out "      bus_type : ${port}_type;"
+    } else {
+      puts $out "    pin ($port) $lb"
+    }
+    puts $out "      direction : $direction;"
+    if {$port == "clk"} {
+      puts $out "      clock : true;"
+      puts $out "      capacitance : 1.0;"
+    } elseif {$direction == "input"} {
+      puts $out "      capacitance : 1.0;"
+      puts $out "      timing () $lb related_pin : \"clk\"; timing_type : setup_rising;"
+      puts $out "        rise_constraint (scalar) $lb values (\"$budget\"); $rb"
+      puts $out "        fall_constraint (scalar) $lb values (\"$budget\"); $rb $rb"
+    } else {
+      puts $out "      timing () $lb related_pin : \"clk\"; timing_type : rising_edge;"
+      puts $out "        cell_rise (scalar) $lb values (\"$budget\"); $rb"
+      puts $out "        rise_transition (scalar) $lb values (\"20.0\"); $rb"
+      puts $out "        cell_fall (scalar) $lb values (\"$budget\"); $rb"
+      puts $out "        fall_transition (scalar) $lb values (\"20.0\"); $rb $rb"
+    }
+    puts $out "    $rb"
+  }
+  puts $out "  $rb"
+  puts $out "$rb"
+  close $out
+  puts "sta: budget model of $name in $::env(NRV_MODEL_OUT), [llength $ports] ports"
+  exit 0
+}
+
 set results $::env(NRV_RESULTS)
 set top $::env(NRV_TOP)
-set report $::env(NRV_REPORT)
 
 # Describe the worst path of one corner in a line
 proc worst_path {corner min_max} {
@@ -47,6 +191,20 @@ foreach corner $corners {
   }
 }
 
+# Read the timing models of the units below a glue level
+set models {}
+if {[info exists ::env(NRV_MODELS)]} {
+  set models $::env(NRV_MODELS)
+}
+set model_cells {}
+foreach model $models {
+  if {![file exists $model]} {
+    fail "missing unit model $model"
+  }
+  read_liberty -corner WC $model
+  lappend model_cells [file rootname [file tail $model]]
+}
+
 # Read the netlist and its constraints
 if {$stage == "final"} {
   read_verilog $results/6_final.v
@@ -54,12 +212,6 @@ if {$stage == "final"} {
   read_sdc $results/6_final.sdc
   read_spef $results/6_final.spef
 } else {
-  if {[info exists ::env(NRV_SUBMODULES)]} {
-    foreach netlist $::env(NRV_SUBMODULES) {
-      read_verilog $netlist
-    }
-  }
-
   # Use the netlist with black-box parameters stripped, where there is one
   if {[file exists $results/1_2_yosys_sta.v]} {
     read_verilog $results/1_2_yosys_sta.v
@@ -77,14 +229,26 @@ if {$stage == "final"} {
   }
 }
 
-# Count cells and area, leaving out fill and tap cells
+# Count cells and area, leaving out fill and tap cells and the units below,
+# and stop on any instance that has neither a netlist nor a model
 set cell_count 0
 set macro_count 0
+set unit_count 0
 set area 0.0
 foreach inst [get_cells -hierarchical *] {
   set cell [get_property $inst ref_name]
+  if {[lsearch -exact $model_cells $cell] >= 0} {
+    incr unit_count
+    continue
+  }
+  if {[get_property $inst is_hierarchical]} {
+    continue
+  }
   if {[catch {get_property [get_property $inst liberty_cell] area} cell_area]
-      || [regexp {^(FILLER|TAPCELL|DECAP)} $cell]} {
+      || $cell_area == ""} {
+    fail "no netlist or timing model for [get_full_name $inst] ($cell)"
+  }
+  if {[regexp {^(FILLER|TAPCELL|DECAP)} $cell]} {
     continue
   }
   incr cell_count
@@ -94,17 +258,43 @@ foreach inst [get_cells -hierarchical *] {
   set area [expr {$area + $cell_area}]
 }
 
+# Every register and output must be timed
+set endpoints [llength [find_timing_paths -unconstrained -path_delay max -group_path_count 10000000 \
+  -endpoint_path_count 1]]
+set unconstrained [expr {$endpoints - [llength [find_timing_paths -path_delay max \
+  -group_path_count 10000000 -endpoint_path_count 1]]}]
+
 # Write the summary
 set checks {max setup}
 if {$stage == "final"} {
   lappend checks min hold
 }
-set lines [list [format "%s: %d cells (%d macros), area %.1f um2" $top $cell_count $macro_count $area]]
+set lines [list [format "%s: %d cells (%d macros, %d unit instances), area %.1f um2, %d of %d endpoints untimed" \
+  $top $cell_count $macro_count $unit_count $area $unconstrained $endpoints]]
+set budget_units {}
+if {[info exists ::env(NRV_BUDGET)]} {
+  set budget_units $::env(NRV_BUDGET)
+}
+set model_notes {}
+foreach cell $model_cells {
+  if {[lsearch -exact $budget_units $cell] >= 0} {
+    lappend model_notes "$cell (port budget)"
+  } else {
+    lappend model_notes "$cell (synthesized)"
+  }
+}
+if {[llength $model_notes] == 0} {
+  set model_notes none
+}
+lappend lines "$top models: [join $model_notes {, }]"
 foreach corner $corners {
   foreach {min_max check} $checks {
+    set worst [worst_slack -corner $corner -$min_max]
+    if {![string is double -strict $worst] || abs($worst) > 1e20} {
+      fail "no timed $check path at corner $corner"
+    }
     lappend lines [format "%s %s %s: worst %.1f ps, total %.1f ps, %s" $top $corner $check \
-      [worst_slack -corner $corner -$min_max] [total_negative_slack -corner $corner -$min_max] \
-      [worst_path $corner $min_max]]
+      $worst [total_negative_slack -corner $corner -$min_max] [worst_path $corner $min_max]]
   }
 }
 set out [open $report w]
@@ -124,4 +314,29 @@ foreach corner $corners {
   }
 }
 report_check_types -max_slew -max_capacitance -max_fanout -violators >> $report
+
+# List the nets with more than 256 loads, because before placement their
+# missing buffer trees are only partly visible in the slack
+if {$stage != "final"} {
+  set fanouts {}
+  foreach net [get_nets *] {
+    set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+    if {$loads > 256} {
+      lappend fanouts [list [get_full_name $net] $loads]
+    }
+  }
+  set out [open $report a]
+  puts $out "\nNets with more than 256 loads\n"
+  foreach entry [lsort -integer -decreasing -index 1 $fanouts] {
+    puts $out [format "%7d  %s" [lindex $entry 1] [lindex $entry 0]]
+  }
+  close $out
+}
 puts "sta: report in $report"
+
+# Write the timing model that the level above reads
+if {[info exists ::env(NRV_MODEL_OUT)]} {
+  write_timing_model -scene WC -library_name $::env(NRV_MODEL_NAME) -cell_name $::env(NRV_MODEL_NAME) \
+    $::env(NRV_MODEL_OUT)
+  puts "sta: model in $::env(NRV_MODEL_OUT)"
+}
