@@ -2,7 +2,8 @@
 
 SHELL := /bin/bash
 PYTHON ?= python3
-TEST_JOBS ?= 4
+CORES := $(shell nproc)
+TEST_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) / 2 : 2 )))
 export NRV_BUILD_JOBS ?= 2
 BUILDS ?= lookaside inline
 LANES_PNR ?= 16
@@ -21,7 +22,7 @@ export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 all: lint test elab
 
 # Everything the per-landing CI runs
-ci: lint test elab formal mutants
+ci: lint test elab coverage formal mutants
 
 # Generated constant tables
 gen:
@@ -40,9 +41,12 @@ lint-%:
 	@echo "lint: slang $*"
 	slang -q -Irtl/common -f rtl/$*.f -f $(SVA_$*) --top $(TOP_$*)
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests; every build also writes coverage data
 test:
-	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadfile -rfE dv/tests
+	@mkdir -p build/sim
+	rm -f build/sim/*/coverage_*.dat build/sim/timing.tsv
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup -rfE --durations=15 dv/tests
+	@echo "test: build and run seconds per model"; sort -t$$'\t' -k3,3 -rn build/sim/timing.tsv
 
 # Yosys reads each build and rejects latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(BUILDS))
@@ -64,7 +68,7 @@ formal:
 	  echo "formal: $$job"; sby -f -d build/formal/$$(basename $$job .sby) $$job; done
 	@echo "formal: passed"
 
-# Line and branch coverage of the RTL over the unit and top-level tests
+# Line, branch and cover-point coverage from the data that make test left
 coverage:
 	$(PYTHON) scripts/coverage.py
 

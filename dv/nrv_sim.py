@@ -1,7 +1,11 @@
-"""Build and run one cocotb test module on Verilator."""
+"""Build and run cocotb test modules on Verilator."""
+import fcntl
 import os
+import resource
+import time
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -9,10 +13,15 @@ ROOT = Path(__file__).resolve().parents[1]
 # A mutant run points NRV_RTL_ROOT at a mutated copy of the tree and builds elsewhere
 RTL_ROOT = Path(os.environ.get("NRV_RTL_ROOT", ROOT))
 BUILD = Path(os.environ.get("NRV_BUILD_ROOT", ROOT / "build" / "sim"))
+TIMING = BUILD / "timing.tsv"
 
-# Coverage builds go to <name>_cov so that they never replace a normal build
-COVERAGE = os.environ.get("NRV_COVERAGE") == "1"
+# Every test build counts coverage unless NRV_COVERAGE=0, so that make coverage only merges
+COVERAGE = os.environ.get("NRV_COVERAGE", "1") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# Compile the evaluation code at -O1 and the constructors at -O0, because build time outweighs run time
+CXX_OPT = os.environ.get("NRV_CXX_OPT", "-O1")
+BUILD_JOBS = int(os.environ.get("NRV_BUILD_JOBS", "2"))
 
 
 def _rtl(path):
@@ -38,9 +47,28 @@ def read_filelist(name):
     return sources, includes
 
 
-def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, defines=None,
-        seed=1, test_dir=None, build_args=()):
-    """Build toplevel into build/sim/<name> and run test_module; fail on any failed test."""
+def log(message):
+    print(f"nrv_sim: {message}", flush=True)
+
+
+def child_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def record_time(name, step, seconds, cpu):
+    """Append wall and processor seconds; processor time stays meaningful on a loaded machine."""
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with TIMING.open("a") as handle:
+        handle.write(f"{name}\t{step}\t{seconds:.1f}\t{cpu:.1f}\n")
+
+
+def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=None, build_args=(), public_depth=None):
+    """Build toplevel into build/sim/<name> once; later calls with the same inputs reuse it.
+
+    public_depth limits the signals that the testbench can reach to that many levels of hierarchy. Every
+    signal of a large build made visible costs compile time, so the top-level builds expose their ports only.
+    """
     srcs, incs = [], [RTL_ROOT / "rtl" / "common"]
     for filelist in filelists:
         more, inc = read_filelist(filelist)
@@ -48,50 +76,85 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
         incs += inc
     srcs += [_rtl(s) for s in sources]
     srcs = list(dict.fromkeys(srcs))
-    if COVERAGE:
-        name = f"{name}_cov"
-        build_args = [*COVERAGE_ARGS, *build_args]
     build_dir = BUILD / name
-    runner = get_runner("verilator")
-    try:
-        runner.build(
-            sources=srcs,
-            includes=list(dict.fromkeys(incs)),
-            hdl_toplevel=toplevel,
-            parameters=parameters or {},
-            defines=defines or {},
-            build_dir=build_dir,
-            build_args=[
-                "--assert", "--x-assign", "unique", "--x-initial", "unique",
-                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
-                "-O2", "--output-split", "20000", "-j", os.environ.get("NRV_BUILD_JOBS", "4"),
-                *build_args,
-            ],
-            timescale=("1ns", "1ps"),
-        )
-    except Exception as error:
-        raise RuntimeError(f"NRV_BUILD_FAILED {name}: {error}") from error
+    args = [
+        "--assert", "--x-assign", "unique", "--x-initial", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
+        "-O2", "--output-split", "5000", "--output-split-cfuncs", "2000",
+        "-j", str(BUILD_JOBS),
+        *(COVERAGE_ARGS if COVERAGE else []),
+        *(["--no-public-flat-rw", "--public-depth", str(public_depth), "--public-params"] if public_depth else []),
+        *build_args,
+    ]
+
+    # Set the make job count, which the runner otherwise fixes at four
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    os.environ["MAKEFLAGS"] = f"OPT_FAST={CXX_OPT} OPT_GLOBAL={CXX_OPT} OPT_SLOW=-O0"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    if "OBJCACHE" not in os.environ and any((Path(p) / "ccache").is_file()
+                                            for p in os.environ.get("PATH", "").split(os.pathsep)):
+        os.environ["OBJCACHE"] = "ccache"
+
+    # Hold a lock so that tests sharing one build wait for a single compile
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        started, cpu = time.monotonic(), child_cpu()
+        log(f"building {name} ({toplevel})")
+        runner = get_runner("verilator")
+        try:
+            runner.build(
+                sources=srcs,
+                includes=list(dict.fromkeys(incs)),
+                hdl_toplevel=toplevel,
+                parameters=parameters or {},
+                defines=defines or {},
+                build_dir=build_dir,
+                build_args=args,
+                timescale=("1ns", "1ps"),
+            )
+        except Exception as error:
+            raise RuntimeError(f"NRV_BUILD_FAILED {name}: {error}") from error
+        seconds, cpu = time.monotonic() - started, child_cpu() - cpu
+        record_time(name, "build", seconds, cpu)
+        log(f"built {name} in {seconds:.0f} s, {cpu:.0f} s of processor time")
+    return runner, build_dir
+
+
+def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, defines=None,
+        seed=1, test_dir=None, build_args=(), testcase=None, paths=(), public_depth=None):
+    """Build toplevel into build/sim/<name>, run one or more test modules, fail on any failed test."""
+    modules = [test_module] if isinstance(test_module, str) else list(test_module)
+    runner, build_dir = build(name, toplevel, filelists, sources, parameters, defines, build_args, public_depth)
+    label = "+".join(modules) + (f".{testcase}" if testcase else "")
+
     # Remove an old results file so that a crashed run cannot read as a pass
-    results_xml = build_dir / f"{name}.results.xml"
+    results_xml = build_dir / f"{label}.results.xml"
     results_xml.unlink(missing_ok=True)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    coverage_file = build_dir / f"coverage_{label}_seed{seed}.dat"
+    coverage_file.unlink(missing_ok=True)
     if COVERAGE:
-        coverage_file = build_dir / f"coverage_{test_module}_seed{seed}.dat"
-        coverage_file.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+    test_dir = Path(test_dir or build_dir).resolve()
+    started, cpu = time.monotonic(), child_cpu()
+    log(f"running {label} on {name}")
     results = runner.test(
         results_xml=str(results_xml),
         hdl_toplevel=toplevel,
-        test_module=test_module,
+        test_module=modules,
+        testcase=testcase,
         build_dir=build_dir,
-        test_dir=test_dir or build_dir,
+        test_dir=test_dir,
         seed=seed,
         plusargs=plusargs,
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"),
-                                                   str(Path(test_dir or ".").resolve()),
-                                                   os.environ.get("PYTHONPATH", "")])},
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(test_dir),
+                                                   *map(str, paths), os.environ.get("PYTHONPATH", "")])},
     )
+    seconds, cpu = time.monotonic() - started, child_cpu() - cpu
+    record_time(f"{name}:{label}", "run", seconds, cpu)
     total, failed = get_results(results)
+    log(f"{label} on {name}: {total - failed} of {total} cocotb tests passed in {seconds:.0f} s")
     assert total > 0, f"{name}: no cocotb test ran"
     assert failed == 0, f"{name}: {failed} of {total} cocotb tests failed"
     if COVERAGE:

@@ -18,3 +18,8 @@ rtl/sva/nrv_rate_recover_sva.sv
 rtl/sva/nrv_reassembly_sva.sv
 rtl/sva/nrv_seg_tx_sva.sv
 rtl/sva/nrv_tb_params_sva.sv
+rtl/sva/nrv_cover_dispatch.sv
+rtl/sva/nrv_cover_dma.sv
+rtl/sva/nrv_cover_dma_burst.sv
+rtl/sva/nrv_cover_job_queue.sv
+rtl/sva/nrv_cover_rate_recover.sv

@@ -33,6 +33,8 @@ OPERATORS = [
     (r"!(?=[A-Za-z_(])", ""),
     (r"~(?=[A-Za-z_(])", ""),
 ]
+MAX_WAIVERS = 2
+SLOW_TESTS = ("dec_core", "enc_path", "encoder", "rx_front", "dispatch")
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|last|en|enable|start|done|busy|full|empty|stall|grant|req)\b"
                      r"|_valid|_ready|_state|_last|_en\b|_done|_busy|_full|_empty|_stall|_grant|_req")
 
@@ -138,25 +140,63 @@ def write_table(rows):
     TABLE.write_text("\n".join(header + ["\t".join(row[column] for column in COLUMNS) for row in rows]) + "\n")
 
 
-def run_one(row):
-    """Apply one mutant to a copy of rtl/ and run its test: killed, survived or build error."""
-    work = WORK / row["id"]
+def locate(row, tree=ROOT):
+    """Return (file, line) of the row's old text nearest its recorded line, or None when the text is gone.
+
+    A line that moved to another file of the same unit, as when a module is split, is still found.
+    """
+    files = [row["file"]] + [path for path in read_units().get(row["unit"], ([], ""))[0] if path != row["file"]]
+    number = int(row["line"]) - 1
+    for path in files:
+        target = tree / path
+        if not target.is_file():
+            continue
+        lines = target.read_text().splitlines()
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if matches:
+            return path, min(matches, key=lambda index: abs(index - number)) + 1
+    return None
+
+
+def apply(row, work):
+    """Copy rtl/ to work and apply the row there; return its (file, line), or None when the text is gone."""
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
-    target = work / row["file"]
+    found = locate(row, work)
+    if found is None:
+        return None
+    path, number = found
+    target = work / path
     lines = target.read_text().splitlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line gone", ""
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
-    env = dict(os.environ, NRV_RTL_ROOT=str(work), NRV_BUILD_ROOT=str(work / "sim"), NRV_BUILD_JOBS="2")
-    result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "--tb=line", row["test"]],
-                            cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
+    return found
+
+
+def run_one(row):
+    """Apply one mutant to a copy of rtl/ and run its test: killed, survived, build error or line gone."""
+    work = WORK / row["id"]
+    landed = apply(row, work)
+    if landed is None:
+        return row, "line gone", f"{row['file']}: no line reads {row['old']!r}\n"
+    if landed != (row["file"], int(row["line"])):
+        print(f"mutants: {row['id']} found at {landed[0]}:{landed[1]}, table says {row['file']}:{row['line']}",
+              flush=True)
+    env = dict(os.environ, NRV_RTL_ROOT=str(work), NRV_BUILD_ROOT=str(work / "sim"), NRV_COVERAGE="0",
+               NRV_BUILD_JOBS=os.environ.get("NRV_BUILD_JOBS", "2"))
+    print(f"mutants: {row['id']} running {row['test']}", flush=True)
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "--tb=line",
+                                 row["test"]], cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return row, "timed out", ""
     output = result.stdout + result.stderr
     if re.search(r"NRV_BUILD_FAILED \w+:", output):
         return row, "build error", output
+    if result.returncode not in (0, 1):
+        return row, "test error", output
+    shutil.rmtree(work / "sim", ignore_errors=True)
     return row, ("killed" if result.returncode != 0 else "survived"), output
 
 
@@ -168,6 +208,9 @@ def run(jobs, only_units):
         return 1
     killed = broken = 0
     survivors = []
+    # Start the rows with the longest builds first
+    rows.sort(key=lambda row: (not any(word in row["test"] for word in SLOW_TESTS), row["id"]))
+    print(f"mutants: {len(rows)} rows on {jobs} workers", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, outcome, output in pool.map(run_one, rows):
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
@@ -178,27 +221,81 @@ def run(jobs, only_units):
             else:
                 broken += 1
                 (WORK / f"{row['id']}.log").write_text(output)
-    listed = read_survivors()
-    unlisted = [row_id for row_id in survivors if row_id not in listed]
-    print(f"mutants: {killed} killed, {len(survivors)} survived, {broken} did not build or lost their line")
-    for row_id in survivors:
-        print(f"mutants: {row_id} survived, " + (f"listed: {listed[row_id]}" if row_id in listed else "not listed"))
-    print(f"{killed} passed, {len(survivors) + broken} failed")
+    print(f"mutants: {killed} killed, {len(survivors)} survived, {broken} did not build or run")
+    unsettled = settle(survivors)
+    print(f"{killed + len(survivors) - len(unsettled)} passed, {len(unsettled) + broken} failed")
     if broken:
-        print("mutants: rows that do not build or lost their line leave the table; see build/mutants/*.log")
-    return 0 if not unlisted else 1
+        print("mutants: every row must build and run; a row whose line is gone or that does not build leaves "
+              "the table, see build/mutants/*.log")
+    return 0 if not unsettled and not broken else 1
+
+
+def show_locations():
+    """Print where every row applies now; fail when the text of a row is gone."""
+    gone = 0
+    for row in read_table():
+        found = locate(row)
+        if found is None:
+            gone += 1
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} line gone: {row['old']}")
+        elif found != (row["file"], int(row["line"])):
+            print(f"mutants: {row['id']} moved from {row['file']}:{row['line']} to {found[0]}:{found[1]}")
+        else:
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} in place")
+    print(f"mutants: {gone} rows lost their line")
+    return 1 if gone else 0
 
 
 def read_survivors():
-    """Survivors already listed as known issues, with their reasons."""
+    """Return {id: (settlement, reason)}: an eqy proof file under dv/mutants, or waived."""
     if not SURVIVORS.exists():
         return {}
     out = {}
     for line in SURVIVORS.read_text().splitlines():
         if line.strip() and not line.startswith("#"):
-            row_id, reason = line.split("\t", 1)
-            out[row_id] = reason
+            row_id, settled, reason = line.split("\t", 2)
+            out[row_id] = (settled, reason)
     return out
+
+
+def prove(row):
+    """Run the row's eqy proof between the tree and a mutated copy; return True when it passes."""
+    template = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
+    work = WORK / f"{row['id']}_eqy"
+    if apply(row, work / "gate") is None:
+        print(f"mutants: {row['id']} line gone, no proof")
+        return False
+    config = work / f"{row['id']}.eqy"
+    config.write_text(template.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work / "gate")))
+    print(f"mutants: {row['id']} proving with eqy", flush=True)
+    result = subprocess.run(["eqy", "-f", "-j", "2", config.name], cwd=work, capture_output=True, text=True,
+                            timeout=3600)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    passed = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    print(f"mutants: {row['id']} eqy " + ("proved equivalent" if passed else f"failed, see {work / 'eqy.log'}"),
+          flush=True)
+    return passed
+
+
+def settle(survivors):
+    """Check every survivor against its proof or waiver; return the ids left open."""
+    listed = read_survivors()
+    rows = {row["id"]: row for row in read_table()}
+    waived = [row_id for row_id, (settled, _) in listed.items() if settled == "waived"]
+    open_ids = []
+    if len(waived) > MAX_WAIVERS:
+        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+        open_ids += waived
+    for row_id in survivors:
+        settled, reason = listed.get(row_id, ("", ""))
+        if settled == "waived":
+            print(f"mutants: {row_id} survived, waived: {reason}")
+        elif settled.endswith(".eqy") and prove(rows[row_id]):
+            print(f"mutants: {row_id} survived and is proved equivalent by {settled}")
+        else:
+            print(f"mutants: {row_id} survived and is neither proved nor waived")
+            open_ids.append(row_id)
+    return open_ids
 
 
 def main():
@@ -208,9 +305,17 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=2026)
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     run_parser.add_argument("--unit", action="append", default=[])
+    sub.add_parser("locate")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
+    if args.command == "locate":
+        return show_locations()
+    if args.command == "prove":
+        rows = {row["id"]: row for row in read_table()}
+        return 0 if all(prove(rows[row_id]) for row_id in args.ids) else 1
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0

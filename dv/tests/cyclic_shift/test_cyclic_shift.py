@@ -1,5 +1,4 @@
 """Cyclic shift network tests."""
-import os
 import random
 import sys
 from pathlib import Path
@@ -108,21 +107,17 @@ async def random_enable(dut):
     await drive(dut, vectors, rng, lanes, width, 0.6, "random_enable")
 
 
-def _run(width):
-    run(f"cyclic_shift_w{width}", "nrv_cyclic_shift", "test_cyclic_shift",
-        sources=["rtl/core/nrv_cyclic_shift.v"], parameters={"LANES": 384, "LANE_W": width},
+def _run(width, lanes):
+    run(f"cyclic_shift_w{width}_lanes{lanes}", "nrv_cyclic_shift", "test_cyclic_shift",
+        sources=["rtl/core/nrv_cyclic_shift.v"], parameters={"LANES": lanes, "LANE_W": width},
         test_dir=Path(__file__).parent)
 
 
-def test_cyclic_shift_w9():
-    _run(9)
-
-
+# Every lifting size up to 384 in 384 one-bit lanes, as the encoder uses it
 def test_cyclic_shift_w1():
-    _run(1)
+    _run(1, 384)
 
 
-if __name__ == "__main__":
-    os.environ.setdefault("NRV_BUILD_JOBS", "2")
-    test_cyclic_shift_w9()
-    test_cyclic_shift_w1()
+# The posterior width at 64 lanes, which takes every lifting size up to 64
+def test_cyclic_shift_w9():
+    _run(9, 64)

@@ -2,26 +2,25 @@
 import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv"))
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
 from nrv_sim import run  # noqa: E402
 
-HERE = Path(__file__).parent
+# The throughput and small-build modules live beside their own environment, and reach the scheduler
+PERF = HERE.parent / "dec_core_perf"
+CHECKERS = ["rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_dec_core_sva.sv",
+            "rtl/sva/nrv_dec_input_sva.sv", "rtl/sva/nrv_dec_output_sva.sv", "rtl/sva/nrv_dec_scoreboard_sva.sv"]
 
 
-CORE_CHECKERS = ["rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_dec_core_sva.sv",
-                 "rtl/sva/nrv_dec_input_sva.sv", "rtl/sva/nrv_dec_output_sva.sv", "rtl/sva/nrv_dec_scoreboard_sva.sv"]
-
-
-def core_sources():
-    return {"filelists": ["rtl/core.f"], "sources": CORE_CHECKERS}
+def core(lanes, modules):
+    run(f"dec_core_{lanes}", "nrv_dec_core", modules, filelists=["rtl/core.f"], sources=CHECKERS,
+        parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE, paths=[PERF],
+        public_depth=3)
 
 
 def test_dec_core_lanes64():
-    run("dec_core_tb_64", "nrv_dec_core", "dec_core_lanes64", parameters={"LANES": 64},
-        defines={"NRV_LANES": 64}, test_dir=HERE, **core_sources())
+    core(64, ["dec_core_lanes64", "core_small_tests"])
 
 
 def test_dec_core_lanes384():
-    run("dec_core_tb_384", "nrv_dec_core", "dec_core_lanes384", parameters={"LANES": 384}, test_dir=HERE,
-        **core_sources())
+    core(384, ["dec_core_lanes384", "core_perf_tests"])

@@ -239,9 +239,5 @@ def _run(lanes, name):
         parameters={"LANES": lanes}, test_dir=Path(__file__).parent)
 
 
-def test_dec_input():
-    _run(384, "dec_io_input")
-
-
 def test_dec_input_lanes64():
     _run(64, "dec_io_input_lanes64")

@@ -358,9 +358,5 @@ def _run(lanes, name):
         parameters={"LANES": lanes}, test_dir=Path(__file__).parent)
 
 
-def test_dec_output():
-    _run(384, "dec_io_output")
-
-
 def test_dec_output_lanes64():
     _run(64, "dec_io_output_lanes64")

@@ -321,5 +321,5 @@ def test_dispatch():
                  "rtl/rx/nrv_seg_rx.v", "rtl/rx/nrv_dispatch.v", "rtl/rx/nrv_reassembly.v",
                  "rtl/rx/nrv_iter_pool.v", "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv",
                  "rtl/sva/nrv_dispatch_sva.sv", "rtl/sva/nrv_reassembly_sva.sv", "rtl/sva/nrv_iter_pool_sva.sv",
-                 "dv/tests/dispatch/nrv_dispatch_tb.v"],
+                 "rtl/sva/nrv_cover_dispatch.sv", "dv/tests/dispatch/nrv_dispatch_tb.v"],
         test_dir=Path(__file__).parent)

@@ -13,7 +13,8 @@ HERE = Path(__file__).parent
 def run_inline(module, lanes=64):
     name = "inline" if lanes == 64 else f"inline_lanes{lanes}"
     run(name, "nrv_ldpc_inline_top", module, filelists=["rtl/inline.f", "rtl/sva_inline.f"],
-        parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE)
+        parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE,
+        public_depth=1)
 
 
 def test_inline_decode():

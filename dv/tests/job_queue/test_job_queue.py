@@ -408,7 +408,8 @@ def test_job_queue():
                  "rtl/sys/nrv_dma.v", "rtl/sys/nrv_regfile.v", "rtl/sys/nrv_job_queue.v",
                  "dv/tests/job_queue/nrv_job_queue_tb.v", "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv",
                  "rtl/sva/nrv_dma_sva.sv", "rtl/sva/nrv_dma_rd_chan_sva.sv",
-                 "rtl/sva/nrv_dma_wr_chan_sva.sv", "rtl/sva/nrv_job_queue_sva.sv"],
+                 "rtl/sva/nrv_dma_wr_chan_sva.sv", "rtl/sva/nrv_job_queue_sva.sv", "rtl/sva/nrv_cover_dma.sv",
+                 "rtl/sva/nrv_cover_dma_burst.sv", "rtl/sva/nrv_cover_job_queue.sv"],
         test_dir=Path(__file__).parent)
 
 

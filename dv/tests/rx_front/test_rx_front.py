@@ -344,5 +344,5 @@ def test_rx_front():
         sources=["rtl/common/nrv_fifo.v", "rtl/common/nrv_ram_1r1w.v", "rtl/rx/nrv_rate_recover_setup.v",
                  "rtl/rx/nrv_rate_recover.v", "rtl/rx/nrv_harq_combine.v", "rtl/rx/nrv_rx_front.v",
                  "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_rate_recover_sva.sv",
-                 "rtl/sva/nrv_harq_combine_sva.sv"],
+                 "rtl/sva/nrv_harq_combine_sva.sv", "rtl/sva/nrv_cover_rate_recover.sv"],
         test_dir=Path(__file__).parent)

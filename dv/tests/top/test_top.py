@@ -12,7 +12,7 @@ TOP = "nrv_ldpc_lookaside_top"
 
 def build(name, lanes, module):
     run(name, TOP, module, filelists=FILELISTS, parameters={"LANES": lanes}, defines={"NRV_LANES": lanes},
-        test_dir=HERE)
+        test_dir=HERE, public_depth=1)
 
 
 def test_top_lanes64():

@@ -1,0 +1,109 @@
+// DMA engine cover points
+
+`include "nrv_defs.vh"
+
+module nrv_cover_dma (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              3:0] rd_valid,
+    input logic [              3:0] rd_ready,
+    input logic [              3:0] rd_err,
+    input logic [              3:0] wr_resp_valid,
+    input logic [              3:0] wr_resp_ready,
+    input logic [              3:0] wr_resp_err,
+    input logic [`NRV_AXI_ID_W-1:0] m_axi_arid,
+    input logic                     m_axi_arvalid,
+    input logic                     m_axi_arready,
+    input logic [`NRV_AXI_ID_W-1:0] m_axi_rid,
+    input logic                     m_axi_rvalid,
+    input logic                     m_axi_rready,
+    input logic                     m_axi_rlast,
+    input logic [`NRV_AXI_ID_W-1:0] m_axi_awid,
+    input logic                     m_axi_awvalid,
+    input logic                     m_axi_awready,
+    input logic [`NRV_AXI_ID_W-1:0] m_axi_bid,
+    input logic                     m_axi_bvalid,
+    input logic                     m_axi_bready
+);
+
+  localparam CLIENTS = 4;
+
+  // Count the bursts of each client between address and last data or response
+  logic [4:0] rd_count[0:CLIENTS-1];
+  logic [4:0] wr_count[0:CLIENTS-1];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (!rst_n) begin
+        rd_count[c] <= 5'd0;
+        wr_count[c] <= 5'd0;
+      end else begin
+        rd_count[c] <= rd_count[c] + 5'(m_axi_arvalid && m_axi_arready && m_axi_arid == `NRV_AXI_ID_W'(c))
+                       - 5'(m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == `NRV_AXI_ID_W'(c));
+        wr_count[c] <= wr_count[c] + 5'(m_axi_awvalid && m_axi_awready && m_axi_awid == `NRV_AXI_ID_W'(c))
+                       - 5'(m_axi_bvalid && m_axi_bready && m_axi_bid == `NRV_AXI_ID_W'(c));
+      end
+    end
+  end
+
+  // Sixteen bursts in flight for each client
+  cover_rd0_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_count[0] == 5'd16);
+  cover_rd1_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_count[1] == 5'd16);
+  cover_rd2_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_count[2] == 5'd16);
+  cover_rd3_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_count[3] == 5'd16);
+  cover_wr0_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_count[0] == 5'd16);
+  cover_wr1_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_count[1] == 5'd16);
+  cover_wr2_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_count[2] == 5'd16);
+  cover_wr3_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_count[3] == 5'd16);
+
+  // Error response to each client
+  cover_rd0_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_valid[0] && rd_ready[0] && rd_err[0]);
+  cover_rd1_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_valid[1] && rd_ready[1] && rd_err[1]);
+  cover_rd2_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_valid[2] && rd_ready[2] && rd_err[2]);
+  cover_rd3_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_valid[3] && rd_ready[3] && rd_err[3]);
+  cover_wr0_error :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[0] && wr_resp_ready[0] && wr_resp_err[0]);
+  cover_wr1_error :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[1] && wr_resp_ready[1] && wr_resp_err[1]);
+  cover_wr2_error :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[2] && wr_resp_ready[2] && wr_resp_err[2]);
+  cover_wr3_error :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[3] && wr_resp_ready[3] && wr_resp_err[3]);
+
+endmodule
+
+bind nrv_dma nrv_cover_dma u_cover_dma (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rd_valid     (rd_valid),
+    .rd_ready     (rd_ready),
+    .rd_err       (rd_err),
+    .wr_resp_valid(wr_resp_valid),
+    .wr_resp_ready(wr_resp_ready),
+    .wr_resp_err  (wr_resp_err),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready)
+);
