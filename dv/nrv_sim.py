@@ -2,6 +2,7 @@
 import fcntl
 import os
 import resource
+import sys
 import time
 from pathlib import Path
 
@@ -137,6 +138,11 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
     if COVERAGE:
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     test_dir = Path(test_dir or build_dir).resolve()
+
+    # The runner hands sys.path to the simulator as its PYTHONPATH
+    for folder in (ROOT / "dv", ROOT / "dv" / "model", test_dir, *map(Path, paths)):
+        if str(folder) not in sys.path:
+            sys.path.insert(0, str(folder))
     started, cpu = time.monotonic(), child_cpu()
     log(f"running {label} on {name}")
     results = runner.test(
@@ -148,8 +154,6 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
         test_dir=test_dir,
         seed=seed,
         plusargs=plusargs,
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(test_dir),
-                                                   *map(str, paths), os.environ.get("PYTHONPATH", "")])},
     )
     seconds, cpu = time.monotonic() - started, child_cpu() - cpu
     record_time(f"{name}:{label}", "run", seconds, cpu)
