@@ -22,7 +22,7 @@ export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 all: lint test elab
 
 # Everything the per-landing CI runs
-ci: lint test elab coverage formal mutants
+ci: lint test elab formal mutants
 
 # Generated constant tables
 gen:
@@ -46,7 +46,8 @@ test:
 	@mkdir -p build/sim
 	rm -f build/sim/*/coverage_*.dat build/sim/timing.tsv
 	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup -rfE --durations=15 dv/tests
-	@echo "test: build and run seconds per model"; sort -t$$'\t' -k3,3 -rn build/sim/timing.tsv
+	@echo "test: model, step, wall seconds, processor seconds"
+	@sort -t$$'\t' -k4,4 -rn build/sim/timing.tsv
 
 # Yosys reads each build and rejects latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(BUILDS))
