@@ -59,6 +59,34 @@ Word   Bits    Field             Meaning
 
 Reserved bits are ignored.
 
+LLR shift and offset
+--------------------
+
+A core turns each combined soft bit x into a 6-bit channel LLR
+``sat(x >>> shift)`` in the range -31 to 31, and every check node hands out
+``max(m - offset, 0)`` as the magnitude of a message whose minimum is m.
+Both act on the quantized LLR, so the best values depend on the scale that
+the demapper gives the soft bits as well as on the code. You program them
+per job.
+
+The settings below give the lowest frame error rate near FER 1e-2 with QPSK
+on AWGN, 8 iterations and Zc 64, when the soft bits carry the channel LLR
+times 8, rounded and saturated to -127..127. They were chosen from shifts 0
+to 3 and offsets 0 to 6 on one set of frames and measured on another. The
+best offset is near 0.5 in LLR units for every code, with a channel LLR step
+of 1/4 (shift 1) or 1/2 (shift 2). If your demapper uses another scale,
+change the shift by one for every factor of two. Plain min-sum (offset 0)
+loses more than 1 dB at these rates.
+
+==========  ==========  =====  ======
+Base graph  Code rate   shift  offset
+==========  ==========  =====  ======
+1           1/3         1      2
+1           2/3         1      2
+2           1/5         1      2
+2           1/2         2      1
+==========  ==========  =====  ======
+
 Derived parameters
 ------------------
 

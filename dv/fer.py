@@ -15,48 +15,76 @@ from nrv_model import decoder, encode, graph, params, ratematch  # noqa: E402
 
 TARGET_FER = 1e-2
 GAP_LIMIT_DB = 0.3
+MAX_ITER = 8
+ZC = 64
 FILLER_FLOAT_LLR = 100.0
 
-# Lifting size 64 on both graphs, two code rates each
-CONFIGS = [
-    {"name": "BG1 R=1/3", "bg": 1, "a": 1392, "e": 4224, "start": -0.5},
-    {"name": "BG1 R=2/3", "bg": 1, "a": 1392, "e": 2112, "start": 4.0},
-    {"name": "BG2 R=1/5", "bg": 2, "a": 552, "e": 2840, "start": -2.5},
-    {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "start": 2.0},
+# Soft bits carry the channel LLR times this scale, rounded and saturated to 8 bits
+DEMAPPER_SCALE = 8.0
+
+# Lifting size 64 on both graphs, two code rates each, with the Es/N0 in dB where the sum-product decoder
+# crosses FER 1e-2 (measured by this script), which starts the searches and sets the tuning point
+CODES = [
+    {"name": "BG1 R=1/3", "bg": 1, "a": 1392, "e": 4224, "sum_product_db": -0.66},
+    {"name": "BG1 R=2/3", "bg": 1, "a": 1392, "e": 2112, "sum_product_db": 3.76},
+    {"name": "BG2 R=1/5", "bg": 2, "a": 552, "e": 2840, "sum_product_db": -2.95},
+    {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "sum_product_db": 2.05},
 ]
 
-# Fixed-point settings: soft bits carry LLR x SOFT_SCALE, the core shift and the min-sum offset
-SOFT_SCALE = 4.0
-SHIFT = 0
-OFFSET = 2
-MAX_ITER = 8
+# Recommended LLR shift and min-sum offset per code, chosen by --tune on the tuning seeds
+SETTINGS = {
+    "BG1 R=1/3": {"shift": 1, "offset": 2},
+    "BG1 R=2/3": {"shift": 1, "offset": 2},
+    "BG2 R=1/5": {"shift": 1, "offset": 2},
+    "BG2 R=1/2": {"shift": 2, "offset": 1},
+}
+
+# Candidate settings for --tune
+TUNE_SHIFTS = (0, 1, 2, 3)
+TUNE_OFFSETS = (0, 1, 2, 3, 4, 5, 6)
+
+SEED_SETS = {"tune": 1, "eval": 2}
+CHUNK = 500
 
 
-def code_params(config):
-    desc = {"opcode": 1, "bg2": int(config["bg"] == 2), "A": config["a"], "G": config["e"], "Qm": 2, "NL": 1,
+def code_by_name(name):
+    return next(code for code in CODES if code["name"] == name)
+
+
+def code_params(code):
+    desc = {"opcode": 1, "bg2": int(code["bg"] == 2), "A": code["a"], "G": code["e"], "Qm": 2, "NL": 1,
             "rv": 0, "lbrm_en": 0, "tbs_lbrm": 0, "max_iter": MAX_ITER, "pool_en": 0, "iter_cap": 0,
             "harq_en": 0, "harq_addr": 0}
     tbp = params.derive(desc)
     assert not tbp["ERR"], tbp["error"]
-    assert tbp["ZC"] == 64 and tbp["C"] == 1, config["name"]
+    assert tbp["ZC"] == ZC and tbp["C"] == 1, code["name"]
     return tbp
 
 
-def channel_frames(config, snr_db, seed, frames):
-    """Codewords and per-position channel LLRs in codeword order for QPSK over AWGN at Es/N0 = snr_db."""
-    tbp = code_params(config)
-    bg, zc, e = config["bg"], tbp["ZC"], config["e"]
+def chunk_seed(code, seed_set, chunk):
+    return zlib.crc32(f"{code['name']} {SEED_SETS[seed_set]} {chunk}".encode())
+
+
+def channel_frames(code, snr_db, seed, frames):
+    """Codewords and channel LLRs in codeword order for QPSK over AWGN at Es/N0 = snr_db.
+
+    The bits and the unit noise depend on the seed only, so every SNR point and every decoder sees the same
+    frames and the same noise shape, scaled to the SNR.
+    """
+    tbp = code_params(code)
+    bg, zc, e = code["bg"], tbp["ZC"], code["e"]
     rng = np.random.default_rng(seed)
     length = graph.COLUMNS[bg] * zc
     order = ratematch.selection(e, tbp["K0"], tbp["NCB"], ratematch.filler_range(tbp)) + 2 * zc
+    assert len(np.unique(order)) == e, "the FER codes carry no repetition"
     bits = np.zeros((frames, tbp["K"]), dtype=np.uint8)
     bits[:, :tbp["KPRIME"]] = rng.integers(0, 2, (frames, tbp["KPRIME"]))
     codewords = encode.encode(bits, bg, zc)
+    noise = rng.standard_normal((frames, e))
 
-    # Each QPSK component carries one coded bit at amplitude 1/sqrt(2)
+    # Send each coded bit on one QPSK component of amplitude 1/sqrt(2)
     n0 = 10 ** (-snr_db / 10)
-    sent = (1 - 2 * codewords[:, order].astype(float)) / math.sqrt(2)
-    received = sent + rng.normal(0, math.sqrt(n0 / 2), sent.shape)
+    received = (1 - 2 * codewords[:, order].astype(float)) / math.sqrt(2) + math.sqrt(n0 / 2) * noise
     llr = np.zeros((frames, length))
     llr[:, order] = 2 * math.sqrt(2) * received / n0
     filler = np.zeros(length, dtype=bool)
@@ -64,119 +92,381 @@ def channel_frames(config, snr_db, seed, frames):
     return tbp, codewords, llr, filler
 
 
-def decode_fixed(config, llr, filler):
-    """Model decode of soft bits quantized to 8 bits, as rate recovery would load them."""
-    soft = np.clip(np.round(llr * SOFT_SCALE), -127, 127).astype(np.int64)
+def soft_bits(llr, filler, scale=DEMAPPER_SCALE):
+    """8-bit soft bits as rate recovery hands them to a core, fillers at +127."""
+    soft = np.clip(np.round(llr * scale), -127, 127).astype(np.int64)
     soft[:, filler] = 127
-    channel = decoder.quantize(soft, filler[None, :], SHIFT)
-    posterior, _, _ = decoder.decode_batch(channel, config["bg"], 64, MAX_ITER, OFFSET, et_en=True)
+    return soft
+
+
+def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.MAG_MAX, post_max=decoder.POST_MAX,
+                 fraction_bits=0):
+    """Layered offset min-sum of decoder.decode_batch over frames in the last axis.
+
+    With the defaults this is the model's decoder, checked bit-exact by the short FER test. fraction_bits adds
+    fractional bits to the messages and posteriors (channel LLRs are scaled up to them), mag_max and post_max
+    are in the resulting units, and offset is then in units of the finer LSB. offset may also be a sequence
+    indexed by base-graph row.
+    """
+    channel = np.asarray(channel, dtype=np.int16)
+    frames = channel.shape[0]
+    rows = graph.row_edges(bg, zc)
+    index = graph.row_index(bg, zc)
+    edge_count = sum(len(r[0]) for r in rows)
+    dtype = np.int16 if post_max < 2 ** 14 else np.int32
+    sign_shift = np.iinfo(dtype).bits - 1
+
+    posterior_all = (channel.astype(dtype) << fraction_bits).T.copy()
+    messages_all = np.zeros((edge_count, zc, frames), dtype=dtype)
+    iterations = np.zeros(frames, dtype=np.int64)
+    converged = np.zeros(frames, dtype=bool)
+    live = np.arange(frames)
+    post = posterior_all
+    msg = messages_all
+    for iteration in range(1, max_iter + 1):
+        clean = np.ones(len(live), dtype=bool)
+        for layer in decoder.layer_order(bg):
+            edges_of_row = slice(rows[layer][0][0], rows[layer][0][-1] + 1)
+            variables = index[layer]
+
+            # Read phase
+            read = post[variables]
+            q = read - msg[edges_of_row]
+            np.clip(q, -post_max, post_max, out=q)
+            magnitude = np.abs(q)
+            np.clip(magnitude, 0, mag_max, out=magnitude)
+
+            # Check node, with the offset taken off min1 and min2 before they are handed out
+            min1 = magnitude[0].copy()
+            min2 = np.full_like(min1, mag_max + 1)
+            for position in range(1, magnitude.shape[0]):
+                np.minimum(min2, np.maximum(min1, magnitude[position]), out=min2)
+                np.minimum(min1, magnitude[position], out=min1)
+            is_min = magnitude == min1
+            layer_offset = offset[layer] if np.ndim(offset) else offset
+            min1 = np.clip(min1 - layer_offset, 0, None)
+            min2 = np.clip(min2 - layer_offset, 0, None)
+            new_message = min1 + is_min * (min2 - min1)
+
+            # Negate where the other signs are odd, as (x ^ -1) + 1
+            odd = (q ^ np.bitwise_xor.reduce(q, axis=0)) >> sign_shift
+            new_message ^= odd
+            new_message -= odd
+
+            # Write phase
+            q += new_message
+            np.clip(q, -post_max, post_max, out=q)
+            msg[edges_of_row] = new_message
+            post[variables] = q
+
+            # Convergence terms
+            check_bad = (np.bitwise_xor.reduce(read, axis=0) < 0).any(axis=0)
+            sign_flip = ((q ^ read) < 0).any(axis=(0, 1))
+            clean &= ~(check_bad | sign_flip)
+
+        iterations[live] = iteration
+        converged[live] = clean
+        if et_en and clean.any():
+            posterior_all[:, live] = post
+            messages_all[:, :, live] = msg
+            keep = ~clean
+            live = live[keep]
+            post = post[:, keep]
+            msg = msg[:, :, keep]
+            if not len(live):
+                break
+    posterior_all[:, live] = post
+    return posterior_all.T, iterations, converged
+
+
+def decode_model(code, llr, filler, shift, offset, scale=DEMAPPER_SCALE, variant=None):
+    """Hard decisions of the fixed-point decoder on 8-bit soft bits, as a core loads them."""
+    channel = decoder.quantize(soft_bits(llr, filler, scale), filler[None, :], shift)
+    posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, **(variant or {}))
     return (posterior < 0).astype(np.uint8)
 
 
-def decode_py3gpp(config, llr, filler):
-    """py3gpp's layered decoder in floating point on the same LLRs."""
+def decode_sum_product(code, llr, filler):
+    """Floating-point layered sum-product in the model's layer order, stopped by the model's convergence rule."""
+    bg, zc = code["bg"], ZC
+    rows = graph.row_edges(bg, zc)
+    index = graph.row_index(bg, zc)
+    edge_count = sum(len(r[0]) for r in rows)
+    posterior_all = llr.T.copy()
+    posterior_all[filler] = FILLER_FLOAT_LLR
+    post = posterior_all
+    msg = np.zeros((edge_count, zc, len(llr)))
+    live = np.arange(len(llr))
+    for _ in range(MAX_ITER):
+        clean = np.ones(len(live), dtype=bool)
+        for layer in decoder.layer_order(bg):
+            edges_of_row = rows[layer][0]
+            variables = index[layer]
+            read = post[variables]
+            q = read - msg[edges_of_row]
+
+            # Combine the other edges in the log-tanh domain, in single precision for speed
+            phi = -np.log(np.tanh(np.clip(np.abs(q), 1e-12, 30.0).astype(np.float32) / 2))
+            others = np.clip(phi.sum(axis=0) - phi, 1e-12, 30.0)
+            negative = q < 0
+            odd = np.bitwise_xor.reduce(negative, axis=0) ^ negative
+            new_message = -np.log(np.tanh(others / 2)) * (1.0 - 2.0 * odd)
+            written = q + new_message
+            msg[edges_of_row] = new_message
+            post[variables] = written
+
+            read_hard = read < 0
+            check_bad = np.bitwise_xor.reduce(read_hard, axis=0).any(axis=0)
+            sign_flip = ((written < 0) != read_hard).any(axis=(0, 1))
+            clean &= ~(check_bad | sign_flip)
+        if clean.any():
+            posterior_all[:, live] = post
+            keep = ~clean
+            live = live[keep]
+            post = post[:, keep]
+            msg = msg[:, :, keep]
+            if not len(live):
+                break
+    posterior_all[:, live] = post
+    return (posterior_all.T < 0).astype(np.uint8)
+
+
+def decode_py3gpp_fast(code, llr, filler):
+    """py3gpp's default decoder (layered, plain min-sum, rows in natural order) over frames in the last axis.
+
+    It repeats the floating-point operations of nrLDPCDecode in the same order, so the result is bit-exact
+    with it, which the short FER test checks.
+    """
+    bg, zc = code["bg"], ZC
+    rows = graph.row_edges(bg, zc)
+    index = graph.row_index(bg, zc)
+    edge_count = sum(len(r[0]) for r in rows)
+    post = llr.T.copy()
+    post[filler] = FILLER_FLOAT_LLR
+    msg = np.zeros((edge_count, zc, len(llr)))
+
+    # Drop the messages of edges with V = Zc + 1, because nrLDPCDecode rotates them back by -1, which its
+    # shift helper takes as an empty circulant
+    ils = graph.set_index(zc)
+    dropped = np.array([values[ils] == zc + 1 for _, _, values in graph.edges(bg)])
+    for _ in range(MAX_ITER):
+        for layer in range(graph.ROWS[bg]):
+            edges_of_row = rows[layer][0]
+            variables = index[layer]
+            q = post[variables] - msg[edges_of_row]
+            magnitude = np.abs(q)
+            position = np.argmin(magnitude, axis=0)[None]
+            min1 = np.take_along_axis(magnitude, position, axis=0)
+            masked = magnitude.copy()
+            np.put_along_axis(masked, position, np.inf, axis=0)
+            min2 = masked.min(axis=0, keepdims=True)
+            new_message = np.repeat(min1, len(edges_of_row), axis=0)
+            np.put_along_axis(new_message, position, min2, axis=0)
+            negative = q < 0
+            odd = np.bitwise_xor.reduce(negative, axis=0) ^ negative
+            new_message *= 1.0 - 2.0 * odd
+            new_message[dropped[edges_of_row]] = 0.0
+            msg[edges_of_row] = new_message
+            post[variables] = q + new_message
+    return (post.T < 0).astype(np.uint8)
+
+
+def decode_py3gpp(code, llr, filler):
+    """py3gpp's nrLDPCDecode itself, one frame at a time."""
     from py3gpp.nrLDPCDecode import nrLDPCDecode
     values = llr.copy()
     values[:, filler] = FILLER_FLOAT_LLR
-    hard, _ = nrLDPCDecode(values[:, 128:].T.copy(), config["bg"], MAX_ITER)
+    hard, _ = nrLDPCDecode(values[:, 2 * ZC:].T.copy(), code["bg"], MAX_ITER)
     return hard.T.astype(np.uint8)
 
 
-def decode_sum_product(config, llr, filler, iterations=MAX_ITER):
-    """Floating-point layered sum-product in the model's layer order."""
-    bg, zc = config["bg"], 64
-    posterior = llr.copy()
-    posterior[:, filler] = FILLER_FLOAT_LLR
-    rows = graph.row_edges(bg, zc)
-    index = graph.row_index(bg, zc)
-    messages = np.zeros((len(llr), sum(len(r[0]) for r in rows), zc))
-    for _ in range(iterations):
-        for layer in decoder.layer_order(bg):
-            numbers = rows[layer][0]
-            variables = index[layer]
-            q = posterior[:, variables] - messages[:, numbers]
-            magnitude = np.clip(np.abs(q), 1e-9, 40.0)
-            phi = -np.log(np.tanh(magnitude / 2))
-            others = np.clip(phi.sum(axis=1, keepdims=True) - phi, 1e-9, 40.0)
-            sign = np.where(q < 0, -1.0, 1.0)
-            new = np.prod(sign, axis=1, keepdims=True) * sign * -np.log(np.tanh(others / 2))
-            messages[:, numbers] = new
-            posterior[:, variables] = q + new
-    return (posterior < 0).astype(np.uint8)
-
-
-DECODERS = {"model": decode_fixed, "py3gpp": decode_py3gpp, "sum-product": decode_sum_product}
-
-
-def frame_errors(job):
-    config, decoder_name, snr_db, seed, frames = job
-    tbp, codewords, llr, filler = channel_frames(config, snr_db, seed, frames)
-    hard = DECODERS[decoder_name](config, llr, filler)
-    kprime = tbp["KPRIME"]
-    return int(np.any(hard[:, :kprime] != codewords[:, :kprime], axis=1).sum()), frames
-
-
-def seed_of(config, snr_db, round_index, worker):
-    return zlib.crc32(f"{config['name']} {snr_db:.3f} {round_index} {worker}".encode())
-
-
-def measure(pool, workers, config, decoder_name, snr_db, max_frames, min_errors, chunk):
-    """FER at one SNR, in rounds of one chunk per worker, until enough errors or frames."""
-    errors = frames = 0
-    round_index = 0
-    while frames < max_frames and errors < min_errors:
-        jobs = [(config, decoder_name, snr_db, seed_of(config, snr_db, round_index, worker), chunk)
-                for worker in range(workers)]
-        for bad, count in pool.map(frame_errors, jobs):
-            errors += bad
-            frames += count
-        round_index += 1
-    return errors, frames
-
-
-def snr_at_target(pool, workers, config, decoder_name, start, step, max_frames, min_errors, chunk, log):
-    """Walk the SNR in fixed steps until FER 1e-2 is bracketed, then interpolate log FER."""
-    results = {}
-
-    def fer(snr_db):
-        key = round(snr_db, 3)
-        if key not in results:
-            errors, frames = measure(pool, workers, config, decoder_name, snr_db, max_frames, min_errors, chunk)
-            results[key] = (errors, frames)
-            log(f"  {decoder_name:11s} {config['name']}: Es/N0 {snr_db:5.2f} dB  FER {errors}/{frames} = "
-                f"{errors / frames:.4f}")
-        errors, frames = results[key]
-        return errors / frames
-
-    def log_fer(snr_db):
-        # Count half an error at a point without errors so the interpolation stays finite.
-        errors, frames = results[round(snr_db, 3)]
-        return math.log10(max(errors, 0.5) / frames)
-
-    snr_db = start
-    for _ in range(24):
-        if fer(snr_db) > TARGET_FER:
-            if fer(snr_db + step) <= TARGET_FER:
-                low, high = snr_db, snr_db + step
-                break
-            snr_db += step
-        else:
-            snr_db -= step
+def run_chunk(job):
+    """Indices of the frames of one chunk that one decoder gets wrong."""
+    code, decoder_name, setting, seed_set, snr_db, chunk, frames = job
+    tbp, codewords, llr, filler = channel_frames(code, snr_db, chunk_seed(code, seed_set, chunk), frames)
+    if decoder_name == "model":
+        hard = decode_model(code, llr, filler, **setting)
+    elif decoder_name == "sum-product":
+        hard = decode_sum_product(code, llr, filler)
     else:
-        raise RuntimeError(f"{decoder_name} {config['name']}: FER {TARGET_FER} not bracketed")
-    fer_low, fer_high = log_fer(low), log_fer(high)
+        hard = decode_py3gpp_fast(code, llr, filler)
+    kprime = tbp["KPRIME"]
+    wrong = np.any(hard[:, :kprime] != codewords[:, :kprime], axis=1)
+    return np.nonzero(wrong)[0] + chunk * frames
+
+
+class Curve:
+    """Per-frame errors of one decoder at a set of SNR points on one frame stream."""
+
+    def __init__(self, pool, code, decoder_name, setting, seed_set, log):
+        self.pool, self.code, self.decoder_name = pool, code, decoder_name
+        self.setting, self.seed_set, self.log = setting, seed_set, log
+        self.points = {}
+
+    def measure(self, snr_db, min_errors, max_frames):
+        key = round(snr_db, 2)
+        errors, frames = self.points.get(key, (np.zeros(0, dtype=np.int64), 0))
+        added = False
+        while len(errors) < min_errors and frames < max_frames:
+            chunks = range(frames // CHUNK, frames // CHUNK + 2)
+            jobs = [(self.code, self.decoder_name, self.setting, self.seed_set, key, chunk, CHUNK) for chunk in chunks]
+            errors = np.concatenate([errors] + self.pool.map(run_chunk, jobs))
+            frames += CHUNK * len(chunks)
+            added = True
+        self.points[key] = (errors, frames)
+        if added:
+            self.log(f"  {self.decoder_name:11s} {self.code['name']}: Es/N0 {key:5.2f} dB  "
+                     f"FER {len(errors)}/{frames} = {len(errors) / frames:.4f}")
+        return len(errors) / frames
+
+    def coarse(self, start, step, scout_errors, scout_frames):
+        """Lower of two points step apart on either side of FER 1e-2."""
+        snr_db = start
+        above = self.measure(snr_db, scout_errors, scout_frames) > TARGET_FER
+        for _ in range(20):
+            following = snr_db + step if above else snr_db - step
+            if (self.measure(following, scout_errors, scout_frames) > TARGET_FER) != above:
+                return min(snr_db, following)
+            snr_db = following
+        raise RuntimeError(f"{self.decoder_name} {self.code['name']}: FER {TARGET_FER} not bracketed")
+
+    def bracket(self, start, step, min_errors, max_frames, scout_errors, scout_frames):
+        """Adjacent SNR points on either side of FER 1e-2, both measured to min_errors."""
+        snr_db = self.coarse(start, 3 * step, scout_errors, 2 * CHUNK)
+        for _ in range(40):
+            upper = snr_db + step
+            if self.measure(snr_db, scout_errors, scout_frames) <= TARGET_FER:
+                snr_db -= step
+                continue
+            if self.measure(upper, scout_errors, scout_frames) > TARGET_FER:
+                snr_db = upper
+                continue
+            if (self.measure(snr_db, min_errors, max_frames) > TARGET_FER
+                    and self.measure(upper, min_errors, max_frames) <= TARGET_FER):
+                return round(snr_db, 2), round(upper, 2)
+        raise RuntimeError(f"{self.decoder_name} {self.code['name']}: FER {TARGET_FER} not bracketed")
+
+
+def crossing(rates, low, high):
+    """SNR of FER 1e-2 by linear interpolation of log FER between two points."""
     target = math.log10(TARGET_FER)
-    fraction = (fer_low - target) / (fer_low - fer_high) if fer_low > fer_high else 0.5
-    return low + (high - low) * min(max(fraction, 0.0), 1.0)
+    log_low = np.log10(np.maximum(rates[0], 1e-9))
+    log_high = np.log10(np.maximum(rates[1], 1e-9))
+    slope = np.where(log_low > log_high, log_low - log_high, np.nan)
+    return low + (high - low) * (log_low - target) / slope
+
+
+def point_rates(curve, bracket, weights):
+    """FER at both bracket points, under bootstrap weights over frames (one row per replicate)."""
+    rates = []
+    for snr_db in bracket:
+        errors, frames = curve.points[snr_db]
+        rates.append(weights[:, errors].sum(axis=1) / weights[:, :frames].sum(axis=1))
+    return rates
+
+
+def gap_interval(model, model_bracket, peer, peer_bracket, replicates=2000, seed=7):
+    """Gap at FER 1e-2 and its 95 % interval by Poisson bootstrap over frames.
+
+    Every decoder and SNR point uses the same frame stream, so one weight per frame index keeps the pairing.
+    """
+    frames = max(f for _, f in list(model.points.values()) + list(peer.points.values()))
+    ones = np.ones((1, frames))
+    gap = (crossing(point_rates(model, model_bracket, ones), *model_bracket)
+           - crossing(point_rates(peer, peer_bracket, ones), *peer_bracket))[0]
+
+    # Keep the weights in single precision, where their sums stay exact integers
+    weights = np.random.default_rng(seed).poisson(1.0, (replicates, frames)).astype(np.float32)
+    samples = (crossing(point_rates(model, model_bracket, weights), *model_bracket)
+               - crossing(point_rates(peer, peer_bracket, weights), *peer_bracket))
+    low, high = np.nanpercentile(samples, [2.5, 97.5])
+    return gap, low, high
+
+
+def evaluate(args, log):
+    rows = []
+    with Pool(args.workers) as pool:
+        for code in [code_by_name(name) for name in args.codes]:
+            setting = dict(SETTINGS[code["name"]])
+            log(f"fer: {code['name']}, A={code['a']}, E={code['e']}, Zc={ZC}, shift {setting['shift']}, "
+                f"offset {setting['offset']}, demapper scale {DEMAPPER_SCALE:g}")
+            curves = {}
+            brackets = {}
+            start = round(code["sum_product_db"], 1) - args.step
+            for name in ("sum-product", "model", "py3gpp"):
+                curves[name] = Curve(pool, code, name, setting, "eval", log)
+                errors = args.errors if name != "py3gpp" else args.peer_errors
+                brackets[name] = curves[name].bracket(start, args.step, errors, args.max_frames, args.scout_errors,
+                                                      args.scout_frames)
+                start = brackets[name][0]
+            result = {"code": code["name"], "setting": setting}
+            for name in ("sum-product", "py3gpp"):
+                result[name] = gap_interval(curves["model"], brackets["model"], curves[name], brackets[name])
+            for name in curves:
+                points = [curves[name].points[snr_db] for snr_db in brackets[name]]
+                ones = np.ones((1, max(frames for _, frames in points)))
+                result[f"{name} snr"] = crossing(point_rates(curves[name], brackets[name], ones), *brackets[name])[0]
+                result[f"{name} errors"] = min(len(errors) for errors, _ in points)
+            rows.append(result)
+            gap, low, high = result["sum-product"]
+            log(f"fer: {code['name']}: model {result['model snr']:.3f} dB, sum-product "
+                f"{result['sum-product snr']:.3f} dB, gap {gap:.3f} dB (95 % {low:.3f} to {high:.3f})")
+    return rows
+
+
+def report(rows, log):
+    print()
+    print("Es/N0 in dB at FER 1e-2, gaps of the model with 95 % bootstrap intervals")
+    print(f"{'Code':10s} {'shift':>5s} {'off':>4s} {'model':>7s} {'sum-prod':>8s} {'gap':>6s} {'interval':>16s} "
+          f"{'py3gpp':>7s} {'gap':>6s} {'interval':>16s}")
+    worst = -math.inf
+    for row in rows:
+        gap, low, high = row["sum-product"]
+        peer_gap, peer_low, peer_high = row["py3gpp"]
+        worst = max(worst, gap)
+        print(f"{row['code']:10s} {row['setting']['shift']:5d} {row['setting']['offset']:4d} "
+              f"{row['model snr']:7.3f} {row['sum-product snr']:8.3f} {gap:6.3f} "
+              f"{f'{low:.3f} to {high:.3f}':>16s} {row['py3gpp snr']:7.3f} {peer_gap:6.3f} "
+              f"{f'{peer_low:.3f} to {peer_high:.3f}':>16s}")
+    print()
+    log(f"fer: largest gap to sum-product {worst:.3f} dB, limit {GAP_LIMIT_DB} dB")
+    return worst
+
+
+def tune(args, log):
+    """FER of every candidate setting at one SNR per code on the tuning seeds, best first."""
+    with Pool(args.workers) as pool:
+        for code in [code_by_name(name) for name in args.codes]:
+            snr_db = code["sum_product_db"] + args.tune_offset_db
+            chunks = args.tune_frames // CHUNK
+            results = []
+            for shift in TUNE_SHIFTS:
+                for offset in TUNE_OFFSETS:
+                    setting = {"shift": shift, "offset": offset}
+                    jobs = [(code, "model", setting, "tune", snr_db, chunk, CHUNK) for chunk in range(chunks)]
+                    errors = sum(len(e) for e in pool.map(run_chunk, jobs))
+                    results.append((errors, shift, offset))
+                    log(f"  tune {code['name']}: Es/N0 {snr_db:.2f} dB shift {shift} offset {offset}: "
+                        f"FER {errors}/{chunks * CHUNK}")
+            results.sort()
+            best = ", ".join(f"shift {s} offset {o}: {e}" for e, s, o in results[:5])
+            log(f"tune: {code['name']} best {best}")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--workers", type=int, default=8)
-    parser.add_argument("--step", type=float, default=0.25)
-    parser.add_argument("--model-frames", type=int, default=4000)
-    parser.add_argument("--peer-frames", type=int, default=400)
-    parser.add_argument("--errors", type=int, default=40)
+    parser.add_argument("--workers", type=int, default=2)
+    parser.add_argument("--step", type=float, default=0.1)
+    parser.add_argument("--errors", type=int, default=100, help="frame errors at each bracket point")
+    parser.add_argument("--peer-errors", type=int, default=100, help="frame errors for py3gpp's decoder")
+    parser.add_argument("--scout-errors", type=int, default=30, help="frame errors while searching")
+    parser.add_argument("--scout-frames", type=int, default=3000, help="frames per point while searching")
+    parser.add_argument("--max-frames", type=int, default=60000)
+    parser.add_argument("--codes", nargs="+", default=[code["name"] for code in CODES], metavar="NAME",
+                        help="codes to run, by name (\"BG1 R=1/3\")")
+    parser.add_argument("--tune", action="store_true", help="rank the candidate settings on the tuning seeds")
+    parser.add_argument("--tune-frames", type=int, default=3000)
+    parser.add_argument("--tune-offset-db", type=float, default=0.25)
     args = parser.parse_args()
 
     started = time.time()
@@ -184,35 +474,12 @@ def main():
     def log(text):
         print(f"[{time.time() - started:7.1f} s] {text}", flush=True)
 
-    log(f"fer: layer order of the model, shift {SHIFT}, offset {OFFSET}, soft scale {SOFT_SCALE}, "
-        f"{MAX_ITER} iterations, {args.workers} workers")
-    rows = []
-    with Pool(args.workers) as pool:
-        for config in CONFIGS:
-            log(f"fer: {config['name']}, A={config['a']}, E={config['e']}, Zc=64")
-            model = snr_at_target(pool, args.workers, config, "model", config["start"], args.step,
-                                  args.model_frames, args.errors, 250, log)
-
-            # Start the peers where they usually cross, to keep their walks short
-            peer_start = round((model + 0.75) / args.step) * args.step
-            peer = snr_at_target(pool, args.workers, config, "py3gpp", peer_start, args.step, args.peer_frames,
-                                 args.errors, 25, log)
-            sum_product_start = round((model - 0.25) / args.step) * args.step
-            sum_product = snr_at_target(pool, args.workers, config, "sum-product", sum_product_start, args.step,
-                                        args.model_frames, args.errors, 250, log)
-            rows.append((config["name"], model, peer, sum_product))
-            log(f"fer: {config['name']}: model {model:.2f} dB, py3gpp {peer:.2f} dB, sum-product "
-                f"{sum_product:.2f} dB")
-
-    print()
-    print(f"{'Code':12s} {'model':>8s} {'py3gpp':>8s} {'gap':>6s} {'sum-prod':>9s} {'gap':>6s}   Es/N0 at FER 1e-2")
-    worst = -math.inf
-    for name, model, peer, sum_product in rows:
-        gap_peer = model - peer
-        gap_sp = model - sum_product
-        worst = max(worst, gap_peer)
-        print(f"{name:12s} {model:8.2f} {peer:8.2f} {gap_peer:6.2f} {sum_product:9.2f} {gap_sp:6.2f}")
-    log(f"fer: largest gap to py3gpp {worst:.2f} dB, limit {GAP_LIMIT_DB} dB")
+    if args.tune:
+        tune(args, log)
+        return 0
+    log(f"fer: {MAX_ITER} iterations, model layer order, {args.errors} errors per bracket point, "
+        f"{args.step} dB steps, {args.workers} workers")
+    worst = report(evaluate(args, log), log)
     return 0 if worst <= GAP_LIMIT_DB else 1
 
 

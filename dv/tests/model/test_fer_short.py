@@ -4,31 +4,76 @@ import sys
 from pathlib import Path
 
 import numpy as np
+import pytest
+from py3gpp.nrLDPCDecode import nrLDPCDecode
+
+from nrv_model import decoder
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 import fer  # noqa: E402
 
 log = logging.getLogger("test_fer_short")
 
+# Frames per code for the comparison with the model, and for the FER bound
+EXACT_FRAMES = 60
+BOUND_FRAMES = 600
 
-def frame_error_rate(config, snr_db, frames=200, seed=5):
-    tbp, codewords, llr, filler = fer.channel_frames(config, snr_db, seed, frames)
-    hard = fer.decode_fixed(config, llr, filler)
+# Errors allowed in BOUND_FRAMES frames at the specification's gap above the sum-product crossing. At FER 1e-2,
+# 18 or more errors in 600 frames has a probability below 1e-4.
+BOUND_ERRORS = 17
+
+
+def frames_of(code, snr_db, frames, seed_set="tune"):
+    return fer.channel_frames(code, snr_db, fer.chunk_seed(code, seed_set, 99), frames)
+
+
+def frame_errors(tbp, codewords, hard):
     kprime = tbp["KPRIME"]
-    return float(np.any(hard[:, :kprime] != codewords[:, :kprime], axis=1).mean())
+    return int(np.any(hard[:, :kprime] != codewords[:, :kprime], axis=1).sum())
 
 
-def test_high_snr_decodes():
-    for config in fer.CONFIGS:
-        rate = frame_error_rate(config, config["start"] + 3.0, frames=40)
-        log.info("%s at %.1f dB: FER %.3f", config["name"], config["start"] + 3.0, rate)
-        assert rate == 0.0, config["name"]
+@pytest.mark.parametrize("code", fer.CODES, ids=lambda code: code["name"])
+def test_fast_decoder_matches_model(code):
+    """The vectorized copy in fer.py is bit-exact with the model's decoder."""
+    tbp, _, llr, filler = frames_of(code, code["sum_product_db"] + 0.2, EXACT_FRAMES)
+    setting = fer.SETTINGS[code["name"]]
+    runs = ((setting["shift"], setting["offset"], True, EXACT_FRAMES), (0, 5, False, EXACT_FRAMES // 2))
+    for shift, offset, et_en, frames in runs:
+        channel = decoder.quantize(fer.soft_bits(llr[:frames], filler), filler[None, :], shift)
+        expected = decoder.decode_batch(channel, code["bg"], fer.ZC, fer.MAX_ITER, offset, et_en=et_en)
+        seen = fer.fast_min_sum(channel, code["bg"], fer.ZC, fer.MAX_ITER, offset, et_en=et_en)
+        log.info("%s shift %d offset %d et_en %d: %d frames, mean iterations %.2f, %d converged", code["name"],
+                 shift, offset, et_en, frames, expected[1].mean(), expected[2].sum())
+        for name, want, got in zip(("posteriors", "iterations", "converged"), expected, seen):
+            assert np.array_equal(want, got), f"{code['name']} shift {shift} offset {offset}: {name} differ"
+
+
+@pytest.mark.parametrize("code", fer.CODES, ids=lambda code: code["name"])
+def test_py3gpp_copy_matches_py3gpp(code):
+    """The vectorized copy of py3gpp's decoder gives nrLDPCDecode's hard decisions."""
+    tbp, _, llr, filler = frames_of(code, code["sum_product_db"] - 0.5, 3)
+    expected = fer.decode_py3gpp(code, llr, filler)
+    seen = fer.decode_py3gpp_fast(code, llr, filler)
+    log.info("%s: %d frames against nrLDPCDecode", code["name"], len(llr))
+    assert np.array_equal(expected, seen[:, :expected.shape[1]]), code["name"]
+
+
+@pytest.mark.parametrize("code", fer.CODES, ids=lambda code: code["name"])
+def test_fer_at_gap_limit(code):
+    """With its recommended setting the model stays near FER 1e-2 at the gap limit above sum-product."""
+    snr_db = code["sum_product_db"] + fer.GAP_LIMIT_DB
+    tbp, codewords, llr, filler = frames_of(code, snr_db, BOUND_FRAMES)
+    errors = frame_errors(tbp, codewords, fer.decode_model(code, llr, filler, **fer.SETTINGS[code["name"]]))
+    log.info("%s at %.2f dB: %d frame errors in %d", code["name"], snr_db, errors, BOUND_FRAMES)
+    assert errors <= BOUND_ERRORS, code["name"]
 
 
 def test_fer_falls_with_snr():
-    for config in (fer.CONFIGS[3],):
-        rates = []
-        for snr_db in (config["start"] - 1.5, config["start"] - 0.5, config["start"] + 0.5):
-            rates.append(frame_error_rate(config, snr_db, frames=200))
-            log.info("%s at %.1f dB: FER %.3f", config["name"], snr_db, rates[-1])
-        assert rates[0] > 0.1 and rates[0] > rates[1] >= rates[2], rates
+    code = fer.code_by_name("BG2 R=1/2")
+    setting = fer.SETTINGS[code["name"]]
+    rates = []
+    for snr_db in (code["sum_product_db"] - 1.0, code["sum_product_db"] - 0.5, code["sum_product_db"] + 1.0):
+        tbp, codewords, llr, filler = frames_of(code, snr_db, 200)
+        rates.append(frame_errors(tbp, codewords, fer.decode_model(code, llr, filler, **setting)) / 200)
+        log.info("%s at %.1f dB: FER %.3f", code["name"], snr_db, rates[-1])
+    assert rates[0] > 0.1 and rates[0] > rates[1] > rates[2] and rates[2] == 0.0, rates
