@@ -39,3 +39,8 @@ def test_inline_order():
 # Several code blocks need Zc of 208 or more, which only a full-width build decodes
 def test_inline_multi_block():
     run_inline("inline_multi", lanes=384)
+
+
+def test_inline_queue():
+    run("inline_queue", "nrv_ldpc_inline_top", "inline_queue_tests", filelists=["rtl/inline.f", "rtl/sva_inline.f"],
+        parameters={"LANES": 64}, defines={"NRV_LANES": 64}, test_dir=HERE)

@@ -21,3 +21,7 @@ def test_top_lanes64():
 
 def test_top_lanes384():
     build("top384", 384, "top_wide_tests")
+
+
+def test_top_queue_lanes64():
+    build("top64_queue", 64, "top_queue_tests")
