@@ -253,7 +253,8 @@ Offset  Register           Access  Contents
 Statistics counters are 32 bits, wrap, and clear on reset. A job counts in
 STAT_JOBS when its record is written (lookaside) or its TLAST beat is sent
 (inline), whatever its status, so flushed and aborted jobs count too, and
-STAT_ERRORS counts those of them whose status is not ok. STAT_CBS, STAT_CB_FAIL
+STAT_ERRORS counts those of them whose status is not ok. A job is counted by
+the time CPL_HEAD covers its record. STAT_CBS, STAT_CB_FAIL
 and STAT_ITERS count the code blocks that a core decoded to the end, including
 those of a job that failed later. A code block cut short by an abort is not
 counted.

@@ -27,6 +27,10 @@ def test_top_queue_lanes64():
     build("top64_queue", 64, "top_queue_tests")
 
 
+def test_top_queue_abort_lanes64():
+    build("top64_queue", 64, "top_queue_abort_tests")
+
+
 # Two flushes of 32,760 descriptors take close to a million cycles, so the wrap runs on its own
 def test_top_queue_wrap_lanes64():
     build("top64_queue", 64, "top_queue_wrap_tests")

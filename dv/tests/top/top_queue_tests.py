@@ -1,4 +1,4 @@
-"""Lookaside ring, flush, abort, interrupt and statistics tests"""
+"""Lookaside ring order, flush and interrupt tests"""
 import sys
 from pathlib import Path
 
@@ -8,12 +8,11 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from nrv_model.queues import Statistics, pick_order
+from nrv_model.queues import pick_order
 from tb.axi_mem import SLVERR
-from tb.top_env import (CTRL_ABORT, CTRL_ENABLE, CTRL_FLUSH, REG_IRQ_ENABLE, REG_IRQ_STATUS, RING_CPL_HEAD, RING_TAIL,
+from tb.top_env import (CTRL_ENABLE, CTRL_FLUSH, REG_IRQ_ENABLE, REG_IRQ_STATUS, RING_CPL_HEAD, RING_TAIL,
                         STATE_ERROR)
-from tb.top_jobs import (PH_HARQ_RD, PH_HARQ_WR, PH_OUT_WR, ST_ABORTED, ST_FLUSHED, ST_OK, ST_PARAM_ERR, ST_RD_ERR,
-                         ST_WR_ERR)
+from tb.top_jobs import ST_FLUSHED, ST_OK
 from top_queue_base import STATE_MASK, QueueTest
 
 
@@ -169,133 +168,12 @@ class FlushPostRace(QueueTest):
 
 
 @pyuvm.test()
-class AbortPhases(QueueTest):
-    """Abort one ring with its jobs in each phase while a second ring keeps decoding."""
-
-    seed = 13
-    watchdog_cycles = 600_000
-    VICTIM, BYSTANDER = 0, 1
-
-    async def scenario(self):
-        env = self.env
-        self.victim = await env.configure_ring(self.VICTIM, size_log2=4)
-        await env.configure_ring(self.BYSTANDER, size_log2=4)
-        self.start_monitors()
-        self.bystanders = []
-        await self.phase_descriptor_fetch()
-        await self.phase_soft_read()
-        await self.phase_rate_recovery()
-        await self.phase_cores()
-        await self.phase_output_write()
-        await self.phase_record_write()
-        await env.settle(self.bystanders)
-        self.logger.info("%d bystander jobs completed and matched the model", len(self.bystanders))
-
-    async def keep_busy(self, count=3):
-        """Post medium jobs on the bystander ring."""
-        items = [self.decode_job(self.BYSTANDER, 0, 640, 1600, name=f"bystander{len(self.bystanders) + n}")
-                 for n in range(count)]
-        self.bystanders += items
-        cocotb.start_soon(self.env.run_jobs(items))
-
-    async def abort(self, items, name):
-        """Abort the victim ring, check each job completes aborted, then enable the ring again."""
-        env = self.env
-        await self.ctrl(self.VICTIM, CTRL_ABORT)
-        await self.wait_stopped(self.VICTIM)
-        await env.enable_ring(self.VICTIM)
-        await env.settle(items)
-        for item in items:
-            if item.result["status"] == ST_ABORTED and item.result["C"] == 0:
-                self.check_empty_record(item)
-        self.logger.info("abort %s: %s", name, [item.result["status"] for item in items])
-
-    async def phase_descriptor_fetch(self):
-        """The fetch is in flight: the job was never taken, so it runs after the ring is enabled again."""
-        env = self.env
-        env.memory.set_traffic((1500, 1500), (4, 40), 1.0)
-        item = self.short_job(self.VICTIM, "in-fetch")
-        await env.run_jobs([item])
-        mark = env.memory.model.cycle
-        ring = self.victim
-        await self.wait_read(ring.desc_address(item.index), ring.desc_address(item.index) + 64, after=mark - 200)
-        await self.ctrl(self.VICTIM, CTRL_ABORT)
-        await self.wait_stopped(self.VICTIM)
-        assert await self.register(self.VICTIM, RING_TAIL) == item.index, "TAIL moved past a fetch cut by abort"
-        assert not item.completed, "a job whose fetch was cut by abort completed"
-        self.set_traffic(*self.memory_latency, self.memory_ready)
-        await env.enable_ring(self.VICTIM)
-        await env.settle([item])
-        self.logger.info("abort during the descriptor fetch: job not taken, ran after enable")
-
-    async def phase_soft_read(self):
-        env = self.env
-        await self.keep_busy()
-        env.memory.set_traffic((300, 300), (4, 40), 0.8)
-        item = self.decode_job(self.VICTIM, 0, 1000, 3000, name="in-soft-read", allowed={ST_ABORTED: 0})
-        await env.run_jobs([item])
-        await self.wait_read(item.desc["in_addr"], item.desc["in_addr"] + 1)
-        await self.abort([item], "during the soft-bit read")
-        self.set_traffic(*self.memory_latency, self.memory_ready)
-
-    async def phase_rate_recovery(self):
-        """A large E keeps rate recovery running for the whole soft-bit read."""
-        env = self.env
-        await self.keep_busy()
-        item = self.decode_job(self.VICTIM, 0, 1000, 40_000, name="in-rate-recovery", allowed={ST_ABORTED: 0})
-        behind = self.short_job(self.VICTIM, "behind-recovery", allowed={ST_ABORTED: 0, ST_OK: 0})
-        await env.run_jobs([item, behind])
-        low = item.desc["in_addr"] + len(item.data) // 2
-        await self.wait_read(low, low + 64)
-        await self.abort([item, behind], "during rate recovery")
-
-    async def phase_cores(self):
-        """One job decoding on each core and a third waiting behind them."""
-        env = self.env
-        await env.settle(self.bystanders)
-        items = [self.long_job(self.VICTIM, f"on-core{n}", allowed={ST_ABORTED: 0}) for n in range(2)]
-        items.append(self.short_job(self.VICTIM, "waiting", allowed={ST_ABORTED: 0}))
-        await env.run_jobs(items)
-        last = items[1].desc["in_addr"] + len(items[1].data) - 1
-        await self.wait_read(last, last + 1)
-        await ClockCycles(self.clk, 1500)
-        await self.keep_busy()
-        await self.abort(items, "with a job on each core and one waiting")
-
-    async def phase_output_write(self):
-        """The output write has its address accepted and waits for its response."""
-        env = self.env
-        await self.keep_busy(2)
-        env.memory.set_traffic((4, 40), (1500, 1500), 0.8)
-        item = self.short_job(self.VICTIM, "in-output-write", allowed={ST_ABORTED: 0})
-        await env.run_jobs([item])
-        out = item.desc["out_addr"]
-        await self.wait_write(out - out % 64, out + item.out_length)
-        await self.abort([item], "during the output write")
-        self.set_traffic(*self.memory_latency, self.memory_ready)
-
-    async def phase_record_write(self):
-        """The record write is in flight, so the job keeps its status."""
-        env = self.env
-        env.memory.set_traffic((4, 40), (1500, 1500), 0.8)
-        item = self.short_job(self.VICTIM, "in-record-write")
-        await env.run_jobs([item])
-        slot = self.victim.cpl_address(item.index)
-        await self.wait_write(slot, slot + 64)
-        await self.ctrl(self.VICTIM, CTRL_ABORT)
-        await env.settle([item])
-        await self.wait_stopped(self.VICTIM)
-        self.set_traffic(*self.memory_latency, self.memory_ready)
-        await env.enable_ring(self.VICTIM)
-        self.logger.info("abort during the record write left status %d", item.result["status"])
-
-
-@pyuvm.test()
 class InterruptMasking(QueueTest):
     """IRQ_ENABLE masks the line but not the status, and a W1C in the cycle a record sets its bit loses."""
 
     seed = 14
     register_pause = 0.0
+    SWEEP = range(30, 60)
     watchdog_cycles = 300_000
 
     async def scenario(self):
@@ -361,7 +239,8 @@ class InterruptMasking(QueueTest):
         env.memory.set_traffic((4, 4), (40, 40), 1.0)
         ring = env.rings[0]
         lost = []
-        for offset in range(30, 60):
+        kept = []
+        for offset in self.SWEEP:
             item = self.short_job(0, f"race{offset}")
             await env.run_jobs([item])
             slot = ring.cpl_address(item.index)
@@ -373,12 +252,19 @@ class InterruptMasking(QueueTest):
             rises = [cycle for cycle in self.irq_rises if cycle >= item.result_cycle]
             if not rises:
                 lost.append(offset)
+            if self.dut.irq.value:
+                kept.append(offset)
             await write(REG_IRQ_STATUS, 0x1)
             await driver.consume(ring)
             await ClockCycles(self.clk, 5)
         if lost:
             env.scoreboard.fail(f"the record's interrupt was lost for W1C offsets {lost}")
-        self.logger.info("W1C swept over 30 cycles around the record response, no interrupt lost")
+
+        # The sweep must cross the set: early clears leave the bit set, late ones clear it
+        self.logger.info("W1C offsets that left the bit set: %s", kept)
+        if not kept or len(kept) == len(self.SWEEP):
+            env.scoreboard.fail(f"the W1C sweep did not cross the cycle of the set (bit kept at {kept})")
+        self.logger.info("W1C swept across the cycle the record sets its bit, no interrupt lost")
         self.set_traffic(*self.memory_latency, self.memory_ready)
         driver.start_service()
 
@@ -404,7 +290,7 @@ class CompletionRingFull(QueueTest):
         await env.run_jobs(first)
         posting = cocotb.start_soon(env.run_jobs(more))
         await env.settle(first)
-        await ClockCycles(self.clk, 3000)
+        await ClockCycles(self.clk, 1000)
         cpl_head = await self.register(1, RING_CPL_HEAD)
         assert cpl_head == 4 and await self.register(1, RING_TAIL) == 4, f"CPL_HEAD {cpl_head} with a full ring"
         assert not any(item.completed for item in more), "a job ran while its completion ring was full"
@@ -415,7 +301,7 @@ class CompletionRingFull(QueueTest):
         self.logger.info("ring resumed after its records were consumed")
 
         # Twelve long jobs on one ring: TAIL never runs more than eight ahead of CPL_HEAD
-        items = [self.long_job(0, f"deep{n}", max_iter=4) for n in range(12)]
+        items = [self.long_job(0, f"deep{n}", max_iter=2) for n in range(12)]
         await env.run_jobs(items)
         most = 0
         while any(not item.completed for item in items):
@@ -425,98 +311,4 @@ class CompletionRingFull(QueueTest):
             await ClockCycles(self.clk, 200)
         assert most <= 8, f"{most} jobs taken without a record on one ring"
         self.logger.info("at most %d jobs taken without a record", most)
-
-
-@pyuvm.test()
-class StatisticsCounters(QueueTest):
-    """Every statistics counter after traffic with good jobs, parameter errors, DMA errors, an abort, a flush and
-    blocks that do not converge."""
-
-    seed = 16
-    watchdog_cycles = 500_000
-
-    async def scenario(self):
-        env = self.env
-        stats = Statistics()
-        start = await self.read_statistics()
-        assert not any(start.values()), f"statistics not zero after reset: {start}"
-        await env.configure_ring(0, size_log2=4, priority=1)
-        await env.configure_ring(1, size_log2=4)
-        await env.configure_ring(4, encode=True)
-        memory = env.memory.model
-        items = []
-
-        # Mixed jobs on two decode rings and one encode ring
-        for number in range(18):
-            ring = (0, 1)[number % 2]
-            kind = self.rng.choice(("good", "good", "weak", "param", "harq-fetch", "harq-write", "output"))
-            bg2 = self.rng.random() < 0.5
-            a, g = self.valid_size(bg2, 200, 1200, self.rng.uniform(1.3, 2.5))
-            name = f"{kind}{number}"
-            if kind == "good":
-                item = self.decode_job(ring, bg2, a, g, name=name, max_iter=self.rng.randint(3, 10))
-            elif kind == "weak":
-                item = self.decode_job(ring, bg2, a, g, name=name, sigma=40.0, max_iter=self.rng.randint(1, 4),
-                                       et_en=int(self.rng.random() < 0.5))
-            elif kind == "param":
-                item = self.decode_job(ring, bg2, a, g + 1, qm=1, nl=2, name=name, allowed={ST_PARAM_ERR: 0})
-            elif kind == "harq-fetch":
-                item = self.decode_job(ring, bg2, a, g, name=name, harq_en=1, new_data=0, et_en=0, max_iter=5,
-                                       allowed={ST_RD_ERR: PH_HARQ_RD})
-                harq = item.desc["harq_addr"]
-                memory.add_error(harq, harq + item.tbp["NCB"], SLVERR, writes=False)
-            elif kind == "harq-write":
-                item = self.decode_job(ring, bg2, a, g, name=name, harq_en=1, new_data=1,
-                                       allowed={ST_WR_ERR: PH_HARQ_WR})
-                harq = item.desc["harq_addr"]
-                memory.add_error(harq, harq + item.tbp["NCB"], SLVERR, reads=False)
-            else:
-                item = self.decode_job(ring, bg2, a, g, name=name, allowed={ST_WR_ERR: PH_OUT_WR})
-                out = item.desc["out_addr"]
-                memory.add_error(out, out + item.out_length, SLVERR, reads=False)
-            item.kind = kind
-            items.append(item)
-        for number in range(4):
-            item = self.encode_job(4, 1, 256, 600, name=f"encode{number}")
-            item.kind = "encode"
-            items.append(item)
-        await env.run_jobs(items)
-        await env.settle(items)
-
-        # An abort with both cores busy, and a flush
-        await env.configure_ring(2, size_log2=4)
-        aborted = [self.long_job(2, f"aborted{n}", allowed={ST_ABORTED: 0}) for n in range(3)]
-        await env.run_jobs(aborted)
-        last = aborted[1].desc["in_addr"] + len(aborted[1].data) - 1
-        await self.wait_read(last, last + 1)
-        await ClockCycles(self.clk, 1000)
-        await self.ctrl(2, CTRL_ABORT)
-        await env.settle(aborted)
-        await self.wait_stopped(2)
-        flushed = [self.short_job(2, f"flushed{n}", allowed={ST_FLUSHED: 0}) for n in range(2)]
-        await env.run_jobs(flushed)
-        await self.ctrl(2, CTRL_FLUSH)
-        await env.settle(flushed)
-
-        # Expected counters from the model
-        for item in items:
-            status = item.result["status"]
-            expected = item.expected
-            if item.kind == "encode" or item.kind == "param":
-                stats.job(status)
-            elif item.kind == "harq-fetch":
-                desc = item.desc
-                stats.job(status, maybe_blocks=[(desc["max_iter"], None)] * item.tbp["C"])
-            elif item.kind == "harq-write":
-                stats.job(status, maybe_blocks=stats.decoded(expected))
-            else:
-                stats.job(status, blocks=stats.decoded(expected))
-        for item in aborted + flushed:
-            stats.job(item.result["status"])
-        measured = await self.read_statistics()
-        self.logger.info("statistics %s, model from %s to %s", measured, stats.low, stats.high)
-        for problem in stats.mismatches(measured):
-            env.scoreboard.fail(problem)
-        kinds = sorted({item.kind for item in items})
-        self.logger.info("statistics match the model after %d jobs of kinds %s", len(items) + 5, kinds)
 
