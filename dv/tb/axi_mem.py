@@ -53,15 +53,25 @@ class SparseMemory:
 
 
 class ErrorRange:
-    """Address range that answers with an error response."""
+    """Address range that answers with an error response.
 
-    def __init__(self, low, high, resp=SLVERR, reads=True, writes=True, count=None):
+    skip passes that many matching bursts before the range starts to fail, count limits the failing bursts,
+    and per_beat fails only the read beats that touch the range, leaving the other beats of the burst OKAY.
+    owner names the job that the error belongs to, for scoreboards that attribute errors.
+    """
+
+    def __init__(self, low, high, resp=SLVERR, reads=True, writes=True, count=None, skip=0, per_beat=False,
+                 owner=None):
         self.low = low
         self.high = high
         self.resp = resp
         self.reads = reads
         self.writes = writes
         self.count = count
+        self.skip = skip
+        self.per_beat = per_beat
+        self.owner = owner
+        self.seen = 0
         self.hits = 0
 
     def matches(self, addr, length, is_write):
@@ -70,6 +80,13 @@ class ErrorRange:
         if (is_write and not self.writes) or (not is_write and not self.reads):
             return False
         return addr < self.high and self.low < addr + length
+
+    def beat_responses(self, addr, beats):
+        """Response of every beat of a matching read burst."""
+        if not self.per_beat:
+            return [self.resp] * beats
+        return [self.resp if addr + BEAT * beat < self.high and self.low < addr + BEAT * (beat + 1) else OKAY
+                for beat in range(beats)]
 
 
 class AxiMemoryConfig:
@@ -101,6 +118,7 @@ class AxiMemoryAgent:
         self.config = config or AxiMemoryConfig()
         self.log = log or dut._log
         self.errors = []
+        self.error_events = []
         self.write_listeners = []
         self.read_log = []
         self.write_log = []
@@ -134,20 +152,25 @@ class AxiMemoryAgent:
             self._signal(name).value = 0
         self._signal("rdata").value = 0
 
-    def add_error(self, low, high, resp=SLVERR, reads=True, writes=True, count=None):
-        error = ErrorRange(low, high, resp, reads, writes, count)
+    def add_error(self, low, high, resp=SLVERR, reads=True, writes=True, count=None, skip=0, per_beat=False,
+                  owner=None):
+        error = ErrorRange(low, high, resp, reads, writes, count, skip, per_beat, owner)
         self.errors.append(error)
         return error
 
     def clear_errors(self):
         self.errors.clear()
 
-    def _response_for(self, addr, length, is_write):
+    def _response_for(self, addr, beats, is_write):
+        """Per-beat responses of a burst and the error range that gave them."""
         for error in self.errors:
-            if error.matches(addr, length, is_write):
+            if error.matches(addr, beats * BEAT, is_write):
+                error.seen += 1
+                if error.seen <= error.skip:
+                    continue
                 error.hits += 1
-                return error.resp
-        return OKAY
+                return error.beat_responses(addr, beats), error
+        return [OKAY] * beats, None
 
     def _latency(self, bounds):
         return self.rng.randint(bounds[0], bounds[1])
@@ -200,7 +223,7 @@ class AxiMemoryAgent:
             self._signal("rvalid").value = 1
             self._signal("rid").value = burst["id"]
             self._signal("rdata").value = int.from_bytes(self.memory.read(addr, BEAT), "little")
-            self._signal("rresp").value = burst["resp"]
+            self._signal("rresp").value = burst["beat_resp"][beat]
             self._signal("rlast").value = int(beat == burst["beats"] - 1)
         else:
             self._signal("rvalid").value = 0
@@ -224,14 +247,20 @@ class AxiMemoryAgent:
             addr = int(signal("araddr").value)
             beats = int(signal("arlen").value) + 1
             self._check_burst("read", addr, beats, int(signal("arsize").value), int(signal("arburst").value))
-            resp = self._response_for(addr, beats * BEAT, False)
+            beat_resp, error = self._response_for(addr, beats, False)
             self.reads.append({"id": int(signal("arid").value), "addr": addr, "beats": beats, "next": 0,
-                               "resp": resp, "due": self.cycle + self._latency(self.config.read_latency)})
-            self.read_log.append((self.cycle, addr, beats, resp))
+                               "beat_resp": beat_resp, "error": error,
+                               "due": self.cycle + self._latency(self.config.read_latency)})
+            self.read_log.append((self.cycle, addr, beats, max(beat_resp)))
 
-        # Send a read beat
+        # Send a read beat and note an error response as the manager takes it
         if signal("rvalid").value and signal("rready").value:
             burst = self.read_burst
+            resp = burst["beat_resp"][burst["next"]]
+            if resp != OKAY:
+                self.error_events.append({"cycle": self.cycle, "write": False, "addr": burst["addr"] + BEAT *
+                                          burst["next"], "length": BEAT, "resp": resp,
+                                          "owner": burst["error"].owner})
             burst["next"] += 1
             self.read_beats += 1
             self.read_shown = False
@@ -243,8 +272,9 @@ class AxiMemoryAgent:
             addr = int(signal("awaddr").value)
             beats = int(signal("awlen").value) + 1
             self._check_burst("write", addr, beats, int(signal("awsize").value), int(signal("awburst").value))
+            beat_resp, error = self._response_for(addr, beats, True)
             self.write_addresses.append({"id": int(signal("awid").value), "addr": addr, "beats": beats,
-                                         "resp": self._response_for(addr, beats * BEAT, True)})
+                                         "resp": max(beat_resp), "error": error})
 
         # Accept a write beat
         if signal("wvalid").value and signal("wready").value:
@@ -275,6 +305,10 @@ class AxiMemoryAgent:
                 for index, (word, mask) in enumerate(burst["data"]):
                     self.memory.write_beat(burst["addr"] + index * BEAT, word, mask)
             self.write_log.append((self.cycle, burst["addr"], burst["beats"], burst["resp"]))
+            if burst["resp"] != OKAY:
+                self.error_events.append({"cycle": self.cycle, "write": True, "addr": burst["addr"],
+                                          "length": BEAT * burst["beats"], "resp": burst["resp"],
+                                          "owner": burst["error"].owner})
             for listener in self.write_listeners:
                 listener(burst, self.cycle)
 

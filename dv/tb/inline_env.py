@@ -5,6 +5,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from tb.axi_mem import ErrorRange
 from tb.clock import start_clock
 from tb.inline_stim import compare
 
@@ -26,6 +27,7 @@ SIDEBAND_FIELDS = {
     "tag": (15, 0),
     "status": (23, 16),
     "tb_crc_ok": (24, 24),
+    "resp": (27, 26),
     "phase": (31, 28),
     "C": (38, 32),
     "fail_count": (46, 40),
@@ -283,6 +285,8 @@ class HarqMemory:
         self.latency = latency
         self.memory = bytearray(rng.getrandbits(8) for _ in range(size))
         self.error_ranges = []
+        self.error_rules = []
+        self.error_events = []
         self.errors = []
         self.reads = []
         self.writes = []
@@ -311,6 +315,29 @@ class HarqMemory:
 
     def in_error(self, address, length):
         return any(address < high and address + length > low for low, high in self.error_ranges)
+
+    def add_error(self, low, high, resp=RESP_SLVERR, reads=True, writes=True, count=None, skip=0, per_beat=False,
+                  owner=None):
+        """Answer matching bursts with resp, as the lookaside memory's error ranges do."""
+        rule = ErrorRange(low, high, resp, reads, writes, count, skip, per_beat, owner)
+        self.error_rules.append(rule)
+        return rule
+
+    def responses_for(self, address, beats, is_write):
+        """Per-beat responses of a burst and the rule that gave them."""
+        for rule in self.error_rules:
+            if rule.matches(address, 64 * beats, is_write):
+                rule.seen += 1
+                if rule.seen <= rule.skip:
+                    continue
+                rule.hits += 1
+                return rule.beat_responses(address, beats), rule
+        resp = RESP_SLVERR if self.in_error(address, 64 * beats) else RESP_OKAY
+        return [resp] * beats, None
+
+    def note_error(self, is_write, address, length, resp, rule):
+        self.error_events.append({"cycle": self.cycle, "write": is_write, "addr": address, "length": length,
+                                  "resp": resp, "owner": rule.owner if rule is not None else None})
 
     def _check_burst(self, kind, address, beats, size, burst):
         if size != 6:
@@ -350,7 +377,7 @@ class HarqMemory:
             read_beat = None
             if self.read_beats and self.read_beats[0][0] <= self.cycle and (self.read_offered or rng.random() < 0.8):
                 read_beat = self.read_beats[0]
-                _, ident, data, resp, last = read_beat
+                _, ident, data, resp, last, _, _ = read_beat
                 dut.m_axi_rvalid.value = 1
                 dut.m_axi_rid.value = ident
                 dut.m_axi_rdata.value = data
@@ -385,26 +412,30 @@ class HarqMemory:
                 ident = _int(dut.m_axi_arid)
                 self._check_burst("read", address, beats, _int(dut.m_axi_arsize), _int(dut.m_axi_arburst))
                 self.reads.append((address, beats))
-                resp = RESP_SLVERR if self.in_error(address, 64 * beats) else RESP_OKAY
+                beat_resp, rule = self.responses_for(address, beats, False)
                 start = max(self.cycle + rng.randint(*self.latency),
                             self.read_beats[-1][0] + 1 if self.read_beats else 0)
                 for beat in range(beats):
                     offset = (address + 64 * beat) % self.size
                     data = int.from_bytes(self.memory[offset:offset + 64], "little")
-                    self.read_beats.append((start + beat, ident, data, resp, int(beat == beats - 1)))
+                    self.read_beats.append((start + beat, ident, data, beat_resp[beat], int(beat == beats - 1),
+                                            address + 64 * beat, rule))
 
             # Pass a read beat
             self.read_offered = read_beat is not None
             if read_beat is not None and _int(dut.m_axi_rready):
                 self.read_beats.popleft()
                 self.read_offered = False
+                if read_beat[3] != RESP_OKAY:
+                    self.note_error(False, read_beat[5], 64, read_beat[3], read_beat[6])
 
             # Take a write request
             if awready and _int(dut.m_axi_awvalid):
                 address = _int(dut.m_axi_awaddr)
                 beats = _int(dut.m_axi_awlen) + 1
                 self._check_burst("write", address, beats, _int(dut.m_axi_awsize), _int(dut.m_axi_awburst))
-                self.write_addresses.append([address, beats, _int(dut.m_axi_awid), 0])
+                beat_resp, rule = self.responses_for(address, beats, True)
+                self.write_addresses.append([address, beats, _int(dut.m_axi_awid), 0, max(beat_resp), rule])
 
             # Take a write beat, which may come ahead of its address
             if wready and _int(dut.m_axi_wvalid):
@@ -416,7 +447,7 @@ class HarqMemory:
                 burst = self.write_addresses[0]
                 data, strobe, last = self.write_beats.popleft()
                 address = burst[0] + 64 * burst[3]
-                failed = self.in_error(burst[0], 64 * burst[1])
+                failed = burst[4] != RESP_OKAY
                 if not failed and address + 64 <= self.size:
                     for byte in range(64):
                         if strobe >> byte & 1:
@@ -427,12 +458,14 @@ class HarqMemory:
                 if burst[3] == burst[1]:
                     self.write_addresses.popleft()
                     self.writes.append((burst[0], burst[1]))
-                    resp = RESP_SLVERR if failed else RESP_OKAY
-                    self.responses.append((self.cycle + rng.randint(*self.latency), burst[2], resp))
+                    self.responses.append((self.cycle + rng.randint(*self.latency), burst[2], burst[4], burst[0],
+                                           64 * burst[1], burst[5]))
 
             # Pass a write response
             if response is not None and _int(dut.m_axi_bready):
                 self.responses.popleft()
+                if response[2] != RESP_OKAY:
+                    self.note_error(True, response[3], response[4], response[2], response[5])
 
 
 class InlineEnv:

@@ -2,6 +2,7 @@
 import numpy as np
 
 from nrv_model import job, params
+from tb.top_jobs import parity_problems
 
 LANES = 64
 ST_OK = 0
@@ -14,7 +15,7 @@ PH_HARQ_RD = 3
 # A bad command whose TB never comes may end either way, because a newer TB can reach it before its check
 ST_BAD_WITHOUT_TB = (ST_PARAM_ERR, ST_SEQ_ERR)
 
-CHECKED_FIELDS = ("tb_crc_ok", "phase", "C", "fail_count", "iter_min", "iter_max")
+CHECKED_FIELDS = ("tb_crc_ok", "resp", "phase", "C", "fail_count", "iter_min", "iter_max")
 
 
 def command(tag, A, G, **fields):
@@ -59,7 +60,23 @@ def expect_decode(desc, soft, harq=None, status=ST_OK):
         return expect_empty(desc["tag"], record["status"], C=0)
     fields = {name: record[name] for name in CHECKED_FIELDS}
     return {"tag": desc["tag"], "status": status, "payload": result["output"], "fields": fields,
-            "harq": result["harq"], "tbp": result["tbp"]}
+            "harq": result["harq"], "tbp": result["tbp"], "desc": desc, "blocks": result["blocks"]}
+
+
+def expect_dma_error(desc, soft, phase, resp, harq=None):
+    """Outputs that a command may give after one DMA error, one for each set of code blocks decoded first.
+
+    The payload keeps its length and its bytes are undefined.
+    """
+    result = job.decode_job(desc, np.frombuffer(bytes(soft), dtype=np.uint8), harq, lanes=LANES)
+    count = result["tbp"]["C"]
+    choices = []
+    for decoded in (tuple(range(length)) for length in range(count + 1)):
+        for tb_crc_ok in ((None, 0) if len(decoded) == count else (None,)):
+            record = job.failed_record(desc, result, phase, resp, decoded, tb_crc_ok=tb_crc_ok)
+            fields = {name: record[name] for name in CHECKED_FIELDS}
+            choices.append(expect_failed(desc["tag"], record["status"], desc["A"] // 8, **fields))
+    return either(*choices)
 
 
 def expect_empty(tag, status, **fields):
@@ -89,7 +106,13 @@ def _mismatches(name, want, got):
     elif isinstance(want["payload"], tuple):
         if len(got["payload"]) != want["payload"][1]:
             problems.append(f"{name}: payload of {len(got['payload'])} bytes, expected {want['payload'][1]}")
-    elif got["payload"] != want["payload"]:
+    elif "desc" in want and got["status"] == ST_OK and got["fail_count"] == 0:
+        # Every code block is good, so each must be a codeword of the base graph
+        count = want["tbp"]["C"]
+        problems += [f"{name}: {problem}" for problem in
+                     parity_problems(want["desc"], want["tbp"], got["payload"], [True] * count, got["tb_crc_ok"],
+                                     want["blocks"])]
+    if isinstance(want["payload"], (bytes, bytearray)) and got["payload"] != want["payload"]:
         length = min(len(got["payload"]), len(want["payload"]))
         first = next((i for i in range(length) if got["payload"][i] != want["payload"][i]), length)
         problems.append(f"{name}: payload of {len(got['payload'])} bytes differs from the model's "

@@ -3,7 +3,7 @@ import logging
 import random
 
 import cocotb
-from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_sequence, uvm_sequencer,
                    uvm_subscriber)
@@ -11,7 +11,8 @@ from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_se
 from nrv_model import job as model_job
 from nrv_model import params as model_params
 from tb.axi_mem import BEAT, OKAY, AxiMemoryAgent, AxiMemoryConfig
-from tb.top_jobs import IDENTITY_FIELDS, OP_DECODE, ST_OK, ST_PARAM_ERR, HarqPredictor, predict_encode
+from tb.top_jobs import (DMA_ERRORS, IDENTITY_FIELDS, OP_DECODE, ST_ABORTED, ST_OK, ST_PARAM_ERR, HarqPredictor,
+                         error_phase, failed_records, parity_problems, predict_encode)
 
 # Register map
 REG_ID = 0x000
@@ -20,6 +21,9 @@ REG_CAPS = 0x008
 REG_IRQ_STATUS = 0x010
 REG_IRQ_ENABLE = 0x014
 REG_STAT_JOBS = 0x020
+REG_STAT_CBS = 0x024
+REG_STAT_CB_FAIL = 0x028
+REG_STAT_ITERS = 0x02C
 REG_STAT_ERRORS = 0x030
 RING_DESC_LO = 0x00
 RING_DESC_HI = 0x04
@@ -42,6 +46,8 @@ STATE_IDLE, STATE_RUNNING, STATE_STOPPED, STATE_ERROR = 0, 1, 2, 3
 ID_VALUE = 0x4E52564C
 MEMORY_FILL = 0xA5
 GUARD = 64
+# Error responses this close to the first one of a job may be the one it reports
+ERROR_WINDOW = 16
 
 
 def ring_register(ring, offset):
@@ -300,6 +306,11 @@ class Scoreboard(uvm_subscriber):
             self.fail(f"{item}: completed {item.completed} times")
         item.result = fields
         item.result_cycle = cycle
+
+        # Disarm the job's own error ranges, which a later job on a shared buffer must not meet
+        for error in self.env.memory.model.errors:
+            if error.owner is item:
+                error.count = error.hits
         self.records.append((cycle, item))
         self.check(item, fields)
         self.env.logger.info("record %s status %d at cycle %d", item, fields["status"], cycle)
@@ -308,6 +319,10 @@ class Scoreboard(uvm_subscriber):
     def check(self, item, fields):
         status = fields["status"]
         expected = item.expected["record"]
+        errors = self.job_errors(item, item.result_cycle)
+        if status in DMA_ERRORS or (errors and status != ST_ABORTED):
+            self.check_dma_error(item, fields, errors)
+            return
         if status not in item.allowed:
             self.fail(f"{item}: status {status}, expected one of {sorted(item.allowed)} "
                       f"(phase {fields['phase']})")
@@ -316,8 +331,11 @@ class Scoreboard(uvm_subscriber):
             for name, value in expected.items():
                 if fields[name] != value:
                     self.fail(f"{item}: record {name} is {fields[name]:#x}, model {value:#x}")
+            item.decoded = tuple(range(item.tbp["C"])) if status == ST_OK else ()
             if status == ST_OK:
                 self.check_buffers(item)
+                if len(item.allowed) > 1:
+                    self.env.predictor.commit(item)
             return
         for name in IDENTITY_FIELDS:
             value = status if name == "status" else expected[name]
@@ -326,19 +344,76 @@ class Scoreboard(uvm_subscriber):
         if item.allowed[status] != fields["phase"]:
             self.fail(f"{item}: phase {fields['phase']}, expected {item.allowed[status]}")
 
+    def job_errors(self, item, cycle):
+        """Error responses given to the traffic of a job up to the cycle of its record, as (cycle, phase, resp)."""
+        found = []
+        for event in self.env.memory.model.error_events:
+            if event["cycle"] > cycle or (event["owner"] is not None and event["owner"] is not item):
+                continue
+            phase = error_phase(item, event)
+            if phase is not None:
+                found.append((event["cycle"], phase, event["resp"]))
+        return found
+
+    def check_dma_error(self, item, fields, errors):
+        """Check a record against the first error response of its job, field by field."""
+        status = fields["status"]
+        if not errors:
+            self.fail(f"{item}: status {status} (phase {fields['phase']}) but no transfer of the job failed")
+            return
+        first = min(cycle for cycle, _, _ in errors)
+        candidates = sorted({(phase, resp) for cycle, phase, resp in errors if cycle <= first + ERROR_WINDOW})
+        if status not in DMA_ERRORS:
+            self.fail(f"{item}: status {status} after an error response, expected phase and resp {candidates}")
+            return
+        if status not in item.allowed or item.allowed[status] not in (None, fields["phase"]):
+            self.fail(f"{item}: status {status} phase {fields['phase']} not allowed ({item.allowed})")
+        if (fields["phase"], fields["resp"]) not in candidates:
+            self.fail(f"{item}: phase {fields['phase']} resp {fields['resp']}, first error of the job gives "
+                      f"{candidates}")
+
+        # Compare the other fields with the model under the first error's phase and response
+        phase, resp = next((option for option in candidates if option[0] == fields["phase"]), candidates[0])
+        options = failed_records(item, phase, resp)
+        for record, _ in options:
+            record.update(ring=item.ring, desc_index=item.index)
+        best, decoded = min(options, key=lambda option: sum(fields[k] != v for k, v in option[0].items()))
+        wrong = [f"{name} is {fields[name]:#x}, model {value:#x}" for name, value in best.items()
+                 if fields[name] != value]
+        if wrong:
+            self.fail(f"{item}: record after a DMA error: {', '.join(wrong)}")
+        item.decoded = decoded
+        self.check_guard(item)
+
+    def check_guard(self, item):
+        memory = self.env.memory.memory
+        out = item.desc["out_addr"]
+        if item.out_length:
+            guard = memory.read(out + item.out_length, GUARD) + memory.read(out - GUARD, GUARD)
+            if guard != bytes([MEMORY_FILL]) * (2 * GUARD):
+                self.fail(f"{item}: bytes next to the output buffer were written")
+
+    def check_parity(self, item, output):
+        """Every code block the record reports good must satisfy every parity check."""
+        fields = item.result
+        good = [not fields["fail_map"] >> r & 1 for r in range(item.tbp["C"])]
+        for problem in parity_problems(item.desc, item.tbp, output, good, fields["tb_crc_ok"],
+                                       item.expected["blocks"]):
+            self.fail(f"{item}: {problem}")
+
     def check_buffers(self, item):
         memory = self.env.memory.memory
         desc = item.desc
         key = (item.ring, item.index)
         output = memory.read(desc["out_addr"], item.out_length)
+        if item.opcode == OP_DECODE:
+            self.check_parity(item, output)
         if output != item.expected["output"]:
             wrong = sum(a != b for a, b in zip(output, item.expected["output"]))
             self.fail(f"{item}: output differs from the model in {wrong} of {item.out_length} bytes")
         if self.out_bytes[key] != item.out_length:
             self.fail(f"{item}: {self.out_bytes[key]} output bytes written for {item.out_length}")
-        guard = memory.read(desc["out_addr"] + item.out_length, GUARD) + memory.read(desc["out_addr"] - GUARD, GUARD)
-        if guard != bytes([MEMORY_FILL]) * (2 * GUARD):
-            self.fail(f"{item}: bytes next to the output buffer were written")
+        self.check_guard(item)
         if item.opcode == OP_DECODE and desc["harq_en"]:
             tbp = item.tbp
             stride = -(-tbp["NCB"] // 64) * 64
@@ -357,6 +432,31 @@ class Scoreboard(uvm_subscriber):
             self.fail(f"ring {ring}: CPL_HEAD covers index {index} before its record was written")
         elif fields != item.result:
             self.fail(f"{item}: record in memory changed after it was written")
+
+    async def check_counters(self):
+        """Statistics counters against the records, so that every code block counts exactly once.
+
+        Valid only for a run without a reset, and with no aborted job, whose decoded blocks are unknown.
+        """
+        items = [item for item in self.expected.values() if item.completed]
+        decode = [item for item in items if item.opcode == OP_DECODE and item.decoded is not None]
+        if any(item.decoded is None for item in items if item.opcode == OP_DECODE):
+            self.fail("a decode job completed without a known set of decoded code blocks")
+        registers = self.env.registers
+        await ClockCycles(self.env.clk, 100)
+        seen = {name: await registers.read(address) for name, address in
+                (("jobs", REG_STAT_JOBS), ("blocks", REG_STAT_CBS), ("unconverged", REG_STAT_CB_FAIL),
+                 ("iterations", REG_STAT_ITERS), ("errors", REG_STAT_ERRORS))}
+        want = {"jobs": len(items),
+                "blocks": sum(len(item.decoded) for item in decode),
+                "unconverged": sum(not item.expected["blocks"][r]["converged"] for item in decode
+                                   for r in item.decoded),
+                "iterations": sum(item.result["iter_sum"] for item in decode),
+                "errors": sum(item.result["status"] != ST_OK for item in items)}
+        for name, value in want.items():
+            if seen[name] != value:
+                self.fail(f"statistics: {name} counter reads {seen[name]}, records give {value}")
+        self.env.logger.info("statistics: %s", ", ".join(f"{seen[name]} {name}" for name in want))
 
     def final_check(self):
         for item in self.pending():

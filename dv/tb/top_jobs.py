@@ -6,12 +6,17 @@ from pyuvm import uvm_sequence_item
 
 from nrv_model import job as model_job
 from nrv_model import params as model_params
-from nrv_model.graph import set_index
+from nrv_model import segment as model_segment
+from nrv_model.encode import encode as model_encode
+from nrv_model.graph import set_index, syndrome
 
 OP_DECODE = model_job.OP_DECODE
 OP_ENCODE = model_job.OP_ENCODE
 ST_OK, ST_PARAM_ERR, ST_RD_ERR, ST_WR_ERR, ST_ABORTED, ST_FLUSHED = 0, 1, 2, 3, 4, 5
 PH_SOFT_RD, PH_HARQ_RD, PH_HARQ_WR, PH_TB_RD, PH_OUT_WR = 2, 3, 4, 5, 6
+DMA_ERRORS = (ST_RD_ERR, ST_WR_ERR)
+# Any DMA error outcome, with the phase and response worked out from the memory's error responses
+MAY_FAIL = {ST_OK: 0, ST_RD_ERR: None, ST_WR_ERR: None}
 MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 IDENTITY_FIELDS = ("tag", "opcode", "ring", "status", "desc_index", "cookie")
 
@@ -33,6 +38,7 @@ class JobItem(uvm_sequence_item):
         self.out_length = 0
         self.completed = 0
         self.result = None
+        self.decoded = None
 
     @property
     def opcode(self):
@@ -107,6 +113,8 @@ class HarqPredictor:
         self.lanes = lanes
         self.rng = rng
         self.buffers = {}
+        # Lowest byte of a random starting buffer; -128 is read as -127 by the block and the model
+        self.lowest = -127
 
     def predict_decode(self, item):
         desc = item.desc
@@ -123,7 +131,7 @@ class HarqPredictor:
                     harq[r] = held
                 elif not desc["new_data"]:
                     # Start an unknown buffer from random combined LLRs, written before the job is posted
-                    held = bytes((self.rng.randint(-127, 127) & 0xFF) for _ in range(tbp["NCB"]))
+                    held = bytes((self.rng.randint(self.lowest, 127) & 0xFF) for _ in range(tbp["NCB"]))
                     harq[r] = held
                     item.harq_init[address] = held
         item.harq_in = harq
@@ -160,3 +168,83 @@ def predict_encode(item, lanes):
     item.tbp = result["tbp"]
     item.out_length = 0 if result["tbp"]["ERR"] else -(-item.desc["G"] // 8)
     return result
+
+
+def dma_regions(item):
+    """Address ranges of the traffic of a job, as (low, high, read phase, write phase)."""
+    desc = item.desc
+    tbp = item.tbp
+    if tbp["ERR"]:
+        return []
+    out = (desc["out_addr"], desc["out_addr"] + item.out_length, None, PH_OUT_WR)
+    if item.opcode != OP_DECODE:
+        return [(desc["in_addr"], desc["in_addr"] + len(item.data), PH_TB_RD, None), out]
+    regions = [(desc["in_addr"], desc["in_addr"] + len(item.data), PH_SOFT_RD, None), out]
+    if desc["harq_en"]:
+        stride = model_params.harq_stride(tbp["NCB"])
+        regions.append((desc["harq_addr"], desc["harq_addr"] + tbp["C"] * stride, PH_HARQ_RD, PH_HARQ_WR))
+    return regions
+
+
+def error_phase(item, event):
+    """Phase of an error response to the traffic of a job, or None when it is not this job's."""
+    low, high = event["addr"], event["addr"] + event["length"]
+    for start, stop, read_phase, write_phase in dma_regions(item):
+        phase = write_phase if event["write"] else read_phase
+        if phase is not None and low < stop and start < high:
+            return phase
+    return None
+
+
+def failed_records(item, phase, resp):
+    """Every record that a decode or encode job may give after a DMA error, one per set of decoded code blocks.
+
+    Which code blocks were decoded before the job ended depends on timing, so each subset (each prefix past
+    eight code blocks) is a candidate, and with every block decoded the TB CRC may read as passed or as zero.
+    """
+    result = item.expected
+    count = item.tbp["C"]
+    if item.opcode != OP_DECODE:
+        return [(model_job.failed_record(item.desc, result, phase, resp), ())]
+    if count <= 8:
+        subsets = [tuple(r for r in range(count) if mask >> r & 1) for mask in range(1 << count)]
+    else:
+        subsets = [tuple(range(length)) for length in range(count + 1)]
+    options = []
+    for decoded in subsets:
+        options.append((model_job.failed_record(item.desc, result, phase, resp, decoded), decoded))
+        if len(decoded) == count:
+            options.append((model_job.failed_record(item.desc, result, phase, resp, decoded, tb_crc_ok=0), decoded))
+    return options
+
+
+def parity_problems(desc, tbp, payload, good, tb_crc_ok, model_blocks=None):
+    """Check every code block reported good against the parity-check matrix.
+
+    The K systematic bits of each good block are rebuilt from the decoded payload with its CRCs and fillers,
+    encoded by the model's encoder, and the syndrome of that codeword is taken from the base graph. The last
+    block carries the TB CRC, so it is rebuilt only when the TB CRC passed. Where the model's hard decisions are
+    given, the codeword must also equal them.
+    """
+    problems = []
+    bg = 2 if tbp["BG2"] else 1
+    zc = tbp["ZC"]
+    count = tbp["C"]
+    bits = model_job.bytes_to_bits(payload, desc["A"])
+    if len(bits) < desc["A"]:
+        return [f"payload of {len(payload)} bytes is too short to check parity"]
+    blocks, _ = model_segment.segment(bits, tbp)
+    if count == 1 and good[0] and not tb_crc_ok:
+        problems.append("the only code block is reported good but the TB CRC failed")
+    for r in range(count):
+        if not good[r] or (r == count - 1 and not tb_crc_ok):
+            continue
+        codeword = model_encode(blocks[r], bg, zc)
+        checks = syndrome(codeword, bg, zc)
+        if checks.any():
+            problems.append(f"code block {r} reported good breaks {int(checks.sum())} parity checks")
+        elif model_blocks is not None:
+            hard = np.asarray(model_blocks[r]["full_hard"], dtype=np.uint8)
+            if not np.array_equal(hard, codeword):
+                problems.append(f"code block {r} reported good is not the codeword the model converged to")
+    return problems

@@ -10,6 +10,13 @@ OP_ENCODE = 2
 
 ST_OK = 0
 ST_PARAM_ERR = 1
+ST_RD_ERR = 2
+ST_WR_ERR = 3
+
+# DMA error phases and the status each one gives
+PH_SOFT_RD, PH_HARQ_RD, PH_HARQ_WR, PH_TB_RD, PH_OUT_WR = 2, 3, 4, 5, 6
+PHASE_STATUS = {PH_SOFT_RD: ST_RD_ERR, PH_HARQ_RD: ST_RD_ERR, PH_HARQ_WR: ST_WR_ERR, PH_TB_RD: ST_RD_ERR,
+                PH_OUT_WR: ST_WR_ERR}
 
 DESC_FIELDS = {
     "tag": (15, 0),
@@ -42,6 +49,7 @@ RECORD_FIELDS = {
     "ring": (22, 20),
     "status": (31, 24),
     "tb_crc_ok": (32, 32),
+    "resp": (35, 34),
     "phase": (39, 36),
     "C": (46, 40),
     "fail_count": (54, 48),
@@ -141,7 +149,30 @@ def decode_job(desc, soft, harq=None, ring=0, index=0, lanes=params.DEFAULT_LANE
                      fail_map=fail_map, iter_sum=sum(iterations), iter_min=min(iterations),
                      iter_max=max(iterations))
     written = {r: b["combined"].astype(np.int8).tobytes() for r, b in enumerate(blocks)} if desc["harq_en"] else {}
-    return {"output": bits_to_bytes(payload), "record": record, "harq": written, "blocks": blocks, "tbp": tbp}
+    return {"output": bits_to_bytes(payload), "record": record, "harq": written, "blocks": blocks, "tbp": tbp,
+            "good": good, "tb_ok": bool(tb_ok)}
+
+
+def failed_record(desc, result, phase, resp, decoded=(), ring=0, index=0, tb_crc_ok=None):
+    """Record of a job ended by a DMA error, given the code blocks that were decoded before it ended.
+
+    A code block that was not decoded counts as not good. tb_crc_ok is zero unless every code block was
+    decoded, and then it is the TB CRC result unless the caller gives it.
+    """
+    tbp = result["tbp"]
+    status = PHASE_STATUS[phase]
+    if desc["opcode"] != OP_DECODE:
+        return _record(desc, ring, index, status, resp=resp, phase=phase, C=tbp["C"])
+    decoded = sorted(set(decoded))
+    good = [r in decoded and result["good"][r] for r in range(tbp["C"])]
+    iterations = [result["blocks"][r]["iterations"] for r in decoded]
+    if tb_crc_ok is None:
+        tb_crc_ok = int(result["tb_ok"]) if len(decoded) == tbp["C"] else 0
+    fields = dict(resp=resp, phase=phase, C=tbp["C"], tb_crc_ok=tb_crc_ok, fail_count=good.count(False),
+                  fail_map=sum(1 << r for r, g in enumerate(good) if not g))
+    if iterations:
+        fields.update(iter_sum=sum(iterations), iter_min=min(iterations), iter_max=max(iterations))
+    return _record(desc, ring, index, status, **fields)
 
 
 def encode_job(desc, tb_bytes, ring=0, index=0, lanes=params.DEFAULT_LANES, ring_type=OP_ENCODE):

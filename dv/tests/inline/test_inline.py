@@ -28,6 +28,10 @@ def test_inline_harq():
     run_inline("inline_harq")
 
 
+def test_inline_dma_errors():
+    run_inline("inline_dma_errors")
+
+
 def test_inline_reset():
     run_inline("inline_reset")
 

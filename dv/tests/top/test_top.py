@@ -19,5 +19,9 @@ def test_top_lanes64():
     build("top64", 64, "top_tests")
 
 
+def test_top_errors_lanes64():
+    build("top64", 64, "top_error_tests")
+
+
 def test_top_lanes384():
     build("top384", 384, "top_wide_tests")
