@@ -1,6 +1,7 @@
 # Bounded proof of the reassembly order: order FIFO depth 4, two cores, up to
-# two code blocks per job, 20 cycles from reset. The seg_rx datapath is replaced
-# by a stand-in with the same handshakes.
+# two code blocks per job, 20 cycles from reset. The receive segmentation
+# (nrv_seg_rx and its CRC units) is the real one. The dispatcher and the cores
+# are stand-ins that follow their handshakes.
 [options]
 mode bmc
 depth 20
@@ -9,12 +10,13 @@ depth 20
 abc bmc3
 
 [script]
-read -formal nrv_defs.vh nrv_fifo.v nrv_seg_rx_stub.sv nrv_reassembly.v nrv_reassembly_props.sv
+read -formal nrv_defs.vh nrv_fifo.v nrv_crc.v nrv_seg_rx.v nrv_reassembly.v nrv_reassembly_props.sv
 prep -top nrv_reassembly_props
 
 [files]
 rtl/common/nrv_defs.vh
 rtl/common/nrv_fifo.v
-formal/nrv_seg_rx_stub.sv
+rtl/tx/nrv_crc.v
+rtl/rx/nrv_seg_rx.v
 rtl/rx/nrv_reassembly.v
 formal/nrv_reassembly_props.sv

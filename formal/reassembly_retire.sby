@@ -7,12 +7,13 @@ mode prove
 abc pdr
 
 [script]
-read -formal -D NRV_RETIRE_ONLY nrv_defs.vh nrv_fifo.v nrv_seg_rx_stub.sv nrv_reassembly.v nrv_reassembly_props.sv
+read -formal -D NRV_RETIRE_ONLY nrv_defs.vh nrv_fifo.v nrv_crc.v nrv_seg_rx.v nrv_reassembly.v nrv_reassembly_props.sv
 prep -top nrv_reassembly_props
 
 [files]
 rtl/common/nrv_defs.vh
 rtl/common/nrv_fifo.v
-formal/nrv_seg_rx_stub.sv
+rtl/tx/nrv_crc.v
+rtl/rx/nrv_seg_rx.v
 rtl/rx/nrv_reassembly.v
 formal/nrv_reassembly_props.sv
