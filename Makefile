@@ -16,7 +16,7 @@ SVA_inline := rtl/sva_inline.f
 export TMPDIR := /tmp
 export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 
-.PHONY: all ci lint test elab fer synth pnr formal mutants coverage clean gen
+.PHONY: all ci lint test elab fer synth pnr gate formal mutants coverage clean gen
 
 all: lint test elab
 
@@ -77,6 +77,9 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr LANES=$(LANES_PNR)
+
+gate:
+	$(MAKE) -C syn gate LANES=$(LANES_PNR)
 
 clean:
 	rm -rf build

@@ -29,7 +29,7 @@ sta_report = NRV_STAGE=$(1) NRV_RESULTS=$(2)/results/asap7/$(3)_$(4)/base NRV_TO
   WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" \
   sta -no_splash -exit sta_report.tcl
 
-.PHONY: synth pnr pnr-report
+.PHONY: synth pnr pnr-report gate
 
 # Synthesize every unit at 384 lanes and time it at the slow corner. The
 # check-node lane is synthesized once and linked into every lane of the
@@ -65,3 +65,11 @@ pnr:
 STAGE ?= final
 pnr-report:
 	@$(call sta_report,$(STAGE),$(WORK)/pnr,nrv_dec_core,$(LANES))
+
+# Run the core tests on the netlist of the last layout run, and on the RTL at the same lane count
+PYTHON ?= python3
+GATE_NETLIST ?= $(WORK)/pnr/results/asap7/nrv_dec_core_$(LANES)/base/1_2_yosys.v
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make pnr first"; exit 1; }
+	cd $(PROJECT) && NRV_NETLIST=$(GATE_NETLIST) NRV_GATE_LANES=$(LANES) FLOW_HOME=$(FLOW_HOME) \
+	  $(PYTHON) -m pytest -p no:cacheprovider -s -rfE dv/gate

@@ -107,6 +107,55 @@ foreach corner $corners {
       [worst_path $corner $min_max]]
   }
 }
+
+# Read the routed wire length and the router's violation count from the flow's metrics and DRC
+# report. A missing file, a missing or repeated figure, or a line that does not parse stops the
+# report, because a layout without these figures has not been checked.
+if {$stage == "final"} {
+  set logs [string map {/results/ /logs/} $results]
+  set reports [string map {/results/ /reports/} $results]
+  set metrics_file $logs/5_2_route.json
+  if {![file exists $metrics_file]} {
+    error "sta_report: no routing metrics in $metrics_file"
+  }
+  set metrics [dict create]
+  set metrics_in [open $metrics_file r]
+  foreach line [split [read $metrics_in] "\n"] {
+    if {[regexp {^\s*[\{\}]?\s*$} $line]} {
+      continue
+    }
+    if {![regexp {^\s*"([^"]+)":\s*("[^"]*"|[-+0-9.eE]+|null|true|false),?\s*$} $line -> key value]} {
+      error "sta_report: unparsed line in $metrics_file: $line"
+    }
+    dict lappend metrics $key $value
+  }
+  close $metrics_in
+  foreach {name key} {wire_length detailedroute__route__wirelength drc detailedroute__route__drc_errors} {
+    if {![dict exists $metrics $key] || [llength [dict get $metrics $key]] != 1} {
+      error "sta_report: $metrics_file holds no single $key"
+    }
+    set value [lindex [dict get $metrics $key] 0]
+    if {![string is double -strict $value]} {
+      error "sta_report: $key in $metrics_file is not a number: $value"
+    }
+    set route($name) $value
+  }
+
+  # Count the violations listed in the router's DRC report
+  set drc_file $reports/5_route_drc.rpt
+  if {![file exists $drc_file]} {
+    error "sta_report: no router DRC report at $drc_file"
+  }
+  set drc_in [open $drc_file r]
+  set drc_listed [regexp -all -line {^\s*violation type:} [read $drc_in]]
+  close $drc_in
+  if {$drc_listed != $route(drc)} {
+    error "sta_report: $drc_file lists $drc_listed violations, the metrics give $route(drc)"
+  }
+  lappend lines [format "%s: routed wire length %.0f um, %d router DRC violations" $top $route(wire_length) \
+    $route(drc)]
+}
+
 set out [open $report w]
 foreach line $lines {
   puts $out $line

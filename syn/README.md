@@ -19,6 +19,7 @@ not installed in `/opt/orfs/flow`.
 | `make pnr` | the decoder core (`nrv_dec_core`) at 16 lanes through the full flow, timed at both corners | `pnr/nrv_dec_core_16_final.rpt` |
 | `make pnr LANES_PNR=32` | the same core at 32 lanes | `pnr/nrv_dec_core_32_final.rpt` |
 | `make -C syn pnr-report STAGE=synth` | the timing report of the layout netlist before placement | `pnr/nrv_dec_core_16_synth.rpt` |
+| `make gate` | the core tests on the layout netlist in Icarus, and the same tests on the 16-lane RTL | `gate/`, `sim/dec_core_tb_16` |
 
 Each report begins with the cell count, the area and one line per corner and
 check, which gives the worst slack, the total negative slack and the start,
@@ -30,6 +31,28 @@ A layout run takes more than an hour on a shared machine, so you should start
 it on its own copy of the tree. Pass the copy with `NRV_ROOT`, for example
 `make -C syn pnr NRV_ROOT=$PWD/build/syn/snapshot`. The Makefile limits the flow
 to four threads (`NUM_CORES`).
+
+## Netlist checks
+
+`make gate` runs `dv/gate/test_gate.py` on the netlist of the last `make pnr`
+run (`GATE_NETLIST`, by default the synthesized netlist `1_2_yosys.v` in the
+run's results folder) and fails when that netlist is missing. The netlist is
+simulated in Icarus with the PDK's RVT cell models and `empty.v`, and with the
+macro models in `dv/gate/`, because the platform's own models do not match
+the macro views. Every flip-flop starts unknown.
+
+| Test | Check |
+| --- | --- |
+| `reset_from_x` | every valid and ready output is low at the end of reset, and every control output (`s_load_ready`, `load_free`, `pool_req_valid`, `done_valid`, `m_hd_valid`) is 0 or 1 in each of the 40 cycles after reset, with the data inputs left unknown |
+| `blocks` | six code blocks that change graph, Zc, shift and fillers, back to back and with the output held back, checked bit for bit against the reference model, with every control output known in every cycle |
+
+The same test module also runs on the RTL at the lane count of the layout, so
+the netlist and the RTL see the same stimulus and the same model check. The
+macro models start with random contents rather than X. In its first iteration
+the core reads the sign of a message that a layer has not yet written and
+gives it a zero magnitude, so the sign does not change the result, but an
+unknown sign would spread as X through the adders where silicon holds a
+definite bit.
 
 ## Constraints
 
