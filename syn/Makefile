@@ -55,7 +55,7 @@ sta_report = NRV_STAGE=$(1) NRV_RESULTS=$(2)/results/asap7/$(3)_$(4)/base NRV_TO
   WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" \
   sta -no_splash -exit sta_report.tcl
 
-.PHONY: synth pnr pnr-report FORCE
+.PHONY: synth pnr pnr-report gate FORCE
 
 # Synthesize every unit and glue level at 384 lanes, time each at the slow
 # corner and collect the figures in one summary
@@ -113,3 +113,11 @@ pnr:
 STAGE ?= final
 pnr-report:
 	@$(call sta_report,$(STAGE),$(WORK)/pnr,nrv_dec_core,$(LANES))
+
+# Run the core tests on the netlist of the last layout run, and on the RTL at the same lane count
+PYTHON ?= python3
+GATE_NETLIST ?= $(WORK)/pnr/results/asap7/nrv_dec_core_$(LANES)/base/1_2_yosys.v
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make pnr first"; exit 1; }
+	cd $(PROJECT) && NRV_NETLIST=$(GATE_NETLIST) NRV_GATE_LANES=$(LANES) FLOW_HOME=$(FLOW_HOME) \
+	  $(PYTHON) -m pytest -p no:cacheprovider -s -rfE dv/gate
