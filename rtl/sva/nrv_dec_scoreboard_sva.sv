@@ -169,26 +169,26 @@ module nrv_dec_scoreboard_sva (
 
 endmodule
 
-bind nrv_layer_sched nrv_dec_scoreboard_sva u_dec_scoreboard_sva (
+bind nrv_sched_issue nrv_dec_scoreboard_sva u_dec_scoreboard_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .read_valid  (r0_valid),
-    .read_fire   (r0_fire),
+    .read_fire   (fire),
     .read_from_ib(from_ib),
-    .read_slot   (cur_slot_reg),
+    .read_slot   (cur_slot),
     .read_col    (r0_col),
     .read_stall  (sb_stall),
-    .write_formed(w_valid_reg),
-    .write_slot  (w_slot_reg),
-    .write_col   (w_col_reg),
-    .wb_valid    (wb_valid_reg),
-    .wb_slot     (wb_slot_reg),
-    .wb_col      (wb_col_reg),
+    .write_formed(w_valid),
+    .write_slot  (w_slot),
+    .write_col   (w_col),
+    .wb_valid    (wb_valid_now),
+    .wb_slot     (wb_slot),
+    .wb_col      (wb_col_now),
     .r1_from_ib  (r1_from_ib),
     .r1_fwd_new  (r1_fwd_new),
     .r1_fwd_old  (r1_fwd_old),
-    .block_start (start_ok),
-    .start_slot  (next_slot_reg),
+    .block_start (block_start),
+    .start_slot  (start_slot),
     .block_finish(finish),
     .pending_0   (pending_reg[0]),
     .pending_1   (pending_reg[1])

@@ -141,7 +141,7 @@ class CoreEnv:
             if not int(dut.rst_n.value):
                 words = []
             if self.record_fires and int(sched.r0_fire.value):
-                self.fires.append((self.cycle, int(sched.r0_index.value), int(sched.eff_iter.value)))
+                self.fires.append((self.cycle, int(sched.u_issue.r0_index.value), int(sched.eff_iter.value)))
             if int(dut.done_valid.value):
                 self.done.append({"cycle": self.cycle, "tag": int(dut.done_tag.value),
                                   "iters": int(dut.done_iters.value),

@@ -107,7 +107,7 @@ async def small_abort(dut):
     clk = env.clk
 
     # Abort ring 1 while its block is in iteration 2
-    await wait_until(clk, lambda: int(sched.rd_iter_reg.value) == 2 and int(sched.cur_tag_reg.value) == first.tag,
+    await wait_until(clk, lambda: int(sched.u_issue.rd_iter_reg.value) == 2 and int(sched.u_block.cur_tag_reg.value) == first.tag,
                      20000)
     dut.abort_valid.value = 1
     dut.abort_ring.value = 1
@@ -116,8 +116,8 @@ async def small_abort(dut):
     dut._log.info("abort: ring 1 during iteration 2 at cycle %d", env.cycle)
 
     # Abort ring 3 while its block waits in the input buffer
-    await wait_until(clk, lambda: int(sched.cur_tag_reg.value) == third.tag and int(dut.u_input.ib_valid.value)
-                     and int(sched.ib_held_reg.value) == 0, 40000)
+    await wait_until(clk, lambda: int(sched.u_block.cur_tag_reg.value) == third.tag and int(dut.u_input.ib_valid.value)
+                     and int(sched.u_block.ib_held_reg.value) == 0, 40000)
     dut.abort_valid.value = 1
     dut.abort_ring.value = 3
     await RisingEdge(clk)
@@ -142,7 +142,7 @@ async def small_reset(dut):
     clk = env.clk
     block = Block(rng, 1, 64, tag=50, max_iter=8)
     task = cocotb.start_soon(env.load(block))
-    await wait_until(clk, lambda: int(dut.u_sched.rd_iter_reg.value) == 3, 20000)
+    await wait_until(clk, lambda: int(dut.u_sched.u_issue.rd_iter_reg.value) == 3, 20000)
     task.cancel()
     dut._log.info("reset: asserted in iteration 3 at cycle %d", env.cycle)
     await reset(dut, clk, cycles=5)

@@ -1,0 +1,430 @@
+// Decoder read issue and column scoreboard
+
+`include "nrv_defs.vh"
+
+module nrv_sched_issue #(
+    parameter [8:0] EDGES_BG1 = 9'd316,
+    parameter [8:0] EDGES_BG2 = 9'd197
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // Block control
+    input  wire                    run,
+    input  wire                    pf_start,
+    input  wire                    pf_stop,
+    input  wire                    block_start,
+    input  wire                    start_slot,
+    input  wire                    finish,
+    input  wire                    cur_slot,
+    input  wire                    cur_bg2,
+    input  wire [   `NRV_ZC_W-1:0] cur_zc,
+    input  wire [             2:0] cur_ils,
+    input  wire                    cur_abort,
+    input  wire [ `NRV_ITER_W-1:0] allowed,
+    input  wire [ `NRV_ITER_W-1:0] decided,
+    output wire                    r0_valid,
+    output wire                    r0_fire,
+    output wire                    r0_first,
+    output wire                    r0_iter_first,
+    output wire                    r0_iter_last,
+    output wire [ `NRV_ITER_W-1:0] eff_iter,
+    output wire [ `NRV_ITER_W-1:0] rd_iter,
+    output wire                    ib_last_read,
+    output wire                    read_empty,
+    output wire                    parity_valid,
+    output wire                    parity_slot,
+    output wire                    parity_iter,
+    // Schedule table, read order
+    output wire [             8:0] rom_index,
+    input  wire [             8:0] rom_edge,
+    input  wire [             6:0] rom_col,
+    input  wire [             5:0] rom_row,
+    input  wire [             4:0] rom_pos,
+    input  wire                    rom_first,
+    input  wire                    rom_last,
+    input  wire                    rom_first_read,
+    input  wire [             8:0] rom_prev_edge,
+    // Write side
+    input  wire                    wm1_valid,
+    input  wire [             5:0] wm1_qslot,
+    input  wire                    w_valid,
+    input  wire                    w_slot,
+    input  wire [             6:0] w_col,
+    input  wire                    wb_valid_now,
+    input  wire                    wb_slot,
+    input  wire [             6:0] wb_col_now,
+    input  wire                    min_written,
+    input  wire                    min_written_slot,
+    input  wire [             5:0] min_written_row,
+    output wire                    layer_push,
+    output wire [             5:0] layer_base,
+    output wire [             8:0] layer_start,
+    output wire                    layer_fin,
+    output wire                    side_wr_en,
+    output wire [             5:0] side_wr_slot,
+    output wire [             6:0] side_wr_col,
+    output wire [`NRV_SHIFT_W-1:0] side_wr_vmod,
+    output wire [             8:0] side_wr_edge,
+    output wire                    side_wr_sys,
+    output wire                    layer_final,
+    output wire                    min_capture,
+    output wire [             5:0] min_capture_row,
+    output wire                    min_capture_slot,
+    output wire                    min_capture_fin,
+    output wire                    min_rd_now,
+    output wire [             5:0] min_rd_row,
+    // Datapath read issue
+    output wire                    ib_rd_en,
+    output wire [             6:0] ib_rd_col,
+    output wire                    p_rd_en,
+    output wire [             6:0] p_rd_col,
+    output wire                    sign_rd_en,
+    output wire [             8:0] sign_rd_edge,
+    output wire                    r1_from_ib,
+    output wire                    r1_fwd_new,
+    output wire                    r1_fwd_old,
+    output wire [   `NRV_ZC_W-1:0] r1_zc,
+    output wire [`NRV_SHIFT_W-1:0] r1_shift,
+    output wire                    r1_old_load,
+    output wire                    r1_old_zero,
+    output wire [             4:0] r2_pos,
+    output wire                    r5_valid,
+    output wire                    r5_first,
+    output wire                    r5_last,
+    output wire                    r5_slot,
+    output wire [             4:0] r5_pos,
+    output wire                    r5_fin_sel,
+    output wire [             5:0] r5_qslot
+);
+
+  localparam ITER_W = `NRV_ITER_W;
+  localparam ZC_W = `NRV_ZC_W;
+  localparam SH_W = `NRV_SHIFT_W;
+  localparam COLS = 68;
+  localparam LAYERS = 46;
+  localparam SYS_BG1 = 7'd22;
+  localparam SYS_BG2 = 7'd10;
+  localparam QSLOTS = 64;
+  localparam PF_STAGES = 7;
+  localparam R0 = PF_STAGES - 1;
+  localparam signed [8:0] STATE_WRITES_LEFT = 9'sd5;
+
+  wire [8:0] edges_per_iter = cur_bg2 ? EDGES_BG2 : EDGES_BG1;
+
+  // Prefetch pipeline
+  reg [8:0] pf_index_reg;
+  reg pf_run_reg;
+  reg [PF_STAGES-1:0] pf_valid_reg;
+  reg [8:0] pf_index_s[0:PF_STAGES-1];
+  reg [8:0] pf_edge_s[0:PF_STAGES-1];
+  reg [8:0] pf_prev_s[0:PF_STAGES-1];
+  reg [6:0] pf_col_s[0:PF_STAGES-1];
+  reg [5:0] pf_row_s[0:PF_STAGES-1];
+  reg [4:0] pf_pos_s[0:PF_STAGES-1];
+  reg [PF_STAGES-1:0] pf_first_s;
+  reg [PF_STAGES-1:0] pf_last_s;
+  reg [PF_STAGES-1:0] pf_first_read_s;
+
+  wire [SH_W-1:0] value_raw;
+  wire [SH_W-1:0] prev_raw;
+  wire [SH_W-1:0] r0_vmod;
+  wire [SH_W-1:0] r0_delta;
+
+  // Issue stage fields
+  wire [8:0] r0_index = pf_index_s[R0];
+  wire [8:0] r0_edge = pf_edge_s[R0];
+  wire [6:0] r0_col = pf_col_s[R0];
+  wire [5:0] r0_row = pf_row_s[R0];
+  wire [4:0] r0_pos = pf_pos_s[R0];
+  wire r0_last = pf_last_s[R0];
+  wire r0_first_read = pf_first_read_s[R0];
+  assign r0_valid = pf_valid_reg[R0];
+  assign r0_first = pf_first_s[R0];
+  assign r0_iter_first = (r0_index == 9'd0);
+  assign r0_iter_last = (r0_index == edges_per_iter - 9'd1);
+
+  // Scoreboard, layer-written flags and read iteration
+  reg [ITER_W-1:0] rd_iter_reg;
+  reg [COLS-1:0] pending_reg[0:1];
+  reg [LAYERS-1:0] written_reg[0:1];
+
+  // Q-buffer slots and the write backlog
+  reg [QSLOTS-1:0] qvalid_reg;
+  reg [5:0] alloc_reg;
+  reg [7:0] pend_reg;
+  reg [4:0] prev_degree_reg;
+  reg fin_toggle_reg;
+
+  // Read pipeline control, stages 1 to 6
+  reg [6:1] rv_reg;
+  reg [5:1] rfirst_reg;
+  reg [6:1] rlast_reg;
+  reg [6:1] rslot_reg;
+  reg [2:1] riter_last_reg;
+  reg [ITER_W-1:0] riter_reg[1:6];
+  reg [4:0] rpos_reg[1:6];
+  reg [5:0] rqslot_reg[1:6];
+  reg [5:1] rfin_reg;
+  reg [5:0] rrow_reg[1:5];
+  reg r1_from_ib_reg;
+  reg r1_fwd_new_reg;
+  reg r1_fwd_old_reg;
+  reg [ZC_W-1:0] r1_zc_reg;
+  reg [SH_W-1:0] r1_shift_reg;
+  reg r1_old_zero_reg;
+
+  // Shift values of the edge and of the column's previous edge
+  /* verilator lint_off PINCONNECTEMPTY */
+  nrv_bg_rom u_value_rom (
+      .bg2       (cur_bg2),
+      .edge_index(pf_edge_s[0]),
+      .ils       (cur_ils),
+      .row       (),
+      .col       (),
+      .row_first (),
+      .row_last  (),
+      .shift     (value_raw)
+  );
+
+  nrv_bg_rom u_prev_rom (
+      .bg2       (cur_bg2),
+      .edge_index(pf_prev_s[0]),
+      .ils       (cur_ils),
+      .row       (),
+      .col       (),
+      .row_first (),
+      .row_last  (),
+      .shift     (prev_raw)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Issue checks
+  wire [ITER_W-1:0] eff_iter_now = r0_iter_first ? rd_iter_reg + 5'd1 : rd_iter_reg;
+  wire from_ib = r0_first_read && (eff_iter_now == 5'd1);
+  wire clear_hit = w_valid && (w_col == r0_col) && (w_slot == cur_slot);
+  wire sb_stall = !from_ib && pending_reg[cur_slot][r0_col] && !clear_hit;
+  wire q_stall = qvalid_reg[alloc_reg];
+  wire signed [8:0] older_writes = $signed(
+      {1'b0, pend_reg}
+  ) - $signed(
+      {4'd0, prev_degree_reg}
+  ) - $signed(
+      {4'd0, r0_pos}
+  );
+  // Hold a layer's last edge while more than five older writes remain, because its final state
+  // overwrites the check-node set that those writes still use.
+  wire state_stall = r0_last && (older_writes > STATE_WRITES_LEFT);
+  wire iter_stop = r0_iter_first && ((rd_iter_reg == allowed) || (rd_iter_reg > decided + 5'd1));
+  wire abort_stop = cur_abort && r0_first;
+  wire fire = r0_valid && run && !iter_stop && !abort_stop && !sb_stall && !q_stall && !state_stall;
+  wire advance = !r0_valid || fire;
+  wire wm1_fire = wm1_valid;
+
+  assign r0_fire = fire;
+  assign eff_iter = eff_iter_now;
+  assign rd_iter = rd_iter_reg;
+  assign min_rd_now = fire && r0_first;
+  assign min_rd_row = r0_row;
+
+  // Read iteration count
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_iter_reg <= {ITER_W{1'b0}};
+    end else if (block_start) begin
+      rd_iter_reg <= {ITER_W{1'b0}};
+    end else if (fire && r0_iter_first) begin
+      rd_iter_reg <= rd_iter_reg + 5'd1;
+    end
+  end
+
+  // Scoreboard marks and layer-written flags per slot
+  integer slot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        written_reg[slot] <= {LAYERS{1'b0}};
+        pending_reg[slot] <= {COLS{1'b0}};
+      end
+    end else begin
+      if (min_written) written_reg[min_written_slot][min_written_row] <= 1'b1;
+
+      // Clear a mark when its write is formed, set it on the read
+      if (w_valid) pending_reg[w_slot][w_col] <= 1'b0;
+      if (fire) pending_reg[cur_slot][r0_col] <= 1'b1;
+
+      if (finish) pending_reg[cur_slot] <= {COLS{1'b0}};
+      if (block_start) begin
+        written_reg[start_slot] <= {LAYERS{1'b0}};
+        pending_reg[start_slot] <= {COLS{1'b0}};
+      end
+    end
+  end
+
+  // Prefetch edges ahead of the issue stage. Every stage advances with the issue stage, so bubbles
+  // appear only after a block starts.
+  integer stage;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_index_reg <= 9'd0;
+      pf_run_reg   <= 1'b0;
+      pf_valid_reg <= {PF_STAGES{1'b0}};
+    end else if (pf_start) begin
+      pf_index_reg <= 9'd0;
+      pf_run_reg   <= 1'b1;
+      pf_valid_reg <= {PF_STAGES{1'b0}};
+    end else if (pf_stop) begin
+      pf_index_reg <= 9'd0;
+      pf_run_reg   <= 1'b0;
+      pf_valid_reg <= {PF_STAGES{1'b0}};
+    end else if (advance) begin
+      pf_index_reg <= (pf_index_reg == edges_per_iter - 9'd1) ? 9'd0 : pf_index_reg + 9'd1;
+      pf_valid_reg <= {pf_valid_reg[PF_STAGES-2:0], pf_run_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      pf_index_s[0]      <= pf_index_reg;
+      pf_edge_s[0]       <= rom_edge;
+      pf_prev_s[0]       <= rom_prev_edge;
+      pf_col_s[0]        <= rom_col;
+      pf_row_s[0]        <= rom_row;
+      pf_pos_s[0]        <= rom_pos;
+      pf_first_s[0]      <= rom_first;
+      pf_last_s[0]       <= rom_last;
+      pf_first_read_s[0] <= rom_first_read;
+      for (stage = 1; stage < PF_STAGES; stage = stage + 1) begin
+        pf_index_s[stage]      <= pf_index_s[stage-1];
+        pf_edge_s[stage]       <= pf_edge_s[stage-1];
+        pf_prev_s[stage]       <= pf_prev_s[stage-1];
+        pf_col_s[stage]        <= pf_col_s[stage-1];
+        pf_row_s[stage]        <= pf_row_s[stage-1];
+        pf_pos_s[stage]        <= pf_pos_s[stage-1];
+        pf_first_s[stage]      <= pf_first_s[stage-1];
+        pf_last_s[stage]       <= pf_last_s[stage-1];
+        pf_first_read_s[stage] <= pf_first_read_s[stage-1];
+      end
+    end
+  end
+
+  nrv_dec_shift_calc u_shift_calc (
+      .clk       (clk),
+      .en        (advance),
+      .zc        (cur_zc),
+      .value     (value_raw),
+      .prev_value(prev_raw),
+      .value_mod (r0_vmod),
+      .delta     (r0_delta)
+  );
+
+  // Read pipeline
+  integer rs;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rv_reg <= 6'd0;
+    end else if (finish) begin
+      rv_reg <= 6'd0;
+    end else begin
+      rv_reg <= {rv_reg[5:1], fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    rfirst_reg     <= {rfirst_reg[4:1], r0_first};
+    rlast_reg      <= {rlast_reg[5:1], r0_last};
+    rslot_reg      <= {rslot_reg[5:1], cur_slot};
+    riter_last_reg <= {riter_last_reg[1], r0_iter_last};
+    rfin_reg       <= {rfin_reg[4:1], fin_toggle_reg};
+    riter_reg[1]   <= eff_iter_now;
+    rpos_reg[1]    <= r0_pos;
+    rqslot_reg[1]  <= alloc_reg;
+    rrow_reg[1]    <= r0_row;
+    for (rs = 2; rs <= 6; rs = rs + 1) begin
+      riter_reg[rs]  <= riter_reg[rs-1];
+      rpos_reg[rs]   <= rpos_reg[rs-1];
+      rqslot_reg[rs] <= rqslot_reg[rs-1];
+    end
+    for (rs = 2; rs <= 5; rs = rs + 1) rrow_reg[rs] <= rrow_reg[rs-1];
+    r1_from_ib_reg  <= from_ib;
+    r1_fwd_new_reg  <= !from_ib && clear_hit;
+    r1_fwd_old_reg  <= !from_ib && wb_valid_now && (wb_col_now == r0_col) && (wb_slot == cur_slot);
+    r1_zc_reg       <= cur_zc;
+    r1_shift_reg    <= from_ib ? r0_vmod : r0_delta;
+    r1_old_zero_reg <= !written_reg[cur_slot][r0_row];
+  end
+
+  // Q-buffer slots and the write backlog
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qvalid_reg      <= {QSLOTS{1'b0}};
+      alloc_reg       <= 6'd0;
+      pend_reg        <= 8'd0;
+      prev_degree_reg <= 5'd0;
+      fin_toggle_reg  <= 1'b0;
+    end else begin
+      if (wm1_fire) qvalid_reg[wm1_qslot] <= 1'b0;
+      if (fire) begin
+        qvalid_reg[alloc_reg] <= 1'b1;
+        alloc_reg             <= alloc_reg + 6'd1;
+      end
+      pend_reg <= pend_reg + {7'd0, fire} - {7'd0, wm1_fire};
+      if (fire && r0_last) begin
+        prev_degree_reg <= r0_pos + 5'd1;
+        fin_toggle_reg  <= !fin_toggle_reg;
+      end
+      if (finish) begin
+        qvalid_reg <= {QSLOTS{1'b0}};
+        pend_reg   <= 8'd0;
+      end
+    end
+  end
+
+  // Block control
+  assign ib_last_read = rv_reg[2] && riter_last_reg[2] && (riter_reg[2] == 5'd1);
+  assign read_empty = (rv_reg == 6'd0) && (pend_reg == 8'd0);
+  assign parity_valid = rv_reg[6] && rlast_reg[6];
+  assign parity_slot = rslot_reg[6];
+  assign parity_iter = riter_reg[6][0];
+
+  // Write side
+  assign rom_index = pf_index_reg;
+  assign layer_push = fire && r0_last;
+  assign layer_base = alloc_reg - {1'b0, r0_pos};
+  assign layer_start = r0_index - {4'd0, r0_pos};
+  assign layer_fin = fin_toggle_reg;
+  assign side_wr_en = fire;
+  assign side_wr_slot = alloc_reg;
+  assign side_wr_col = r0_col;
+  assign side_wr_vmod = r0_vmod;
+  assign side_wr_edge = r0_edge;
+  assign side_wr_sys = (r0_col < (cur_bg2 ? SYS_BG2 : SYS_BG1));
+  assign layer_final = rv_reg[4] && rlast_reg[4];
+  assign min_capture = rv_reg[5] && rlast_reg[5];
+  assign min_capture_row = rrow_reg[5];
+  assign min_capture_slot = rslot_reg[5];
+  assign min_capture_fin = rfin_reg[5];
+
+  // Datapath read issue
+  assign ib_rd_en = fire && from_ib;
+  assign ib_rd_col = r0_col;
+  assign p_rd_en = fire && !from_ib;
+  assign p_rd_col = r0_col;
+  assign sign_rd_en = fire;
+  assign sign_rd_edge = r0_edge;
+  assign r1_from_ib = r1_from_ib_reg;
+  assign r1_fwd_new = r1_fwd_new_reg;
+  assign r1_fwd_old = r1_fwd_old_reg;
+  assign r1_zc = r1_zc_reg;
+  assign r1_shift = r1_shift_reg;
+  assign r1_old_load = rv_reg[1] && rfirst_reg[1];
+  assign r1_old_zero = r1_old_zero_reg;
+  assign r2_pos = rpos_reg[2];
+  assign r5_valid = rv_reg[5];
+  assign r5_first = rfirst_reg[5];
+  assign r5_last = rlast_reg[5];
+  assign r5_slot = rslot_reg[5];
+  assign r5_pos = rpos_reg[5];
+  assign r5_fin_sel = rfin_reg[5];
+  assign r5_qslot = rqslot_reg[5];
+
+endmodule

@@ -1,0 +1,370 @@
+// Decoder write-back sequencer
+
+`include "nrv_defs.vh"
+
+module nrv_sched_write (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    finish,
+    // Layer records from the read issue
+    input  wire                    layer_push,
+    input  wire [             5:0] layer_base,
+    input  wire [             8:0] layer_start,
+    input  wire [ `NRV_ITER_W-1:0] layer_iter,
+    input  wire                    layer_slot,
+    input  wire                    layer_bg2,
+    input  wire                    layer_iter_last,
+    input  wire                    layer_fin,
+    input  wire                    layer_final,
+    // Edge side information, written at read issue
+    input  wire                    side_wr_en,
+    input  wire [             5:0] side_wr_slot,
+    input  wire [             6:0] side_wr_col,
+    input  wire [`NRV_SHIFT_W-1:0] side_wr_vmod,
+    input  wire [             8:0] side_wr_edge,
+    input  wire                    side_wr_sys,
+    // Finalized states for the minimum memory
+    input  wire                    min_capture,
+    input  wire [             5:0] min_capture_row,
+    input  wire                    min_capture_slot,
+    input  wire                    min_capture_fin,
+    input  wire                    min_rd_now,
+    input  wire [             5:0] min_rd_row,
+    output wire                    min_written,
+    output wire                    min_written_slot,
+    output wire [             5:0] min_written_row,
+    // Schedule table, write order
+    output wire                    rom_bg2,
+    output wire [             8:0] rom_index,
+    input  wire [             4:0] rom_pos,
+    input  wire                    rom_last,
+    // Scoreboard and forwarding
+    output wire                    wm1_valid,
+    output wire [             5:0] wm1_qslot,
+    output wire                    w_valid,
+    output wire                    w_slot,
+    output wire [             6:0] w_col,
+    output wire                    wb_slot,
+    // Convergence and block control
+    input  wire                    wb_changed_any,
+    output wire                    changed_valid,
+    output wire                    changed_slot,
+    output wire                    changed_iter,
+    output wire                    dec_valid,
+    output wire                    dec_slot,
+    output wire [ `NRV_ITER_W-1:0] dec_iter,
+    output wire                    write_empty,
+    output wire [             1:0] hd_busy,
+    // Hard-decision slots
+    output wire                    hd_wr_en,
+    output wire                    hd_wr_slot,
+    output wire [             4:0] hd_wr_col,
+    output wire [`NRV_SHIFT_W-1:0] hd_wr_shift,
+    // Datapath
+    output wire                    min_en,
+    output wire                    min_wr_en,
+    output wire [             5:0] min_addr,
+    output wire                    min_fin_sel,
+    output wire                    q_rd_en,
+    output wire [             5:0] q_rd_slot,
+    output wire [             4:0] w_pos,
+    output wire                    w_fin_sel,
+    output wire                    wb_valid,
+    output wire [             6:0] wb_col,
+    output wire [             8:0] wb_edge
+);
+
+  localparam ITER_W = `NRV_ITER_W;
+  localparam SH_W = `NRV_SHIFT_W;
+  localparam QSLOTS = 64;
+  localparam LAYER_FIFO_DEPTH = 4;
+
+  // Layer records between read and write phases
+  reg [5:0] lf_base_reg[0:LAYER_FIFO_DEPTH-1];
+  reg [8:0] lf_start_reg[0:LAYER_FIFO_DEPTH-1];
+  reg [ITER_W-1:0] lf_iter_reg[0:LAYER_FIFO_DEPTH-1];
+  reg [LAYER_FIFO_DEPTH-1:0] lf_slot_reg;
+  reg [LAYER_FIFO_DEPTH-1:0] lf_bg2_reg;
+  reg [LAYER_FIFO_DEPTH-1:0] lf_iter_last_reg;
+  reg [LAYER_FIFO_DEPTH-1:0] lf_fin_reg;
+  reg [1:0] lf_head_reg;
+  reg [1:0] lf_tail_reg;
+  reg [2:0] lf_count_reg;
+  reg [2:0] fin_ready_reg;
+
+  // Edge side information by Q-buffer slot
+  reg [6:0] side_col_reg[0:QSLOTS-1];
+  reg [SH_W-1:0] side_vmod_reg[0:QSLOTS-1];
+  reg [8:0] side_edge_reg[0:QSLOTS-1];
+  reg [QSLOTS-1:0] side_sys_reg;
+
+  // Write sequencer and write pipeline
+  reg ws_active_reg;
+  reg [8:0] ws_index_reg;
+  reg [5:0] ws_base_reg;
+  reg [ITER_W-1:0] ws_iter_reg;
+  reg ws_slot_reg;
+  reg ws_bg2_reg;
+  reg ws_iter_last_reg;
+  reg ws_fin_reg;
+  reg wm1_valid_reg;
+  reg [5:0] wm1_qslot_reg;
+  reg [4:0] wm1_pos_reg;
+  reg wm1_slot_reg;
+  reg wm1_fin_reg;
+  reg [ITER_W-1:0] wm1_iter_reg;
+  reg wm1_dec_reg;
+  reg w_valid_reg;
+  reg [4:0] w_pos_reg;
+  reg w_slot_reg;
+  reg w_fin_reg;
+  reg [6:0] w_col_reg;
+  reg [8:0] w_edge_reg;
+  reg [SH_W-1:0] w_vmod_reg;
+  reg w_sys_reg;
+  reg [ITER_W-1:0] w_iter_reg;
+  reg w_dec_reg;
+  reg wb_valid_reg;
+  reg wb_slot_reg;
+  reg [6:0] wb_col_reg;
+  reg [8:0] wb_edge_reg;
+  reg [SH_W-1:0] wb_vmod_reg;
+  reg wb_sys_reg;
+  reg [ITER_W-1:0] wb_iter_reg;
+  reg wb_dec_reg;
+  reg wc_valid_reg;
+  reg wc_slot_reg;
+  reg [ITER_W-1:0] wc_iter_reg;
+  reg wc_dec_reg;
+  reg wc_changed_reg;
+  reg hdb_valid_reg;
+  reg hdb_slot_reg;
+  reg [4:0] hdb_col_reg;
+  reg [SH_W-1:0] hdb_vmod_reg;
+  reg [ITER_W-1:0] hdb_iter_reg;
+  reg hdc_valid_reg;
+  reg hdc_slot_reg;
+  reg [4:0] hdc_col_reg;
+  reg [SH_W-1:0] hdc_vmod_reg;
+  // Read only by the bound core checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ITER_W-1:0] hdc_iter_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg dec_valid_reg;
+  reg dec_slot_reg;
+  reg [ITER_W-1:0] dec_iter_reg;
+  reg min_wr_pend_reg;
+  reg [5:0] min_wr_row_reg;
+  reg min_wr_slot_reg;
+  reg min_wr_fin_reg;
+
+  // Head of the layer records, or the layer being written
+  wire [8:0] ws_index_now = ws_active_reg ? ws_index_reg : lf_start_reg[lf_head_reg];
+  wire [5:0] ws_base_now = ws_active_reg ? ws_base_reg : lf_base_reg[lf_head_reg];
+  wire ws_slot_now = ws_active_reg ? ws_slot_reg : lf_slot_reg[lf_head_reg];
+  wire ws_bg2_now = ws_active_reg ? ws_bg2_reg : lf_bg2_reg[lf_head_reg];
+  wire [ITER_W-1:0] ws_iter_now = ws_active_reg ? ws_iter_reg : lf_iter_reg[lf_head_reg];
+  wire ws_iter_last_now = ws_active_reg ? ws_iter_last_reg : lf_iter_last_reg[lf_head_reg];
+  wire ws_fin_now = ws_active_reg ? ws_fin_reg : lf_fin_reg[lf_head_reg];
+
+  // Write sequencer start and progress
+  wire lf_empty = (lf_count_reg == 3'd0);
+  wire final_ready = (fin_ready_reg != 3'd0) || layer_final;
+  wire ws_go = ws_active_reg || (!lf_empty && final_ready);
+  wire ws_start = !ws_active_reg && ws_go;
+  wire ws_layer_done = ws_go && rom_last;
+
+  // Layer records
+  wire lf_pop = ws_layer_done;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lf_head_reg   <= 2'd0;
+      lf_tail_reg   <= 2'd0;
+      lf_count_reg  <= 3'd0;
+      fin_ready_reg <= 3'd0;
+    end else if (finish) begin
+      lf_head_reg   <= 2'd0;
+      lf_tail_reg   <= 2'd0;
+      lf_count_reg  <= 3'd0;
+      fin_ready_reg <= 3'd0;
+    end else begin
+      if (layer_push) lf_tail_reg <= lf_tail_reg + 2'd1;
+      if (lf_pop) lf_head_reg <= lf_head_reg + 2'd1;
+      lf_count_reg  <= lf_count_reg + {2'd0, layer_push} - {2'd0, lf_pop};
+      fin_ready_reg <= fin_ready_reg + {2'd0, layer_final} - {2'd0, ws_start};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (layer_push) begin
+      lf_base_reg[lf_tail_reg]      <= layer_base;
+      lf_start_reg[lf_tail_reg]     <= layer_start;
+      lf_iter_reg[lf_tail_reg]      <= layer_iter;
+      lf_slot_reg[lf_tail_reg]      <= layer_slot;
+      lf_bg2_reg[lf_tail_reg]       <= layer_bg2;
+      lf_iter_last_reg[lf_tail_reg] <= layer_iter_last;
+      lf_fin_reg[lf_tail_reg]       <= layer_fin;
+    end
+  end
+
+  // Edge side information
+  always @(posedge clk) begin
+    if (side_wr_en) begin
+      side_col_reg[side_wr_slot]  <= side_wr_col;
+      side_vmod_reg[side_wr_slot] <= side_wr_vmod;
+      side_edge_reg[side_wr_slot] <= side_wr_edge;
+      side_sys_reg[side_wr_slot]  <= side_wr_sys;
+    end
+  end
+
+  // Write sequencer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ws_active_reg <= 1'b0;
+      wm1_valid_reg <= 1'b0;
+      w_valid_reg   <= 1'b0;
+      wb_valid_reg  <= 1'b0;
+      wc_valid_reg  <= 1'b0;
+      hdb_valid_reg <= 1'b0;
+      hdc_valid_reg <= 1'b0;
+      dec_valid_reg <= 1'b0;
+    end else begin
+      if (ws_start) ws_active_reg <= 1'b1;
+      if (ws_layer_done) ws_active_reg <= 1'b0;
+      wm1_valid_reg <= ws_go;
+      w_valid_reg   <= wm1_valid_reg;
+      wb_valid_reg  <= w_valid_reg;
+      wc_valid_reg  <= wb_valid_reg;
+      hdb_valid_reg <= wb_valid_reg && wb_sys_reg;
+      hdc_valid_reg <= hdb_valid_reg;
+      dec_valid_reg <= wc_valid_reg && wc_dec_reg;
+      if (finish) begin
+        ws_active_reg <= 1'b0;
+        wm1_valid_reg <= 1'b0;
+        w_valid_reg   <= 1'b0;
+        wb_valid_reg  <= 1'b0;
+        wc_valid_reg  <= 1'b0;
+        hdb_valid_reg <= 1'b0;
+        hdc_valid_reg <= 1'b0;
+        dec_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ws_go) begin
+      ws_index_reg     <= ws_index_now + 9'd1;
+      ws_base_reg      <= ws_base_now;
+      ws_iter_reg      <= ws_iter_now;
+      ws_slot_reg      <= ws_slot_now;
+      ws_bg2_reg       <= ws_bg2_now;
+      ws_iter_last_reg <= ws_iter_last_now;
+      ws_fin_reg       <= ws_fin_now;
+    end
+    wm1_qslot_reg  <= ws_base_now + {1'b0, rom_pos};
+    wm1_pos_reg    <= rom_pos;
+    wm1_slot_reg   <= ws_slot_now;
+    wm1_fin_reg    <= ws_fin_now;
+    wm1_iter_reg   <= ws_iter_now;
+    wm1_dec_reg    <= ws_iter_last_now && rom_last;
+    w_pos_reg      <= wm1_pos_reg;
+    w_slot_reg     <= wm1_slot_reg;
+    w_fin_reg      <= wm1_fin_reg;
+    w_col_reg      <= side_col_reg[wm1_qslot_reg];
+    w_edge_reg     <= side_edge_reg[wm1_qslot_reg];
+    w_vmod_reg     <= side_vmod_reg[wm1_qslot_reg];
+    w_sys_reg      <= side_sys_reg[wm1_qslot_reg];
+    w_iter_reg     <= wm1_iter_reg;
+    w_dec_reg      <= wm1_dec_reg;
+    wb_slot_reg    <= w_slot_reg;
+    wb_col_reg     <= w_col_reg;
+    wb_edge_reg    <= w_edge_reg;
+    wb_vmod_reg    <= w_vmod_reg;
+    wb_sys_reg     <= w_sys_reg;
+    wb_iter_reg    <= w_iter_reg;
+    wb_dec_reg     <= w_dec_reg;
+    wc_slot_reg    <= wb_slot_reg;
+    wc_iter_reg    <= wb_iter_reg;
+    wc_dec_reg     <= wb_dec_reg;
+    wc_changed_reg <= wb_changed_any;
+    hdb_slot_reg   <= wb_slot_reg;
+    hdb_col_reg    <= wb_col_reg[4:0];
+    hdb_vmod_reg   <= wb_vmod_reg;
+    hdb_iter_reg   <= wb_iter_reg;
+    hdc_slot_reg   <= hdb_slot_reg;
+    hdc_col_reg    <= hdb_col_reg;
+    hdc_vmod_reg   <= hdb_vmod_reg;
+    hdc_iter_reg   <= hdb_iter_reg;
+    dec_slot_reg   <= wc_slot_reg;
+    dec_iter_reg   <= wc_iter_reg;
+  end
+
+  // Give the minimum memory port to the layer read and write a finalized layer in the next free
+  // cycle. Layer reads are at least three cycles apart, so a write waits one cycle at most.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      min_wr_pend_reg <= 1'b0;
+    end else begin
+      if (min_wr_pend_reg && !min_rd_now) min_wr_pend_reg <= 1'b0;
+      if (min_capture) min_wr_pend_reg <= 1'b1;
+      if (finish) min_wr_pend_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (min_capture) begin
+      min_wr_row_reg  <= min_capture_row;
+      min_wr_slot_reg <= min_capture_slot;
+      min_wr_fin_reg  <= min_capture_fin;
+    end
+  end
+
+  // Commit waits until the slot's last hard decisions have left
+  assign hd_busy[0] = (wb_valid_reg && wb_sys_reg && !wb_slot_reg) ||
+      (hdb_valid_reg && !hdb_slot_reg) || (hdc_valid_reg && !hdc_slot_reg);
+  assign hd_busy[1] = (wb_valid_reg && wb_sys_reg && wb_slot_reg) ||
+      (hdb_valid_reg && hdb_slot_reg) || (hdc_valid_reg && hdc_slot_reg);
+
+  assign write_empty = lf_empty && !ws_active_reg && !wm1_valid_reg && !w_valid_reg &&
+      !wb_valid_reg && !wc_valid_reg && !hdb_valid_reg && !hdc_valid_reg && !dec_valid_reg &&
+      !min_wr_pend_reg;
+
+  assign min_written = min_wr_pend_reg && !min_rd_now;
+  assign min_written_slot = min_wr_slot_reg;
+  assign min_written_row = min_wr_row_reg;
+
+  assign rom_bg2 = ws_bg2_now;
+  assign rom_index = ws_index_now;
+
+  assign wm1_valid = wm1_valid_reg;
+  assign wm1_qslot = wm1_qslot_reg;
+  assign w_valid = w_valid_reg;
+  assign w_slot = w_slot_reg;
+  assign w_col = w_col_reg;
+  assign wb_slot = wb_slot_reg;
+
+  assign changed_valid = wc_valid_reg && wc_changed_reg;
+  assign changed_slot = wc_slot_reg;
+  assign changed_iter = wc_iter_reg[0];
+  assign dec_valid = dec_valid_reg;
+  assign dec_slot = dec_slot_reg;
+  assign dec_iter = dec_iter_reg;
+
+  assign hd_wr_en = hdc_valid_reg;
+  assign hd_wr_slot = hdc_slot_reg;
+  assign hd_wr_col = hdc_col_reg;
+  assign hd_wr_shift = hdc_vmod_reg;
+
+  assign min_en = min_rd_now || min_wr_pend_reg;
+  assign min_wr_en = !min_rd_now && min_wr_pend_reg;
+  assign min_addr = min_rd_now ? min_rd_row : min_wr_row_reg;
+  assign min_fin_sel = min_wr_fin_reg;
+  assign q_rd_en = wm1_valid_reg;
+  assign q_rd_slot = wm1_qslot_reg;
+  assign w_pos = w_pos_reg;
+  assign w_fin_sel = w_fin_reg;
+  assign wb_valid = wb_valid_reg;
+  assign wb_col = wb_col_reg;
+  assign wb_edge = wb_edge_reg;
+
+endmodule
