@@ -675,12 +675,34 @@ len        in to out      4                   command tag with a length error
 Decoder core
 ~~~~~~~~~~~~
 
-``nrv_dec_core`` joins the input stage, the layer scheduler
-(``nrv_layer_sched`` with ``nrv_sched_rom``, ``nrv_bg_rom`` and
-``nrv_dec_shift_calc``), the lane datapath (``nrv_dec_datapath`` with one
-``nrv_dec_cnu`` per lane) and the output stage. The scheduler issues the
-edges of an iteration in the read order of the schedule table, one edge a
-cycle.
+``nrv_dec_core`` joins the input stage, the layer scheduler, the lane
+datapath (``nrv_dec_datapath`` with one ``nrv_dec_cnu`` per lane) and the
+output stage. The scheduler issues the edges of an iteration in the read
+order of the schedule table, one edge a cycle. ``nrv_layer_sched`` holds the
+schedule table (``nrv_sched_rom``) and three modules.
+
+======================  =====================================================
+Module                  Work
+======================  =====================================================
+``nrv_sched_block``     block and iteration control, slot contexts,
+                        convergence terms, commit and the pool request
+``nrv_sched_issue``     prefetch with ``nrv_bg_rom`` and
+                        ``nrv_dec_shift_calc``, issue checks, scoreboard,
+                        Q-buffer slots and the read pipeline
+``nrv_sched_write``     layer records, write sequencer, minimum-memory write,
+                        hard-decision writes and the decision of an iteration
+======================  =====================================================
+
+Every control that reaches all lanes (the shifter input select, the shift
+amount and Zc, the old-state load and zero, the row position, the r5 valid,
+first, last, position, offset and finalize select, the write-phase position
+and finalize select and the Q-buffer bypass) leaves the scheduler one stage
+early. The datapath registers it once per group of ``GROUP_LANES`` lanes (16
+by default), and each copy drives only its own group with no logic after it.
+The shifter keeps one copy of its staged amounts per group in the same way.
+The copies carry the ``keep`` attribute so that synthesis does not merge them.
+No stage is added, so the read-to-forward loop stays at six cycles and the
+cycle figures below are unchanged.
 
 ==========  =================================================================
 Stage       Work

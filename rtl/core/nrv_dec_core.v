@@ -66,27 +66,28 @@ module nrv_dec_core #(
   wire                    min_en;
   wire                    min_wr_en;
   wire [             5:0] min_addr;
-  wire                    min_fin_sel;
-  wire                    r1_from_ib;
-  wire                    r1_fwd_new;
-  wire                    r1_fwd_old;
-  wire [   `NRV_ZC_W-1:0] r1_zc;
-  wire [`NRV_SHIFT_W-1:0] r1_shift;
-  wire                    r1_old_load;
-  wire                    r1_old_zero;
-  wire [             4:0] r2_pos;
+  wire                    min_fin_next;
+  wire                    r0_from_ib;
+  wire                    r0_fwd_new;
+  wire                    r0_fwd_old;
+  wire [   `NRV_ZC_W-1:0] r0_zc;
+  wire [`NRV_SHIFT_W-1:0] r0_shift;
+  wire                    r0_old_load;
+  wire                    r0_old_zero;
+  wire [             4:0] r1_pos;
+  wire                    r4_valid;
+  wire                    r4_first;
+  wire                    r4_last;
+  wire [             4:0] r4_pos;
+  wire [             3:0] r4_offset;
+  wire                    r4_fin_sel;
   wire                    r5_valid;
-  wire                    r5_first;
-  wire                    r5_last;
-  wire [             4:0] r5_pos;
-  wire [             3:0] r5_offset;
-  wire                    r5_fin_sel;
   wire [             5:0] r5_qslot;
   wire                    r6_parity_any;
   wire                    q_rd_en;
   wire [             5:0] q_rd_slot;
-  wire [             4:0] w_pos;
-  wire                    w_fin_sel;
+  wire [             4:0] wm1_pos;
+  wire                    wm1_fin;
   wire                    wb_valid;
   wire [             6:0] wb_col;
   wire [             8:0] wb_edge;
@@ -154,27 +155,28 @@ module nrv_dec_core #(
       .min_en          (min_en),
       .min_wr_en       (min_wr_en),
       .min_addr        (min_addr),
-      .min_fin_sel     (min_fin_sel),
-      .r1_from_ib      (r1_from_ib),
-      .r1_fwd_new      (r1_fwd_new),
-      .r1_fwd_old      (r1_fwd_old),
-      .r1_zc           (r1_zc),
-      .r1_shift        (r1_shift),
-      .r1_old_load     (r1_old_load),
-      .r1_old_zero     (r1_old_zero),
-      .r2_pos          (r2_pos),
+      .min_fin_next    (min_fin_next),
+      .r0_from_ib      (r0_from_ib),
+      .r0_fwd_new      (r0_fwd_new),
+      .r0_fwd_old      (r0_fwd_old),
+      .r0_zc           (r0_zc),
+      .r0_shift        (r0_shift),
+      .r0_old_load     (r0_old_load),
+      .r0_old_zero     (r0_old_zero),
+      .r1_pos          (r1_pos),
+      .r4_valid        (r4_valid),
+      .r4_first        (r4_first),
+      .r4_last         (r4_last),
+      .r4_pos          (r4_pos),
+      .r4_offset       (r4_offset),
+      .r4_fin_sel      (r4_fin_sel),
       .r5_valid        (r5_valid),
-      .r5_first        (r5_first),
-      .r5_last         (r5_last),
-      .r5_pos          (r5_pos),
-      .r5_offset       (r5_offset),
-      .r5_fin_sel      (r5_fin_sel),
       .r5_qslot        (r5_qslot),
       .r6_parity_any   (r6_parity_any),
       .q_rd_en         (q_rd_en),
       .q_rd_slot       (q_rd_slot),
-      .w_pos           (w_pos),
-      .w_fin_sel       (w_fin_sel),
+      .wm1_pos         (wm1_pos),
+      .wm1_fin         (wm1_fin),
       .wb_valid        (wb_valid),
       .wb_col          (wb_col),
       .wb_edge         (wb_edge),
@@ -193,28 +195,29 @@ module nrv_dec_core #(
       .min_en        (min_en),
       .min_wr_en     (min_wr_en),
       .min_addr      (min_addr),
-      .min_fin_sel   (min_fin_sel),
+      .min_fin_next  (min_fin_next),
       .ib_rd_data    (ib_rd_data),
-      .r1_from_ib    (r1_from_ib),
-      .r1_fwd_new    (r1_fwd_new),
-      .r1_fwd_old    (r1_fwd_old),
-      .r1_zc         (r1_zc),
-      .r1_shift      (r1_shift),
-      .r1_old_load   (r1_old_load),
-      .r1_old_zero   (r1_old_zero),
-      .r2_pos        (r2_pos),
+      .r0_from_ib    (r0_from_ib),
+      .r0_fwd_new    (r0_fwd_new),
+      .r0_fwd_old    (r0_fwd_old),
+      .r0_zc         (r0_zc),
+      .r0_shift      (r0_shift),
+      .r0_old_load   (r0_old_load),
+      .r0_old_zero   (r0_old_zero),
+      .r1_pos        (r1_pos),
+      .r4_valid      (r4_valid),
+      .r4_first      (r4_first),
+      .r4_last       (r4_last),
+      .r4_pos        (r4_pos),
+      .r4_offset     (r4_offset),
+      .r4_fin_sel    (r4_fin_sel),
       .r5_valid      (r5_valid),
-      .r5_first      (r5_first),
-      .r5_last       (r5_last),
-      .r5_pos        (r5_pos),
-      .r5_offset     (r5_offset),
-      .r5_fin_sel    (r5_fin_sel),
       .r5_qslot      (r5_qslot),
       .r6_parity_any (r6_parity_any),
       .q_rd_en       (q_rd_en),
       .q_rd_slot     (q_rd_slot),
-      .w_pos         (w_pos),
-      .w_fin_sel     (w_fin_sel),
+      .wm1_pos       (wm1_pos),
+      .wm1_fin       (wm1_fin),
       .wb_valid      (wb_valid),
       .wb_col        (wb_col),
       .wb_edge       (wb_edge),

@@ -3,7 +3,9 @@
 `include "nrv_defs.vh"
 
 module nrv_dec_datapath #(
-    parameter LANES = `NRV_LANES
+    parameter LANES = `NRV_LANES,
+    // Lanes served by one copy of each lane-wide control register
+    parameter GROUP_LANES = 16
 ) (
     input  wire                       clk,
     // Read issue
@@ -14,31 +16,32 @@ module nrv_dec_datapath #(
     input  wire                       min_en,
     input  wire                       min_wr_en,
     input  wire [                5:0] min_addr,
-    input  wire                       min_fin_sel,
+    input  wire                       min_fin_next,
     // Shifter input
     input  wire [LANES*`NRV_CH_W-1:0] ib_rd_data,
-    input  wire                       r1_from_ib,
-    input  wire                       r1_fwd_new,
-    input  wire                       r1_fwd_old,
-    input  wire [      `NRV_ZC_W-1:0] r1_zc,
-    input  wire [   `NRV_SHIFT_W-1:0] r1_shift,
-    input  wire                       r1_old_load,
-    input  wire                       r1_old_zero,
-    input  wire [                4:0] r2_pos,
+    input  wire                       r0_from_ib,
+    input  wire                       r0_fwd_new,
+    input  wire                       r0_fwd_old,
+    input  wire [      `NRV_ZC_W-1:0] r0_zc,
+    input  wire [   `NRV_SHIFT_W-1:0] r0_shift,
+    input  wire                       r0_old_load,
+    input  wire                       r0_old_zero,
+    input  wire [                4:0] r1_pos,
     // Check-node update
+    input  wire                       r4_valid,
+    input  wire                       r4_first,
+    input  wire                       r4_last,
+    input  wire [                4:0] r4_pos,
+    input  wire [                3:0] r4_offset,
+    input  wire                       r4_fin_sel,
     input  wire                       r5_valid,
-    input  wire                       r5_first,
-    input  wire                       r5_last,
-    input  wire [                4:0] r5_pos,
-    input  wire [                3:0] r5_offset,
-    input  wire                       r5_fin_sel,
     input  wire [                5:0] r5_qslot,
     output wire                       r6_parity_any,
     // Write phase
     input  wire                       q_rd_en,
     input  wire [                5:0] q_rd_slot,
-    input  wire [                4:0] w_pos,
-    input  wire                       w_fin_sel,
+    input  wire [                4:0] wm1_pos,
+    input  wire                       wm1_fin,
     input  wire                       wb_valid,
     input  wire [                6:0] wb_col,
     input  wire [                8:0] wb_edge,
@@ -54,6 +57,9 @@ module nrv_dec_datapath #(
   localparam LAYERS = 46;
   localparam EDGES = 316;
   localparam QBUF_DEPTH = 64;
+  localparam ZC_W = `NRV_ZC_W;
+  localparam SH_W = `NRV_SHIFT_W;
+  localparam GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   wire [    LANES*POST_W-1:0] post_rd_data;
   wire [           LANES-1:0] sign_rd_data;
@@ -67,6 +73,8 @@ module nrv_dec_datapath #(
   wire [           LANES-1:0] wb_rsign;
   wire [           LANES-1:0] wb_changed;
   wire [           LANES-1:0] parity;
+  wire [     GROUPS*ZC_W-1:0] shift_zc;
+  wire [     GROUPS*SH_W-1:0] shift_amount;
 
   // Posterior memory
   nrv_ram_1r1w #(
@@ -127,88 +135,140 @@ module nrv_dec_datapath #(
       .rd_data(qbuf_rd_data)
   );
 
-  // Bypass a Q word read in the cycle it is written
-  reg                    qbuf_bypass_reg;
+  // Capture every Q word written. The select below takes it for a read of the same slot in the
+  // cycle of its write, which the RAM would return stale.
   reg [LANES*QBUF_W-1:0] qbuf_bypass_data_reg;
 
   always @(posedge clk) begin
-    qbuf_bypass_reg <= q_rd_en && r5_valid && (q_rd_slot == r5_qslot);
-    if (q_rd_en && r5_valid && (q_rd_slot == r5_qslot)) qbuf_bypass_data_reg <= qbuf_wr_data;
+    qbuf_bypass_data_reg <= qbuf_wr_data;
   end
 
-  wire [LANES*QBUF_W-1:0] w_qword = qbuf_bypass_reg ? qbuf_bypass_data_reg : qbuf_rd_data;
+  wire qbuf_bypass_next = q_rd_en && r5_valid && (q_rd_slot == r5_qslot);
 
   // Keep the posterior written last cycle for a read issued in the cycle of that write
-  reg  [LANES*POST_W-1:0] wb_post_old_reg;
+  reg [LANES*POST_W-1:0] wb_post_old_reg;
 
   always @(posedge clk) begin
     wb_post_old_reg <= wb_post;
   end
 
-  // Select the shifter input
+  // Lane groups. Every lane-wide control is registered once per group from its value one stage
+  // ahead, so each copy drives only the lanes of its group. The copies carry keep so that
+  // synthesis does not merge them.
+  wire [LANES-1:0] hd_sign_now;
+
+  genvar group;
   genvar lane;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_in
-      wire [  CH_W-1:0] channel = ib_rd_data[lane*CH_W+:CH_W];
-      wire [POST_W-1:0] channel_ext = {{(POST_W - CH_W) {channel[CH_W-1]}}, channel};
-      assign shift_in[lane*POST_W+:POST_W] = r1_from_ib ? channel_ext :
-          r1_fwd_new ? wb_post[lane*POST_W+:POST_W] :
-          r1_fwd_old ? wb_post_old_reg[lane*POST_W+:POST_W] : post_rd_data[lane*POST_W+:POST_W];
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam FIRST = group * GROUP_LANES;
+      localparam LAST = ((group + 1) * GROUP_LANES < LANES) ? (group + 1) * GROUP_LANES : LANES;
+
+      (* keep *)reg            r1_from_ib_reg;
+      (* keep *)reg            r1_fwd_new_reg;
+      (* keep *)reg            r1_fwd_old_reg;
+      (* keep *)reg [ZC_W-1:0] r1_zc_reg;
+      (* keep *)reg [SH_W-1:0] r1_shift_reg;
+      (* keep *)reg            r1_old_load_reg;
+      (* keep *)reg            r1_old_zero_reg;
+      (* keep *)reg [     4:0] r2_pos_reg;
+      (* keep *)reg            r5_valid_reg;
+      (* keep *)reg            r5_first_reg;
+      (* keep *)reg            r5_last_reg;
+      (* keep *)reg [     4:0] r5_pos_reg;
+      (* keep *)reg [     3:0] r5_offset_reg;
+      (* keep *)reg            r5_fin_sel_reg;
+      (* keep *)reg            min_fin_sel_reg;
+      (* keep *)reg            w_bypass_reg;
+      (* keep *)reg [     4:0] w_pos_reg;
+      (* keep *)reg            w_fin_sel_reg;
+
+      always @(posedge clk) begin
+        r1_from_ib_reg  <= r0_from_ib;
+        r1_fwd_new_reg  <= r0_fwd_new;
+        r1_fwd_old_reg  <= r0_fwd_old;
+        r1_zc_reg       <= r0_zc;
+        r1_shift_reg    <= r0_shift;
+        r1_old_load_reg <= r0_old_load;
+        r1_old_zero_reg <= r0_old_zero;
+        r2_pos_reg      <= r1_pos;
+        r5_valid_reg    <= r4_valid;
+        r5_first_reg    <= r4_first;
+        r5_last_reg     <= r4_last;
+        r5_pos_reg      <= r4_pos;
+        r5_offset_reg   <= r4_offset;
+        r5_fin_sel_reg  <= r4_fin_sel;
+        min_fin_sel_reg <= min_fin_next;
+        w_bypass_reg    <= qbuf_bypass_next;
+        w_pos_reg       <= wm1_pos;
+        w_fin_sel_reg   <= wm1_fin;
+      end
+
+      assign shift_zc[group*ZC_W+:ZC_W] = r1_zc_reg;
+      assign shift_amount[group*SH_W+:SH_W] = r1_shift_reg;
+
+      for (lane = FIRST; lane < LAST; lane = lane + 1) begin : g_lane
+        // Select the shifter input
+        wire [  CH_W-1:0] channel = ib_rd_data[lane*CH_W+:CH_W];
+        wire [POST_W-1:0] channel_ext = {{(POST_W - CH_W) {channel[CH_W-1]}}, channel};
+
+        assign shift_in[lane*POST_W+:POST_W] = r1_from_ib_reg ? channel_ext :
+            r1_fwd_new_reg ? wb_post[lane*POST_W+:POST_W] :
+            r1_fwd_old_reg ? wb_post_old_reg[lane*POST_W+:POST_W] :
+            post_rd_data[lane*POST_W+:POST_W];
+
+        // Check-node lane
+        wire [QBUF_W-1:0] w_qword = w_bypass_reg ? qbuf_bypass_data_reg[lane*QBUF_W+:QBUF_W] :
+            qbuf_rd_data[lane*QBUF_W+:QBUF_W];
+        wire [MIN_WORD_W-1:0] old_word = r1_old_zero_reg ? {MIN_WORD_W{1'b0}} :
+            min_rd_data[lane*MIN_WORD_W+:MIN_WORD_W];
+
+        nrv_dec_cnu #(
+            .POS_W     (5),
+            .MIN_WORD_W(MIN_WORD_W),
+            .QBUF_W    (QBUF_W)
+        ) u_cnu (
+            .clk        (clk),
+            .old_load   (r1_old_load_reg),
+            .old_word   (old_word),
+            .r2_pos     (r2_pos_reg),
+            .r1_sign    (sign_rd_data[lane]),
+            .r4_post    (shift_out[lane*POST_W+:POST_W]),
+            .r5_valid   (r5_valid_reg),
+            .r5_first   (r5_first_reg),
+            .r5_last    (r5_last_reg),
+            .r5_pos     (r5_pos_reg),
+            .r5_offset  (r5_offset_reg),
+            .r5_fin_sel (r5_fin_sel_reg),
+            .r5_qword   (qbuf_wr_data[lane*QBUF_W+:QBUF_W]),
+            .r6_parity  (parity[lane]),
+            .w_qword    (w_qword),
+            .w_pos      (w_pos_reg),
+            .w_fin_sel  (w_fin_sel_reg),
+            .wb_post    (wb_post[lane*POST_W+:POST_W]),
+            .wb_rsign   (wb_rsign[lane]),
+            .wb_changed (wb_changed[lane]),
+            .min_fin_sel(min_fin_sel_reg),
+            .min_word   (min_wr_data[lane*MIN_WORD_W+:MIN_WORD_W])
+        );
+
+        assign hd_sign_now[lane] = wb_post[lane*POST_W+POST_W-1];
+      end
     end
   endgenerate
 
   nrv_cyclic_shift #(
-      .LANES (LANES),
-      .LANE_W(POST_W)
+      .LANES      (LANES),
+      .LANE_W     (POST_W),
+      .GROUP_LANES(GROUP_LANES)
   ) u_shift (
       .clk     (clk),
       .en      (1'b1),
       .in_data (shift_in),
-      .zc      (r1_zc),
-      .shift   (r1_shift),
+      .zc      (shift_zc),
+      .shift   (shift_amount),
       .out_data(shift_out)
   );
-
-  // Check-node lanes
-  wire [LANES-1:0] hd_sign_now;
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [MIN_WORD_W-1:0] old_word = r1_old_zero ? {MIN_WORD_W{1'b0}} :
-          min_rd_data[lane*MIN_WORD_W+:MIN_WORD_W];
-
-      nrv_dec_cnu #(
-          .POS_W     (5),
-          .MIN_WORD_W(MIN_WORD_W),
-          .QBUF_W    (QBUF_W)
-      ) u_cnu (
-          .clk        (clk),
-          .old_load   (r1_old_load),
-          .old_word   (old_word),
-          .r2_pos     (r2_pos),
-          .r1_sign    (sign_rd_data[lane]),
-          .r4_post    (shift_out[lane*POST_W+:POST_W]),
-          .r5_valid   (r5_valid),
-          .r5_first   (r5_first),
-          .r5_last    (r5_last),
-          .r5_pos     (r5_pos),
-          .r5_offset  (r5_offset),
-          .r5_fin_sel (r5_fin_sel),
-          .r5_qword   (qbuf_wr_data[lane*QBUF_W+:QBUF_W]),
-          .r6_parity  (parity[lane]),
-          .w_qword    (w_qword[lane*QBUF_W+:QBUF_W]),
-          .w_pos      (w_pos),
-          .w_fin_sel  (w_fin_sel),
-          .wb_post    (wb_post[lane*POST_W+:POST_W]),
-          .wb_rsign   (wb_rsign[lane]),
-          .wb_changed (wb_changed[lane]),
-          .min_fin_sel(min_fin_sel),
-          .min_word   (min_wr_data[lane*MIN_WORD_W+:MIN_WORD_W])
-      );
-
-      assign hd_sign_now[lane] = wb_post[lane*POST_W+POST_W-1];
-    end
-  endgenerate
 
   // Lanes at and above Zc hold zero, so the reductions need no lane mask
   assign r6_parity_any  = |parity;

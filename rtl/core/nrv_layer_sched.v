@@ -54,28 +54,30 @@ module nrv_layer_sched #(
     output wire                    min_en,
     output wire                    min_wr_en,
     output wire [             5:0] min_addr,
-    output wire                    min_fin_sel,
-    output wire                    r1_from_ib,
-    output wire                    r1_fwd_new,
-    output wire                    r1_fwd_old,
-    output wire [   `NRV_ZC_W-1:0] r1_zc,
-    output wire [`NRV_SHIFT_W-1:0] r1_shift,
-    output wire                    r1_old_load,
-    output wire                    r1_old_zero,
-    output wire [             4:0] r2_pos,
+    output wire                    min_fin_next,
+    // Lane-wide controls, registered per group of lanes in the datapath
+    output wire                    r0_from_ib,
+    output wire                    r0_fwd_new,
+    output wire                    r0_fwd_old,
+    output wire [   `NRV_ZC_W-1:0] r0_zc,
+    output wire [`NRV_SHIFT_W-1:0] r0_shift,
+    output wire                    r0_old_load,
+    output wire                    r0_old_zero,
+    output wire [             4:0] r1_pos,
+    output wire                    r4_valid,
+    output wire                    r4_first,
+    output wire                    r4_last,
+    output wire [             4:0] r4_pos,
+    output wire [             3:0] r4_offset,
+    output wire                    r4_fin_sel,
     output wire                    r5_valid,
-    output wire                    r5_first,
-    output wire                    r5_last,
-    output wire [             4:0] r5_pos,
-    output wire [             3:0] r5_offset,
-    output wire                    r5_fin_sel,
     output wire [             5:0] r5_qslot,
     input  wire                    r6_parity_any,
     // Datapath write phase
     output wire                    q_rd_en,
     output wire [             5:0] q_rd_slot,
-    output wire [             4:0] w_pos,
-    output wire                    w_fin_sel,
+    output wire [             4:0] wm1_pos,
+    output wire                    wm1_fin,
     output wire                    wb_valid,
     output wire [             6:0] wb_col,
     output wire [             8:0] wb_edge,
@@ -130,7 +132,7 @@ module nrv_layer_sched #(
   wire                    min_capture_fin;
   wire                    min_rd_now;
   wire [             5:0] min_rd_row;
-  wire                    r5_slot;
+  wire                    r4_slot;
 
   // Write-back to read issue and block control
   wire                    min_written;
@@ -322,20 +324,21 @@ module nrv_layer_sched #(
       .p_rd_col        (p_rd_col),
       .sign_rd_en      (sign_rd_en),
       .sign_rd_edge    (sign_rd_edge),
-      .r1_from_ib      (r1_from_ib),
-      .r1_fwd_new      (r1_fwd_new),
-      .r1_fwd_old      (r1_fwd_old),
-      .r1_zc           (r1_zc),
-      .r1_shift        (r1_shift),
-      .r1_old_load     (r1_old_load),
-      .r1_old_zero     (r1_old_zero),
-      .r2_pos          (r2_pos),
+      .r0_from_ib      (r0_from_ib),
+      .r0_fwd_new      (r0_fwd_new),
+      .r0_fwd_old      (r0_fwd_old),
+      .r0_zc           (r0_zc),
+      .r0_shift        (r0_shift),
+      .r0_old_load     (r0_old_load),
+      .r0_old_zero     (r0_old_zero),
+      .r1_pos          (r1_pos),
+      .r4_valid        (r4_valid),
+      .r4_first        (r4_first),
+      .r4_last         (r4_last),
+      .r4_slot         (r4_slot),
+      .r4_pos          (r4_pos),
+      .r4_fin_sel      (r4_fin_sel),
       .r5_valid        (r5_valid),
-      .r5_first        (r5_first),
-      .r5_last         (r5_last),
-      .r5_slot         (r5_slot),
-      .r5_pos          (r5_pos),
-      .r5_fin_sel      (r5_fin_sel),
       .r5_qslot        (r5_qslot)
   );
 
@@ -394,18 +397,18 @@ module nrv_layer_sched #(
       .min_en          (min_en),
       .min_wr_en       (min_wr_en),
       .min_addr        (min_addr),
-      .min_fin_sel     (min_fin_sel),
+      .min_fin_next    (min_fin_next),
       .q_rd_en         (q_rd_en),
       .q_rd_slot       (q_rd_slot),
-      .w_pos           (w_pos),
-      .w_fin_sel       (w_fin_sel),
+      .wm1_pos         (wm1_pos),
+      .wm1_fin         (wm1_fin),
       .wb_valid        (wb_valid),
       .wb_col          (wb_col),
       .wb_edge         (wb_edge)
   );
 
   // Offset of the slot in the check-node update
-  assign r5_offset = r5_slot ? slot_offsets[7:4] : slot_offsets[3:0];
+  assign r4_offset = r4_slot ? slot_offsets[7:4] : slot_offsets[3:0];
   assign pool_req_iters = rd_iter;
 
 endmodule

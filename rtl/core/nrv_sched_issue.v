@@ -80,25 +80,25 @@ module nrv_sched_issue #(
     output wire [             6:0] p_rd_col,
     output wire                    sign_rd_en,
     output wire [             8:0] sign_rd_edge,
-    output wire                    r1_from_ib,
-    output wire                    r1_fwd_new,
-    output wire                    r1_fwd_old,
-    output wire [   `NRV_ZC_W-1:0] r1_zc,
-    output wire [`NRV_SHIFT_W-1:0] r1_shift,
-    output wire                    r1_old_load,
-    output wire                    r1_old_zero,
-    output wire [             4:0] r2_pos,
+    output wire                    r0_from_ib,
+    output wire                    r0_fwd_new,
+    output wire                    r0_fwd_old,
+    output wire [   `NRV_ZC_W-1:0] r0_zc,
+    output wire [`NRV_SHIFT_W-1:0] r0_shift,
+    output wire                    r0_old_load,
+    output wire                    r0_old_zero,
+    output wire [             4:0] r1_pos,
+    output wire                    r4_valid,
+    output wire                    r4_first,
+    output wire                    r4_last,
+    output wire                    r4_slot,
+    output wire [             4:0] r4_pos,
+    output wire                    r4_fin_sel,
     output wire                    r5_valid,
-    output wire                    r5_first,
-    output wire                    r5_last,
-    output wire                    r5_slot,
-    output wire [             4:0] r5_pos,
-    output wire                    r5_fin_sel,
     output wire [             5:0] r5_qslot
 );
 
   localparam ITER_W = `NRV_ITER_W;
-  localparam ZC_W = `NRV_ZC_W;
   localparam SH_W = `NRV_SHIFT_W;
   localparam COLS = 68;
   localparam LAYERS = 46;
@@ -155,23 +155,18 @@ module nrv_sched_issue #(
   reg [4:0] prev_degree_reg;
   reg fin_toggle_reg;
 
-  // Read pipeline control, stages 1 to 6
+  // Read pipeline control, stages 1 to 6. The lane-wide controls of stages 1, 2 and 5 leave
+  // here one stage early and are registered in the datapath, one copy per group of lanes.
   reg [6:1] rv_reg;
-  reg [5:1] rfirst_reg;
+  reg [4:1] rfirst_reg;
   reg [6:1] rlast_reg;
   reg [6:1] rslot_reg;
   reg [2:1] riter_last_reg;
   reg [ITER_W-1:0] riter_reg[1:6];
-  reg [4:0] rpos_reg[1:6];
-  reg [5:0] rqslot_reg[1:6];
+  reg [4:0] rpos_reg[1:4];
+  reg [5:0] rqslot_reg[1:5];
   reg [5:1] rfin_reg;
   reg [5:0] rrow_reg[1:5];
-  reg r1_from_ib_reg;
-  reg r1_fwd_new_reg;
-  reg r1_fwd_old_reg;
-  reg [ZC_W-1:0] r1_zc_reg;
-  reg [SH_W-1:0] r1_shift_reg;
-  reg r1_old_zero_reg;
 
   // Shift values of the edge and of the column's previous edge
   /* verilator lint_off PINCONNECTEMPTY */
@@ -330,7 +325,7 @@ module nrv_sched_issue #(
   end
 
   always @(posedge clk) begin
-    rfirst_reg     <= {rfirst_reg[4:1], r0_first};
+    rfirst_reg     <= {rfirst_reg[3:1], r0_first};
     rlast_reg      <= {rlast_reg[5:1], r0_last};
     rslot_reg      <= {rslot_reg[5:1], cur_slot};
     riter_last_reg <= {riter_last_reg[1], r0_iter_last};
@@ -339,18 +334,12 @@ module nrv_sched_issue #(
     rpos_reg[1]    <= r0_pos;
     rqslot_reg[1]  <= alloc_reg;
     rrow_reg[1]    <= r0_row;
-    for (rs = 2; rs <= 6; rs = rs + 1) begin
-      riter_reg[rs]  <= riter_reg[rs-1];
-      rpos_reg[rs]   <= rpos_reg[rs-1];
+    for (rs = 2; rs <= 6; rs = rs + 1) riter_reg[rs] <= riter_reg[rs-1];
+    for (rs = 2; rs <= 4; rs = rs + 1) rpos_reg[rs] <= rpos_reg[rs-1];
+    for (rs = 2; rs <= 5; rs = rs + 1) begin
       rqslot_reg[rs] <= rqslot_reg[rs-1];
+      rrow_reg[rs]   <= rrow_reg[rs-1];
     end
-    for (rs = 2; rs <= 5; rs = rs + 1) rrow_reg[rs] <= rrow_reg[rs-1];
-    r1_from_ib_reg  <= from_ib;
-    r1_fwd_new_reg  <= !from_ib && clear_hit;
-    r1_fwd_old_reg  <= !from_ib && wb_valid_now && (wb_col_now == r0_col) && (wb_slot == cur_slot);
-    r1_zc_reg       <= cur_zc;
-    r1_shift_reg    <= from_ib ? r0_vmod : r0_delta;
-    r1_old_zero_reg <= !written_reg[cur_slot][r0_row];
   end
 
   // Q-buffer slots and the write backlog
@@ -392,7 +381,9 @@ module nrv_sched_issue #(
   assign layer_base = alloc_reg - {1'b0, r0_pos};
   assign layer_start = r0_index - {4'd0, r0_pos};
   assign layer_fin = fin_toggle_reg;
-  assign side_wr_en = fire;
+  // Write the side information of the free slot in every cycle, so the issue decision does not
+  // drive the enables of the whole array. A slot is only read after the read that fills it.
+  assign side_wr_en = !q_stall;
   assign side_wr_slot = alloc_reg;
   assign side_wr_col = r0_col;
   assign side_wr_vmod = r0_vmod;
@@ -411,20 +402,22 @@ module nrv_sched_issue #(
   assign p_rd_col = r0_col;
   assign sign_rd_en = fire;
   assign sign_rd_edge = r0_edge;
-  assign r1_from_ib = r1_from_ib_reg;
-  assign r1_fwd_new = r1_fwd_new_reg;
-  assign r1_fwd_old = r1_fwd_old_reg;
-  assign r1_zc = r1_zc_reg;
-  assign r1_shift = r1_shift_reg;
-  assign r1_old_load = rv_reg[1] && rfirst_reg[1];
-  assign r1_old_zero = r1_old_zero_reg;
-  assign r2_pos = rpos_reg[2];
+  // Lane-wide controls, one stage ahead of the lanes
+  assign r0_from_ib = from_ib;
+  assign r0_fwd_new = !from_ib && clear_hit;
+  assign r0_fwd_old = !from_ib && wb_valid_now && (wb_col_now == r0_col) && (wb_slot == cur_slot);
+  assign r0_zc = cur_zc;
+  assign r0_shift = from_ib ? r0_vmod : r0_delta;
+  assign r0_old_load = fire && r0_first && !finish;
+  assign r0_old_zero = !written_reg[cur_slot][r0_row];
+  assign r1_pos = rpos_reg[1];
+  assign r4_valid = rv_reg[4] && !finish;
+  assign r4_first = rfirst_reg[4];
+  assign r4_last = rlast_reg[4];
+  assign r4_slot = rslot_reg[4];
+  assign r4_pos = rpos_reg[4];
+  assign r4_fin_sel = rfin_reg[4];
   assign r5_valid = rv_reg[5];
-  assign r5_first = rfirst_reg[5];
-  assign r5_last = rlast_reg[5];
-  assign r5_slot = rslot_reg[5];
-  assign r5_pos = rpos_reg[5];
-  assign r5_fin_sel = rfin_reg[5];
   assign r5_qslot = rqslot_reg[5];
 
 endmodule

@@ -64,11 +64,11 @@ module nrv_sched_write (
     output wire                    min_en,
     output wire                    min_wr_en,
     output wire [             5:0] min_addr,
-    output wire                    min_fin_sel,
+    output wire                    min_fin_next,
     output wire                    q_rd_en,
     output wire [             5:0] q_rd_slot,
-    output wire [             4:0] w_pos,
-    output wire                    w_fin_sel,
+    output wire [             4:0] wm1_pos,
+    output wire                    wm1_fin,
     output wire                    wb_valid,
     output wire [             6:0] wb_col,
     output wire [             8:0] wb_edge
@@ -115,9 +115,7 @@ module nrv_sched_write (
   reg [ITER_W-1:0] wm1_iter_reg;
   reg wm1_dec_reg;
   reg w_valid_reg;
-  reg [4:0] w_pos_reg;
   reg w_slot_reg;
-  reg w_fin_reg;
   reg [6:0] w_col_reg;
   reg [8:0] w_edge_reg;
   reg [SH_W-1:0] w_vmod_reg;
@@ -267,9 +265,7 @@ module nrv_sched_write (
     wm1_fin_reg    <= ws_fin_now;
     wm1_iter_reg   <= ws_iter_now;
     wm1_dec_reg    <= ws_iter_last_now && rom_last;
-    w_pos_reg      <= wm1_pos_reg;
     w_slot_reg     <= wm1_slot_reg;
-    w_fin_reg      <= wm1_fin_reg;
     w_col_reg      <= side_col_reg[wm1_qslot_reg];
     w_edge_reg     <= side_edge_reg[wm1_qslot_reg];
     w_vmod_reg     <= side_vmod_reg[wm1_qslot_reg];
@@ -358,11 +354,13 @@ module nrv_sched_write (
   assign min_en = min_rd_now || min_wr_pend_reg;
   assign min_wr_en = !min_rd_now && min_wr_pend_reg;
   assign min_addr = min_rd_now ? min_rd_row : min_wr_row_reg;
-  assign min_fin_sel = min_wr_fin_reg;
   assign q_rd_en = wm1_valid_reg;
   assign q_rd_slot = wm1_qslot_reg;
-  assign w_pos = w_pos_reg;
-  assign w_fin_sel = w_fin_reg;
+
+  // Lane-wide controls, one stage ahead of the lanes
+  assign min_fin_next = min_capture ? min_capture_fin : min_wr_fin_reg;
+  assign wm1_pos = wm1_pos_reg;
+  assign wm1_fin = wm1_fin_reg;
   assign wb_valid = wb_valid_reg;
   assign wb_col = wb_col_reg;
   assign wb_edge = wb_edge_reg;

@@ -18,6 +18,7 @@ module nrv_dec_core_sva (
     input logic                   pool_req_ready,
     input logic [ `NRV_TAG_W-1:0] pool_req_tag,
     input logic                   pool_grant_valid,
+    input logic                   pool_grant,
     input logic                   done_valid,
     input logic                   hd_commit_valid,
     // Scheduler internals
@@ -38,7 +39,18 @@ module nrv_dec_core_sva (
     input logic                   hd_slot,
     input logic [`NRV_ITER_W-1:0] hd_iter,
     input logic [`NRV_ITER_W-1:0] decided_0,
-    input logic [`NRV_ITER_W-1:0] decided_1
+    input logic [`NRV_ITER_W-1:0] decided_1,
+    // Cover points
+    input logic                   read_valid,
+    input logic                   read_stall,
+    input logic                   read_fwd_new,
+    input logic                   read_fwd_old,
+    input logic                   qbuf_bypass,
+    input logic                   check_valid,
+    input logic                   write_active,
+    input logic [            2:0] finals_waiting,
+    input logic                   write_empty,
+    input logic                   early_stop
 );
 
   localparam COLS = 68;
@@ -163,6 +175,29 @@ module nrv_dec_core_sva (
   a_request_answered :
   assert property (@(posedge clk) disable iff (!rst_n) pool_req_valid |-> !pool_open);
 
+  // Test plan cover points of the core
+  cover_scoreboard_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) read_valid && read_stall);
+  cover_forward_new :
+  cover property (@(posedge clk) disable iff (!rst_n) read_fire && read_fwd_new);
+  cover_forward_old :
+  cover property (@(posedge clk) disable iff (!rst_n) read_fire && read_fwd_old && !read_fwd_new);
+  cover_qbuf_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) qbuf_bypass);
+  // One layer writes with one finalized state while the next finalized state waits and a third
+  // layer reads
+  cover_both_states_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_active && (finals_waiting != 3'd0) && check_valid);
+  cover_block_change_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) block_start && !write_empty);
+  cover_early_termination :
+  cover property (@(posedge clk) disable iff (!rst_n) early_stop);
+  cover_pool_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) pool_grant_valid && pool_grant);
+  cover_pool_refusal :
+  cover property (@(posedge clk) disable iff (!rst_n) pool_grant_valid && !pool_grant);
+
 endmodule
 
 bind nrv_dec_core nrv_dec_core_sva u_dec_core_sva (
@@ -181,6 +216,7 @@ bind nrv_dec_core nrv_dec_core_sva u_dec_core_sva (
     .pool_req_ready  (pool_req_ready),
     .pool_req_tag    (pool_req_tag),
     .pool_grant_valid(pool_grant_valid),
+    .pool_grant      (pool_grant),
     .done_valid      (done_valid),
     .hd_commit_valid (hd_commit_valid),
     .block_start     (u_sched.block_start),
@@ -200,5 +236,15 @@ bind nrv_dec_core nrv_dec_core_sva u_dec_core_sva (
     .hd_slot         (u_sched.u_write.hdc_slot_reg),
     .hd_iter         (u_sched.u_write.hdc_iter_reg),
     .decided_0       (u_sched.u_block.ctx_decided_reg[0]),
-    .decided_1       (u_sched.u_block.ctx_decided_reg[1])
+    .decided_1       (u_sched.u_block.ctx_decided_reg[1]),
+    .read_valid      (u_sched.r0_valid),
+    .read_stall      (u_sched.u_issue.sb_stall),
+    .read_fwd_new    (u_sched.r0_fwd_new),
+    .read_fwd_old    (u_sched.r0_fwd_old),
+    .qbuf_bypass     (u_datapath.qbuf_bypass_next),
+    .check_valid     (u_sched.r5_valid),
+    .write_active    (u_sched.u_write.ws_active_reg),
+    .finals_waiting  (u_sched.u_write.fin_ready_reg),
+    .write_empty     (u_sched.write_empty),
+    .early_stop      (u_sched.u_block.run_stop_conv)
 );

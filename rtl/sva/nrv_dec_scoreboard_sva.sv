@@ -169,27 +169,29 @@ module nrv_dec_scoreboard_sva (
 
 endmodule
 
-bind nrv_sched_issue nrv_dec_scoreboard_sva u_dec_scoreboard_sva (
+// The forwarding selects are checked on the copy of the first lane group, because every copy
+// is loaded from the same value.
+bind nrv_dec_core nrv_dec_scoreboard_sva u_dec_scoreboard_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .read_valid  (r0_valid),
-    .read_fire   (fire),
-    .read_from_ib(from_ib),
-    .read_slot   (cur_slot),
-    .read_col    (r0_col),
-    .read_stall  (sb_stall),
-    .write_formed(w_valid),
-    .write_slot  (w_slot),
-    .write_col   (w_col),
-    .wb_valid    (wb_valid_now),
-    .wb_slot     (wb_slot),
-    .wb_col      (wb_col_now),
-    .r1_from_ib  (r1_from_ib),
-    .r1_fwd_new  (r1_fwd_new),
-    .r1_fwd_old  (r1_fwd_old),
-    .block_start (block_start),
-    .start_slot  (start_slot),
-    .block_finish(finish),
-    .pending_0   (pending_reg[0]),
-    .pending_1   (pending_reg[1])
+    .read_valid  (u_sched.u_issue.r0_valid),
+    .read_fire   (u_sched.u_issue.fire),
+    .read_from_ib(u_sched.u_issue.from_ib),
+    .read_slot   (u_sched.u_issue.cur_slot),
+    .read_col    (u_sched.u_issue.r0_col),
+    .read_stall  (u_sched.u_issue.sb_stall),
+    .write_formed(u_sched.u_issue.w_valid),
+    .write_slot  (u_sched.u_issue.w_slot),
+    .write_col   (u_sched.u_issue.w_col),
+    .wb_valid    (u_sched.u_issue.wb_valid_now),
+    .wb_slot     (u_sched.u_issue.wb_slot),
+    .wb_col      (u_sched.u_issue.wb_col_now),
+    .r1_from_ib  (u_datapath.g_group[0].r1_from_ib_reg),
+    .r1_fwd_new  (u_datapath.g_group[0].r1_fwd_new_reg),
+    .r1_fwd_old  (u_datapath.g_group[0].r1_fwd_old_reg),
+    .block_start (u_sched.u_issue.block_start),
+    .start_slot  (u_sched.u_issue.start_slot),
+    .block_finish(u_sched.u_issue.finish),
+    .pending_0   (u_sched.u_issue.pending_reg[0]),
+    .pending_1   (u_sched.u_issue.pending_reg[1])
 );

@@ -22,6 +22,11 @@ def rotate(lanes, zc, shift):
     return [lanes[(i + shift) % zc] if i < zc else 0 for i in range(len(lanes))]
 
 
+def copies(value, groups, width=9):
+    """The same amount for every lane group."""
+    return sum(value << (width * group) for group in range(groups))
+
+
 def pack(lanes, width):
     word = 0
     for i, value in enumerate(lanes):
@@ -45,6 +50,7 @@ def make_vectors(rng, lanes, width):
 async def drive(dut, vectors, rng, lanes, width, en_rate, name):
     """Apply vectors, one per enabled cycle, and compare every output against the rotation rule."""
     clk = dut.clk
+    groups = int(dut.GROUPS.value)
     expected = []
     sent = 0
     checked = 0
@@ -55,8 +61,8 @@ async def drive(dut, vectors, rng, lanes, width, en_rate, name):
         else:
             zc, shift, data = 2, 0, [0] * lanes
         dut.en.value = int(en)
-        dut.zc.value = zc
-        dut.shift.value = shift
+        dut.zc.value = copies(zc, groups)
+        dut.shift.value = copies(shift, groups)
         dut.in_data.value = pack(data, width)
         await RisingEdge(clk)
 
@@ -91,7 +97,8 @@ async def back_to_back(dut):
     width = int(dut.LANE_W.value)
     rng = random.Random(11 + width)
     vectors = make_vectors(rng, lanes, width)
-    dut._log.info("back_to_back: %d vectors, %d lanes of %d bits", len(vectors), lanes, width)
+    dut._log.info("back_to_back: %d vectors, %d lanes of %d bits, %d lane groups", len(vectors), lanes, width,
+                  int(dut.GROUPS.value))
     await drive(dut, vectors, rng, lanes, width, 1.0, "back_to_back")
 
 
@@ -108,10 +115,14 @@ async def random_enable(dut):
     await drive(dut, vectors, rng, lanes, width, 0.6, "random_enable")
 
 
-def _run(width):
-    run(f"cyclic_shift_w{width}", "nrv_cyclic_shift", "test_cyclic_shift",
-        sources=["rtl/core/nrv_cyclic_shift.v"], parameters={"LANES": 384, "LANE_W": width},
-        test_dir=Path(__file__).parent)
+def _run(width, group_lanes=None):
+    parameters = {"LANES": 384, "LANE_W": width}
+    name = f"cyclic_shift_w{width}"
+    if group_lanes:
+        parameters["GROUP_LANES"] = group_lanes
+        name += f"_g{group_lanes}"
+    run(name, "nrv_cyclic_shift", "test_cyclic_shift", sources=["rtl/core/nrv_cyclic_shift.v"],
+        parameters=parameters, test_dir=Path(__file__).parent)
 
 
 def test_cyclic_shift_w9():
@@ -120,6 +131,16 @@ def test_cyclic_shift_w9():
 
 def test_cyclic_shift_w1():
     _run(1)
+
+
+def test_cyclic_shift_w9_groups():
+    # Groups of the decoder core
+    _run(9, 16)
+
+
+def test_cyclic_shift_w1_groups():
+    # A last group shorter than the others
+    _run(1, 40)
 
 
 if __name__ == "__main__":

@@ -2,9 +2,11 @@
 import random
 import sys
 from collections import deque
+from functools import lru_cache
 from pathlib import Path
 
 import numpy as np
+from scipy import sparse
 from cocotb.triggers import ReadOnly, RisingEdge
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -19,6 +21,22 @@ CBR_ITERS = (4, 0)
 CBR_CONVERGED = 5
 CBR_ABORTED = 6
 CBR_TAG = (22, 7)
+POST_W = 9
+
+
+@lru_cache(maxsize=None)
+def parity_matrix(bg, zc):
+    """Parity-check matrix H of a base graph lifted by Zc, from the model's base-graph tables."""
+    ils = graph.set_index(zc)
+    rows, cols = [], []
+    lanes = np.arange(zc)
+    for row, col, values in graph.edges(bg):
+        shift = values[ils] % zc
+        rows.append(row * zc + lanes)
+        cols.append(col * zc + (lanes + shift) % zc)
+    data = np.ones(sum(len(r) for r in rows), dtype=np.uint8)
+    shape = (graph.ROWS[bg] * zc, graph.COLUMNS[bg] * zc)
+    return sparse.csr_matrix((data, (np.concatenate(rows), np.concatenate(cols))), shape=shape)
 
 
 def field(word, span):
@@ -106,6 +124,9 @@ class CoreBench:
         self.errors = []
         self.last_load_cycle = {}
         self.decode_cycles = {}
+        # Posterior writes per hard-decision slot: column -> iteration -> (shift, posterior word)
+        self.slot_writes = ({}, {})
+        self.parity_checked = 0
 
     def block(self, bg, zc, **options):
         tag = options.pop("tag", self.rng.randrange(1 << 16))
@@ -171,8 +192,42 @@ class CoreBench:
         dut.m_hd_ready.value = int(self.rng.random() < self.hd_ready_probability)
         return offer
 
+    def watch_writes(self):
+        """Record every posterior write by slot, column and iteration."""
+        sched = self.dut.u_sched
+        if int(sched.block_start.value):
+            self.slot_writes[int(sched.start_slot.value)].clear()
+        if int(sched.wb_valid.value):
+            write = sched.u_write
+            slot = int(write.wb_slot_reg.value)
+            column = self.slot_writes[slot].setdefault(int(sched.wb_col.value), {})
+            column[int(write.wb_iter_reg.value)] = (int(write.wb_vmod_reg.value),
+                                                   int(self.dut.u_datapath.wb_post.value))
+
+    def check_parity(self, block, slot, iters):
+        """A block declared converged after iteration t satisfies H c = 0 for its hard decisions of t."""
+        zc = block.zc
+        columns = graph.COLUMNS[block.bg]
+        hard = np.zeros(columns * zc, dtype=np.uint8)
+        for col in range(columns):
+            writes = self.slot_writes[slot].get(col, {})
+            done = [it for it in writes if it <= iters]
+            if not done:
+                self.fail(f"{block.describe()}: column {col} never written up to iteration {iters}")
+                return
+            shift, word = writes[max(done)]
+            # Posterior lane i holds codeword bit (i + shift) mod Zc of the column
+            stored = np.array([(word >> (POST_W * lane + POST_W - 1)) & 1 for lane in range(zc)], dtype=np.uint8)
+            hard[col * zc:(col + 1) * zc] = np.roll(stored, shift)
+        syndrome = parity_matrix(block.bg, zc).dot(hard) % 2
+        if syndrome.any():
+            self.fail(f"{block.describe()}: declared converged after iteration {iters} but "
+                      f"{np.count_nonzero(syndrome)} parity checks fail")
+        self.parity_checked += 1
+
     def sample(self, offer):
         dut = self.dut
+        self.watch_writes()
 
         # Load handshake
         if offer and int(dut.s_load_ready.value):
@@ -196,13 +251,14 @@ class CoreBench:
 
         # Decode completion
         if int(dut.done_valid.value):
-            self.check_done(int(dut.done_tag.value), int(dut.done_iters.value), int(dut.done_converged.value))
+            self.check_done(int(dut.done_tag.value), int(dut.done_iters.value), int(dut.done_converged.value),
+                            int(dut.u_sched.hd_commit_slot.value))
 
         # Hard-decision beat
         if int(dut.m_hd_valid.value) and int(dut.m_hd_ready.value):
             self.check_hd(int(dut.m_hd_data.value), int(dut.m_hd_last.value), int(dut.m_hd_result.value))
 
-    def check_done(self, tag, iters, converged):
+    def check_done(self, tag, iters, converged, slot):
         if not self.decoding:
             self.fail(f"done for tag {tag:#06x} with no block decoding")
             return
@@ -213,6 +269,8 @@ class CoreBench:
         want = block.expected
         if block.aborted:
             return
+        if converged:
+            self.check_parity(block, slot, iters)
         if (tag, iters, bool(converged)) != (block.tag, want["iterations"], want["converged"]):
             self.fail(f"done of {block.describe()}: saw tag {tag:#06x} iters {iters} converged {converged}, "
                       f"expected iters {want['iterations']} converged {int(want['converged'])}")
@@ -253,9 +311,10 @@ class CoreBench:
             self.hd_bits = []
             self.output.popleft()
             self.hd_count += 1
-            self.log.info("%s: block %d done, %s, %d iterations, converged %d, %d cycles after load",
-                          self.name, self.hd_count, block.describe(), want["iterations"], int(want["converged"]),
-                          self.decode_cycles.get(block.tag, 0))
+            self.log.info("%s: block %d done, %s, %d iterations, converged %d, %d cycles after load, "
+                          "%d converged blocks checked against H", self.name, self.hd_count, block.describe(),
+                          want["iterations"], int(want["converged"]), self.decode_cycles.get(block.tag, 0),
+                          self.parity_checked)
 
     def idle(self):
         return not (self.pending or self.loading or self.decoding or self.output)
@@ -306,6 +365,8 @@ class CoreBench:
         self.output.clear()
         self.pool_requests.clear()
         self.hd_bits = []
+        for writes in self.slot_writes:
+            writes.clear()
 
         # Check the release cycle accepts nothing
         await ReadOnly()
