@@ -710,9 +710,14 @@ Stage       Work
 Prefetch    seven stages ahead of issue. The schedule and base-graph tables
             give the edge, and ``nrv_dec_shift_calc`` forms ``V mod Zc`` and
             the difference to the column's previous edge, three reduction
-            steps a stage.
+            steps a stage. The prefetch pipeline never stalls. An edge that
+            arrives while the issue stage holds waits in an eight-entry
+            queue, and at most eight edges are fetched ahead, so the issue
+            decision loads only the issue stage and the queue pointers.
 r0          issue checks, then posterior and sign reads, and the minimum
-            memory read on the first edge of a layer
+            memory read on the first edge of a layer. The posterior, sign
+            and input-buffer memories are read whenever the issue stage
+            holds an edge, and a read that does not issue is repeated.
 r1          shifter input from the input buffer (first read in iteration 1),
             from the write pipeline (a posterior formed or written in the
             issue cycle) or from the posterior memory

@@ -57,19 +57,20 @@ module nrv_cyclic_shift #(
   wire [GROUPS*AMOUNT_W-1:0] up_amount2;
   reg  [          VEC_W-1:0] out_data_reg;
 
-  // Staged amounts, one copy per group. The copies carry keep so that synthesis does not merge
-  // them back into one register with the fanout of every lane.
+  // Staged amounts, one copy per group. The keep attribute on the always block stops synthesis
+  // from merging the copies back into one register with the fanout of every lane.
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_amount
-      (* keep *)reg [AMOUNT_W-1:0] down_amount1_reg;
-      (* keep *)reg [AMOUNT_W-1:0] up_amount1_reg;
-      (* keep *)reg [AMOUNT_W-1:0] down_amount2_reg;
-      (* keep *)reg [AMOUNT_W-1:0] up_amount2_reg;
+      reg [AMOUNT_W-1:0] down_amount1_reg;
+      reg [AMOUNT_W-1:0] up_amount1_reg;
+      reg [AMOUNT_W-1:0] down_amount2_reg;
+      reg [AMOUNT_W-1:0] up_amount2_reg;
 
       assign wrap_amount[group*AMOUNT_W+:AMOUNT_W] = zc[group*ZC_W+:ZC_W] -
           shift[group*AMOUNT_W+:AMOUNT_W];
 
+      (* keep *)
       always @(posedge clk) begin
         if (en) begin
           down_amount1_reg <= shift[group*AMOUNT_W+:AMOUNT_W];

@@ -153,8 +153,9 @@ module nrv_dec_datapath #(
   end
 
   // Lane groups. Every lane-wide control is registered once per group from its value one stage
-  // ahead, so each copy drives only the lanes of its group. The copies carry keep so that
-  // synthesis does not merge them.
+  // ahead, so each copy drives only the lanes of its group. The keep attribute sits on the
+  // always block, because the slang frontend of Yosys carries it from there to the flip-flops
+  // and not from the register declaration, and the copies would otherwise be merged.
   wire [LANES-1:0] hd_sign_now;
 
   genvar group;
@@ -164,25 +165,26 @@ module nrv_dec_datapath #(
       localparam FIRST = group * GROUP_LANES;
       localparam LAST = ((group + 1) * GROUP_LANES < LANES) ? (group + 1) * GROUP_LANES : LANES;
 
-      (* keep *)reg            r1_from_ib_reg;
-      (* keep *)reg            r1_fwd_new_reg;
-      (* keep *)reg            r1_fwd_old_reg;
-      (* keep *)reg [ZC_W-1:0] r1_zc_reg;
-      (* keep *)reg [SH_W-1:0] r1_shift_reg;
-      (* keep *)reg            r1_old_load_reg;
-      (* keep *)reg            r1_old_zero_reg;
-      (* keep *)reg [     4:0] r2_pos_reg;
-      (* keep *)reg            r5_valid_reg;
-      (* keep *)reg            r5_first_reg;
-      (* keep *)reg            r5_last_reg;
-      (* keep *)reg [     4:0] r5_pos_reg;
-      (* keep *)reg [     3:0] r5_offset_reg;
-      (* keep *)reg            r5_fin_sel_reg;
-      (* keep *)reg            min_fin_sel_reg;
-      (* keep *)reg            w_bypass_reg;
-      (* keep *)reg [     4:0] w_pos_reg;
-      (* keep *)reg            w_fin_sel_reg;
+      reg            r1_from_ib_reg;
+      reg            r1_fwd_new_reg;
+      reg            r1_fwd_old_reg;
+      reg [ZC_W-1:0] r1_zc_reg;
+      reg [SH_W-1:0] r1_shift_reg;
+      reg            r1_old_load_reg;
+      reg            r1_old_zero_reg;
+      reg [     4:0] r2_pos_reg;
+      reg            r5_valid_reg;
+      reg            r5_first_reg;
+      reg            r5_last_reg;
+      reg [     4:0] r5_pos_reg;
+      reg [     3:0] r5_offset_reg;
+      reg            r5_fin_sel_reg;
+      reg            min_fin_sel_reg;
+      reg            w_bypass_reg;
+      reg [     4:0] w_pos_reg;
+      reg            w_fin_sel_reg;
 
+      (* keep *)
       always @(posedge clk) begin
         r1_from_ib_reg  <= r0_from_ib;
         r1_fwd_new_reg  <= r0_fwd_new;

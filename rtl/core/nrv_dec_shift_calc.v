@@ -4,7 +4,6 @@
 
 module nrv_dec_shift_calc (
     input  wire                    clk,
-    input  wire                    en,
     input  wire [   `NRV_ZC_W-1:0] zc,
     input  wire [`NRV_SHIFT_W-1:0] value,
     input  wire [`NRV_SHIFT_W-1:0] prev_value,
@@ -38,34 +37,27 @@ module nrv_dec_shift_calc (
   reg [W-1:0] prev3_reg;
 
   always @(posedge clk) begin
-    if (en) begin
-      value0_reg <= value;
-      prev0_reg  <= prev_value;
-      value1_reg <= reduce(reduce(reduce(value0_reg, zc, 8), zc, 7), zc, 6);
-      prev1_reg  <= reduce(reduce(reduce(prev0_reg, zc, 8), zc, 7), zc, 6);
-      value2_reg <= reduce(reduce(reduce(value1_reg, zc, 5), zc, 4), zc, 3);
-      prev2_reg  <= reduce(reduce(reduce(prev1_reg, zc, 5), zc, 4), zc, 3);
-      value3_reg <= reduce(reduce(reduce(value2_reg, zc, 2), zc, 1), zc, 0);
-      prev3_reg  <= reduce(reduce(reduce(prev2_reg, zc, 2), zc, 1), zc, 0);
-    end
+    value0_reg <= value;
+    prev0_reg  <= prev_value;
+    value1_reg <= reduce(reduce(reduce(value0_reg, zc, 8), zc, 7), zc, 6);
+    prev1_reg  <= reduce(reduce(reduce(prev0_reg, zc, 8), zc, 7), zc, 6);
+    value2_reg <= reduce(reduce(reduce(value1_reg, zc, 5), zc, 4), zc, 3);
+    prev2_reg  <= reduce(reduce(reduce(prev1_reg, zc, 5), zc, 4), zc, 3);
+    value3_reg <= reduce(reduce(reduce(value2_reg, zc, 2), zc, 1), zc, 0);
+    prev3_reg  <= reduce(reduce(reduce(prev2_reg, zc, 2), zc, 1), zc, 0);
   end
 
-  // Difference against the frame of the previous edge on the column
+  // Difference against the frame of the previous edge on the column. The caller registers the
+  // wrapped difference.
   reg [  W:0] diff_reg;
   reg [W-1:0] value4_reg;
-  reg [W-1:0] delta_reg;
-  reg [W-1:0] value5_reg;
 
   always @(posedge clk) begin
-    if (en) begin
-      diff_reg   <= {1'b0, value3_reg} - {1'b0, prev3_reg};
-      value4_reg <= value3_reg;
-      delta_reg  <= diff_reg[W] ? diff_reg[W-1:0] + zc : diff_reg[W-1:0];
-      value5_reg <= value4_reg;
-    end
+    diff_reg   <= {1'b0, value3_reg} - {1'b0, prev3_reg};
+    value4_reg <= value3_reg;
   end
 
-  assign value_mod = value5_reg;
-  assign delta = delta_reg;
+  assign value_mod = value4_reg;
+  assign delta = diff_reg[W] ? diff_reg[W-1:0] + zc : diff_reg[W-1:0];
 
 endmodule

@@ -105,41 +105,61 @@ module nrv_sched_issue #(
   localparam SYS_BG1 = 7'd22;
   localparam SYS_BG2 = 7'd10;
   localparam QSLOTS = 64;
-  localparam PF_STAGES = 7;
-  localparam R0 = PF_STAGES - 1;
+  localparam PIPE_STAGES = 6;
+  localparam QUEUE_DEPTH = 8;
+  localparam [3:0] EDGES_AHEAD = 4'd8;
   localparam signed [8:0] STATE_WRITES_LEFT = 9'sd5;
 
   wire [8:0] edges_per_iter = cur_bg2 ? EDGES_BG2 : EDGES_BG1;
 
-  // Prefetch pipeline
+  // Edge fields of the prefetch pipeline, the queue and the issue stage
+  localparam F_DELTA = 0;
+  localparam F_VMOD = F_DELTA + SH_W;
+  localparam F_FIRST_READ = F_VMOD + SH_W;
+  localparam F_LAST = F_FIRST_READ + 1;
+  localparam F_FIRST = F_LAST + 1;
+  localparam F_POS = F_FIRST + 1;
+  localparam F_ROW = F_POS + 5;
+  localparam F_COL = F_ROW + 6;
+  localparam F_EDGE = F_COL + 7;
+  localparam F_INDEX = F_EDGE + 9;
+  localparam ITEM_W = F_INDEX + 9;
+  localparam TABLE_W = ITEM_W - 2 * SH_W;
+
+  // Prefetch pipeline. It runs without stalls, and an edge that reaches its end while the issue
+  // stage holds waits in the queue, so the issue decision drives only the issue stage, the queue
+  // pointers and the count. The count allows one edge more than the pipeline holds, so the edge
+  // after a long stall arrives in time.
   reg [8:0] pf_index_reg;
   reg pf_run_reg;
-  reg [PF_STAGES-1:0] pf_valid_reg;
-  reg [8:0] pf_index_s[0:PF_STAGES-1];
-  reg [8:0] pf_edge_s[0:PF_STAGES-1];
-  reg [8:0] pf_prev_s[0:PF_STAGES-1];
-  reg [6:0] pf_col_s[0:PF_STAGES-1];
-  reg [5:0] pf_row_s[0:PF_STAGES-1];
-  reg [4:0] pf_pos_s[0:PF_STAGES-1];
-  reg [PF_STAGES-1:0] pf_first_s;
-  reg [PF_STAGES-1:0] pf_last_s;
-  reg [PF_STAGES-1:0] pf_first_read_s;
+  reg [3:0] pf_count_reg;
+  reg [PIPE_STAGES-1:0] pipe_valid_reg;
+  reg [TABLE_W-1:0] pipe_item_reg[0:PIPE_STAGES-1];
+  reg [8:0] pipe_prev_reg;
+  reg [ITEM_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
+  reg [2:0] queue_wr_reg;
+  reg [2:0] queue_rd_reg;
+  reg [3:0] queue_used_reg;
+  reg r0_valid_reg;
+  reg [ITEM_W-1:0] r0_item_reg;
 
   wire [SH_W-1:0] value_raw;
   wire [SH_W-1:0] prev_raw;
-  wire [SH_W-1:0] r0_vmod;
-  wire [SH_W-1:0] r0_delta;
+  wire [SH_W-1:0] pipe_vmod;
+  wire [SH_W-1:0] pipe_delta;
 
   // Issue stage fields
-  wire [8:0] r0_index = pf_index_s[R0];
-  wire [8:0] r0_edge = pf_edge_s[R0];
-  wire [6:0] r0_col = pf_col_s[R0];
-  wire [5:0] r0_row = pf_row_s[R0];
-  wire [4:0] r0_pos = pf_pos_s[R0];
-  wire r0_last = pf_last_s[R0];
-  wire r0_first_read = pf_first_read_s[R0];
-  assign r0_valid = pf_valid_reg[R0];
-  assign r0_first = pf_first_s[R0];
+  wire [8:0] r0_index = r0_item_reg[F_INDEX+:9];
+  wire [8:0] r0_edge = r0_item_reg[F_EDGE+:9];
+  wire [6:0] r0_col = r0_item_reg[F_COL+:7];
+  wire [5:0] r0_row = r0_item_reg[F_ROW+:6];
+  wire [4:0] r0_pos = r0_item_reg[F_POS+:5];
+  wire r0_last = r0_item_reg[F_LAST];
+  wire r0_first_read = r0_item_reg[F_FIRST_READ];
+  wire [SH_W-1:0] r0_vmod = r0_item_reg[F_VMOD+:SH_W];
+  wire [SH_W-1:0] r0_delta = r0_item_reg[F_DELTA+:SH_W];
+  assign r0_valid = r0_valid_reg;
+  assign r0_first = r0_item_reg[F_FIRST];
   assign r0_iter_first = (r0_index == 9'd0);
   assign r0_iter_last = (r0_index == edges_per_iter - 9'd1);
 
@@ -172,7 +192,7 @@ module nrv_sched_issue #(
   /* verilator lint_off PINCONNECTEMPTY */
   nrv_bg_rom u_value_rom (
       .bg2       (cur_bg2),
-      .edge_index(pf_edge_s[0]),
+      .edge_index(pipe_item_reg[0][F_EDGE-2*SH_W+:9]),
       .ils       (cur_ils),
       .row       (),
       .col       (),
@@ -183,7 +203,7 @@ module nrv_sched_issue #(
 
   nrv_bg_rom u_prev_rom (
       .bg2       (cur_bg2),
-      .edge_index(pf_prev_s[0]),
+      .edge_index(pipe_prev_reg),
       .ils       (cur_ils),
       .row       (),
       .col       (),
@@ -212,7 +232,7 @@ module nrv_sched_issue #(
   wire iter_stop = r0_iter_first && ((rd_iter_reg == allowed) || (rd_iter_reg > decided + 5'd1));
   wire abort_stop = cur_abort && r0_first;
   wire fire = r0_valid && run && !iter_stop && !abort_stop && !sb_stall && !q_stall && !state_stall;
-  wire advance = !r0_valid || fire;
+  wire r0_load = !r0_valid || fire;
   wire wm1_fire = wm1_valid;
 
   assign r0_fire = fire;
@@ -255,61 +275,71 @@ module nrv_sched_issue #(
     end
   end
 
-  // Prefetch edges ahead of the issue stage. Every stage advances with the issue stage, so bubbles
-  // appear only after a block starts.
-  integer stage;
+  // Prefetch edges ahead of the issue stage
+  wire produce = pf_run_reg && (pf_count_reg < EDGES_AHEAD);
+  wire [ITEM_W-1:0] pipe_out = {pipe_item_reg[PIPE_STAGES-1], pipe_vmod, pipe_delta};
+  wire pipe_out_valid = pipe_valid_reg[PIPE_STAGES-1];
+  wire queue_empty = (queue_used_reg == 4'd0);
+  wire queue_take = r0_load && !queue_empty;
+  wire queue_put = pipe_out_valid && !(r0_load && queue_empty);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      pf_index_reg <= 9'd0;
-      pf_run_reg   <= 1'b0;
-      pf_valid_reg <= {PF_STAGES{1'b0}};
-    end else if (pf_start) begin
-      pf_index_reg <= 9'd0;
-      pf_run_reg   <= 1'b1;
-      pf_valid_reg <= {PF_STAGES{1'b0}};
-    end else if (pf_stop) begin
-      pf_index_reg <= 9'd0;
-      pf_run_reg   <= 1'b0;
-      pf_valid_reg <= {PF_STAGES{1'b0}};
-    end else if (advance) begin
-      pf_index_reg <= (pf_index_reg == edges_per_iter - 9'd1) ? 9'd0 : pf_index_reg + 9'd1;
-      pf_valid_reg <= {pf_valid_reg[PF_STAGES-2:0], pf_run_reg};
+      pf_index_reg   <= 9'd0;
+      pf_run_reg     <= 1'b0;
+      pf_count_reg   <= 4'd0;
+      pipe_valid_reg <= {PIPE_STAGES{1'b0}};
+      queue_wr_reg   <= 3'd0;
+      queue_rd_reg   <= 3'd0;
+      queue_used_reg <= 4'd0;
+      r0_valid_reg   <= 1'b0;
+    end else if (pf_start || pf_stop) begin
+      pf_index_reg   <= 9'd0;
+      pf_run_reg     <= pf_start;
+      pf_count_reg   <= 4'd0;
+      pipe_valid_reg <= {PIPE_STAGES{1'b0}};
+      queue_wr_reg   <= 3'd0;
+      queue_rd_reg   <= 3'd0;
+      queue_used_reg <= 4'd0;
+      r0_valid_reg   <= 1'b0;
+    end else begin
+      if (produce) begin
+        pf_index_reg <= (pf_index_reg == edges_per_iter - 9'd1) ? 9'd0 : pf_index_reg + 9'd1;
+      end
+      pf_count_reg   <= pf_count_reg + {3'd0, produce} - {3'd0, fire};
+      pipe_valid_reg <= {pipe_valid_reg[PIPE_STAGES-2:0], produce};
+      if (queue_put) queue_wr_reg <= queue_wr_reg + 3'd1;
+      if (queue_take) queue_rd_reg <= queue_rd_reg + 3'd1;
+      queue_used_reg <= queue_used_reg + {3'd0, queue_put} - {3'd0, queue_take};
+      if (r0_load) r0_valid_reg <= !queue_empty || pipe_out_valid;
     end
   end
 
+  // Table fields ride along with the shift calculation
+  integer stage;
   always @(posedge clk) begin
-    if (advance) begin
-      pf_index_s[0]      <= pf_index_reg;
-      pf_edge_s[0]       <= rom_edge;
-      pf_prev_s[0]       <= rom_prev_edge;
-      pf_col_s[0]        <= rom_col;
-      pf_row_s[0]        <= rom_row;
-      pf_pos_s[0]        <= rom_pos;
-      pf_first_s[0]      <= rom_first;
-      pf_last_s[0]       <= rom_last;
-      pf_first_read_s[0] <= rom_first_read;
-      for (stage = 1; stage < PF_STAGES; stage = stage + 1) begin
-        pf_index_s[stage]      <= pf_index_s[stage-1];
-        pf_edge_s[stage]       <= pf_edge_s[stage-1];
-        pf_prev_s[stage]       <= pf_prev_s[stage-1];
-        pf_col_s[stage]        <= pf_col_s[stage-1];
-        pf_row_s[stage]        <= pf_row_s[stage-1];
-        pf_pos_s[stage]        <= pf_pos_s[stage-1];
-        pf_first_s[stage]      <= pf_first_s[stage-1];
-        pf_last_s[stage]       <= pf_last_s[stage-1];
-        pf_first_read_s[stage] <= pf_first_read_s[stage-1];
-      end
+    pipe_item_reg[0] <= {
+      pf_index_reg, rom_edge, rom_col, rom_row, rom_pos, rom_first, rom_last, rom_first_read
+    };
+    pipe_prev_reg <= rom_prev_edge;
+    for (stage = 1; stage < PIPE_STAGES; stage = stage + 1) begin
+      pipe_item_reg[stage] <= pipe_item_reg[stage-1];
     end
+  end
+
+  // Queue and issue stage
+  always @(posedge clk) begin
+    if (pipe_out_valid) queue_reg[queue_wr_reg] <= pipe_out;
+    if (r0_load) r0_item_reg <= queue_empty ? pipe_out : queue_reg[queue_rd_reg];
   end
 
   nrv_dec_shift_calc u_shift_calc (
       .clk       (clk),
-      .en        (advance),
       .zc        (cur_zc),
       .value     (value_raw),
       .prev_value(prev_raw),
-      .value_mod (r0_vmod),
-      .delta     (r0_delta)
+      .value_mod (pipe_vmod),
+      .delta     (pipe_delta)
   );
 
   // Read pipeline
@@ -342,7 +372,9 @@ module nrv_sched_issue #(
     end
   end
 
-  // Q-buffer slots and the write backlog
+  // Q-buffer slots and the write backlog. The slot taken by a read is marked one cycle later
+  // from the read pipeline, which keeps the issue decision off the 64 marks. The next read uses
+  // the following slot, and a slot is never written back in the cycle after its read.
   always @(posedge clk) begin
     if (!rst_n) begin
       qvalid_reg      <= {QSLOTS{1'b0}};
@@ -352,10 +384,8 @@ module nrv_sched_issue #(
       fin_toggle_reg  <= 1'b0;
     end else begin
       if (wm1_fire) qvalid_reg[wm1_qslot] <= 1'b0;
-      if (fire) begin
-        qvalid_reg[alloc_reg] <= 1'b1;
-        alloc_reg             <= alloc_reg + 6'd1;
-      end
+      if (rv_reg[1]) qvalid_reg[rqslot_reg[1]] <= 1'b1;
+      if (fire) alloc_reg <= alloc_reg + 6'd1;
       pend_reg <= pend_reg + {7'd0, fire} - {7'd0, wm1_fire};
       if (fire && r0_last) begin
         prev_degree_reg <= r0_pos + 5'd1;
@@ -396,11 +426,14 @@ module nrv_sched_issue #(
   assign min_capture_fin = rfin_reg[5];
 
   // Datapath read issue
-  assign ib_rd_en = fire && from_ib;
+  // Read the memories whenever the issue stage holds an edge, the input buffer only for a first
+  // read while it is held. A read that does not issue is repeated, and the enables of the memory
+  // macros stay off the issue decision.
+  assign ib_rd_en = r0_valid_reg && from_ib;
   assign ib_rd_col = r0_col;
-  assign p_rd_en = fire && !from_ib;
+  assign p_rd_en = r0_valid_reg;
   assign p_rd_col = r0_col;
-  assign sign_rd_en = fire;
+  assign sign_rd_en = r0_valid_reg;
   assign sign_rd_edge = r0_edge;
   // Lane-wide controls, one stage ahead of the lanes
   assign r0_from_ib = from_ib;

@@ -3,7 +3,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from core_env import CBR_ABORTED, CBR_TAG, Block, CoreEnv, check_result, field
+from core_env import CBR_ABORTED, CBR_TAG, Block, CoreEnv, check_result, field, predicted
 from tb.clock import reset, start_clock, start_watchdog
 
 
@@ -154,3 +154,35 @@ async def small_reset(dut):
     for block, result in zip(after, env.results):
         check_result(dut._log, block, result)
     assert [d["tag"] for d in env.done] == [51, 52]
+
+
+async def cycles(dut, bg, seed):
+    """Every read issue and commit of three back-to-back blocks falls on the generator's cycle."""
+    env, rng = await setup(dut, seed, f"small_cycles_bg{bg}", 40000, load_gap=0.0, hd_ready=1.0)
+    env.record_fires = True
+    blocks = [Block(rng, bg, 64, tag=bg * 16 + i, max_iter=8, flips=10) for i in range(3)]
+    await run_blocks(dut, env, blocks, 30000)
+    for block, result in zip(blocks, env.results):
+        check_result(dut._log, block, result)
+    reads, _, commits, _ = predicted(bg, 8, 3)
+    base = env.fires[0][0]
+    measured = [cycle - base for cycle, _, _ in env.fires]
+    assert len(measured) == len(reads), f"{len(measured)} reads issued, {len(reads)} predicted"
+    mismatch = [i for i, (m, p) in enumerate(zip(measured, reads)) if m != p]
+    assert not mismatch, f"read {mismatch[0]} issued at {measured[mismatch[0]]}, predicted {reads[mismatch[0]]}"
+    done = [d["cycle"] - base for d in env.done]
+    assert done == commits, f"commit cycles {done}, predicted {commits}"
+    dut._log.info("cycles: BG%d Zc 64, all %d reads and %d commits on the predicted cycles", bg, len(reads),
+                  len(done))
+
+
+@cocotb.test()
+async def small_cycles_bg1(dut):
+    """Read and commit cycles of BG1 against the schedule generator."""
+    await cycles(dut, 1, 5)
+
+
+@cocotb.test()
+async def small_cycles_bg2(dut):
+    """Read and commit cycles of BG2 against the schedule generator."""
+    await cycles(dut, 2, 6)
