@@ -21,6 +21,11 @@ def rotate(lanes, zc, shift):
     return [lanes[(i + shift) % zc] if i < zc else 0 for i in range(len(lanes))]
 
 
+def copies(value, groups, width=9):
+    """The same amount for every lane group."""
+    return sum(value << (width * group) for group in range(groups))
+
+
 def pack(lanes, width):
     word = 0
     for i, value in enumerate(lanes):
@@ -44,6 +49,7 @@ def make_vectors(rng, lanes, width):
 async def drive(dut, vectors, rng, lanes, width, en_rate, name):
     """Apply vectors, one per enabled cycle, and compare every output against the rotation rule."""
     clk = dut.clk
+    groups = int(dut.GROUPS.value)
     expected = []
     sent = 0
     checked = 0
@@ -54,8 +60,8 @@ async def drive(dut, vectors, rng, lanes, width, en_rate, name):
         else:
             zc, shift, data = 2, 0, [0] * lanes
         dut.en.value = int(en)
-        dut.zc.value = zc
-        dut.shift.value = shift
+        dut.zc.value = copies(zc, groups)
+        dut.shift.value = copies(shift, groups)
         dut.in_data.value = pack(data, width)
         await RisingEdge(clk)
 
@@ -90,7 +96,8 @@ async def back_to_back(dut):
     width = int(dut.LANE_W.value)
     rng = random.Random(11 + width)
     vectors = make_vectors(rng, lanes, width)
-    dut._log.info("back_to_back: %d vectors, %d lanes of %d bits", len(vectors), lanes, width)
+    dut._log.info("back_to_back: %d vectors, %d lanes of %d bits, %d lane groups", len(vectors), lanes, width,
+                  int(dut.GROUPS.value))
     await drive(dut, vectors, rng, lanes, width, 1.0, "back_to_back")
 
 
@@ -107,10 +114,14 @@ async def random_enable(dut):
     await drive(dut, vectors, rng, lanes, width, 0.6, "random_enable")
 
 
-def _run(width, lanes):
-    run(f"cyclic_shift_w{width}_lanes{lanes}", "nrv_cyclic_shift", "test_cyclic_shift",
-        sources=["rtl/core/nrv_cyclic_shift.v"], parameters={"LANES": lanes, "LANE_W": width},
-        test_dir=Path(__file__).parent)
+def _run(width, lanes, group_lanes=None):
+    parameters = {"LANES": lanes, "LANE_W": width}
+    name = f"cyclic_shift_w{width}_lanes{lanes}"
+    if group_lanes:
+        parameters["GROUP_LANES"] = group_lanes
+        name += f"_g{group_lanes}"
+    run(name, "nrv_cyclic_shift", "test_cyclic_shift", sources=["rtl/core/nrv_cyclic_shift.v"],
+        parameters=parameters, test_dir=Path(__file__).parent)
 
 
 # Every lifting size up to 384 in 384 one-bit lanes, as the encoder uses it
@@ -118,6 +129,11 @@ def test_cyclic_shift_w1():
     _run(1, 384)
 
 
-# The posterior width at 64 lanes, which takes every lifting size up to 64
-def test_cyclic_shift_w9():
-    _run(9, 64)
+# The posterior width in the lane groups of the decoder core, every lifting size up to 64
+def test_cyclic_shift_w9_groups():
+    _run(9, 64, 16)
+
+
+# A last group shorter than the others
+def test_cyclic_shift_w1_groups():
+    _run(1, 64, 40)

@@ -3,7 +3,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from core_env import CBR_ABORTED, CBR_TAG, Block, CoreEnv, check_result, field
+from core_env import CBR_ABORTED, CBR_TAG, Block, CoreEnv, check_result, field, predicted
 from tb.clock import reset, start_clock, start_watchdog
 
 
@@ -107,7 +107,7 @@ async def small_abort(dut):
     clk = env.clk
 
     # Abort ring 1 while its block is in iteration 2
-    await wait_until(clk, lambda: int(sched.rd_iter_reg.value) == 2 and int(sched.cur_tag_reg.value) == first.tag,
+    await wait_until(clk, lambda: int(sched.u_issue.rd_iter_reg.value) == 2 and int(sched.u_block.cur_tag_reg.value) == first.tag,
                      20000)
     dut.abort_valid.value = 1
     dut.abort_ring.value = 1
@@ -116,8 +116,8 @@ async def small_abort(dut):
     dut._log.info("abort: ring 1 during iteration 2 at cycle %d", env.cycle)
 
     # Abort ring 3 while its block waits in the input buffer
-    await wait_until(clk, lambda: int(sched.cur_tag_reg.value) == third.tag and int(dut.u_input.ib_valid.value)
-                     and int(sched.ib_held_reg.value) == 0, 40000)
+    await wait_until(clk, lambda: int(sched.u_block.cur_tag_reg.value) == third.tag and int(dut.u_input.ib_valid.value)
+                     and int(sched.u_block.ib_held_reg.value) == 0, 40000)
     dut.abort_valid.value = 1
     dut.abort_ring.value = 3
     await RisingEdge(clk)
@@ -142,7 +142,7 @@ async def small_reset(dut):
     clk = env.clk
     block = Block(rng, 1, 64, tag=50, max_iter=8)
     task = cocotb.start_soon(env.load(block))
-    await wait_until(clk, lambda: int(dut.u_sched.rd_iter_reg.value) == 3, 20000)
+    await wait_until(clk, lambda: int(dut.u_sched.u_issue.rd_iter_reg.value) == 3, 20000)
     task.cancel()
     dut._log.info("reset: asserted in iteration 3 at cycle %d", env.cycle)
     await reset(dut, clk, cycles=5)
@@ -154,3 +154,35 @@ async def small_reset(dut):
     for block, result in zip(after, env.results):
         check_result(dut._log, block, result)
     assert [d["tag"] for d in env.done] == [51, 52]
+
+
+async def cycles(dut, bg, seed):
+    """Every read issue and commit of three back-to-back blocks falls on the generator's cycle."""
+    env, rng = await setup(dut, seed, f"small_cycles_bg{bg}", 40000, load_gap=0.0, hd_ready=1.0)
+    env.record_fires = True
+    blocks = [Block(rng, bg, 64, tag=bg * 16 + i, max_iter=8, flips=10) for i in range(3)]
+    await run_blocks(dut, env, blocks, 30000)
+    for block, result in zip(blocks, env.results):
+        check_result(dut._log, block, result)
+    reads, _, commits, _ = predicted(bg, 8, 3)
+    base = env.fires[0][0]
+    measured = [cycle - base for cycle, _, _ in env.fires]
+    assert len(measured) == len(reads), f"{len(measured)} reads issued, {len(reads)} predicted"
+    mismatch = [i for i, (m, p) in enumerate(zip(measured, reads)) if m != p]
+    assert not mismatch, f"read {mismatch[0]} issued at {measured[mismatch[0]]}, predicted {reads[mismatch[0]]}"
+    done = [d["cycle"] - base for d in env.done]
+    assert done == commits, f"commit cycles {done}, predicted {commits}"
+    dut._log.info("cycles: BG%d Zc 64, all %d reads and %d commits on the predicted cycles", bg, len(reads),
+                  len(done))
+
+
+@cocotb.test()
+async def small_cycles_bg1(dut):
+    """Read and commit cycles of BG1 against the schedule generator."""
+    await cycles(dut, 1, 5)
+
+
+@cocotb.test()
+async def small_cycles_bg2(dut):
+    """Read and commit cycles of BG2 against the schedule generator."""
+    await cycles(dut, 2, 6)
