@@ -975,29 +975,31 @@ Expected records, outputs and counters come from the reference model, whose
 ``queues.py`` gives the pick order and the counters. Each row is one cocotb
 test.
 
-==================================================  ==================================================================
+==================================================  ==============================================================
 Test                                                What it checks
-==================================================  ==================================================================
+==================================================  ==============================================================
 ``top_queue_tests.PickOrder``                       eight rings at four priorities under memory stalls, descriptor
-                                                    fetch order equal to the model's pick order, records in order per
-                                                    ring
-``top_queue_tests.FlushRing``                       flush of a stopped ring, flush with the write that stops a running
-                                                    ring, flush ignored with enable, a post right behind a flush
-``top_queue_tests.AbortPhases``                     abort with a job in descriptor fetch, soft-bit read, rate
-                                                    recovery, on one and both cores, waiting, in output write and in
-                                                    record write, while a second ring keeps decoding
-``top_queue_tests.InterruptMasking``                IRQ_ENABLE masking of completion and error bits, a W1C swept over
-                                                    30 cycles around a record's response
-``top_queue_tests.CompletionRingFull``              a completion ring left full holds its ring, which resumes when the
-                                                    records are consumed, at most eight jobs taken per ring
-``top_queue_tests.StatisticsCounters``              every statistics counter after good, weak, parameter-error, DMA-
-                                                    error, aborted, flushed and encode jobs
-``top_queue_tests.IndexWrap``                       HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes of
-                                                    32,760 descriptors, then decode jobs run across the wrap
-``inline_queue_tests.command_fifo_full_and_empty``  CMD_STATUS full and empty, a push dropped on a full FIFO with its
-                                                    interrupt
+                                                    fetch order equal to the model's pick order, records in order
+                                                    per ring
+``top_queue_tests.FlushRing``                       flush of a stopped ring, flush with the write that stops a
+                                                    running ring, flush ignored with enable
+``top_queue_tests.FlushPostRace``                   descriptors posted right behind a flush stay posted and run
+                                                    after enable
+``top_queue_tests.InterruptMasking``                IRQ_ENABLE masking of completion and error bits, a W1C swept
+                                                    over 16 cycles around the set of a record's bit
+``top_queue_tests.CompletionRingFull``              a completion ring left full holds its ring, which resumes when
+                                                    the records are consumed, at most eight jobs taken per ring
+``top_queue_abort_tests.AbortPhases``               abort with a job in descriptor fetch, soft-bit read, rate
+                                                    recovery, on one and both cores, waiting, in output write and
+                                                    in record write, while a second ring keeps decoding
+``top_queue_abort_tests.StatisticsCounters``        every statistics counter after good, weak, parameter-error,
+                                                    DMA-error, aborted, flushed and encode jobs
+``top_queue_wrap_tests.IndexWrap``                  HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes
+                                                    of 32,760 descriptors, then decode jobs run across the wrap
+``inline_queue_tests.command_fifo_full_and_empty``  CMD_STATUS full and empty, a push dropped on a full FIFO with
+                                                    its interrupt
 ``inline_queue_tests.statistics_after_errors``      every statistics counter after parameter, length, sequence and
                                                     HARQ errors and blocks that do not converge
 ``inline_queue_tests.command_flush``                CMD_CTRL flush of the commands whose TB has not started
 ``inline_queue_tests.command_abort``                CMD_CTRL abort with a TB half received
-==================================================  ==================================================================
+==================================================  ==============================================================

@@ -250,14 +250,13 @@ Offset  Register           Access  Contents
 0x030   STAT_ERRORS        RO      jobs completed with a status other than ok
 ======  =================  ======  ===================================================
 
-Statistics counters are 32 bits, wrap, and clear on reset. A job counts in
-STAT_JOBS when its record is written (lookaside) or its TLAST beat is sent
-(inline), whatever its status, so flushed and aborted jobs count too, and
-STAT_ERRORS counts those of them whose status is not ok. A job is counted by
-the time CPL_HEAD covers its record. STAT_CBS, STAT_CB_FAIL
-and STAT_ITERS count the code blocks that a core decoded to the end, including
-those of a job that failed later. A code block cut short by an abort is not
-counted.
+Statistics counters are 32 bits, wrap, and clear on reset. Every job counts
+in STAT_JOBS whatever its status, flushed and aborted jobs included, and
+STAT_ERRORS counts the jobs whose status is not ok. A lookaside job is counted
+by the time CPL_HEAD covers its record, and an inline one by the time its
+TLAST beat is sent. STAT_CBS, STAT_CB_FAIL and STAT_ITERS count the code
+blocks that a core decoded to the end, including those of a job that failed
+later. A code block cut short by an abort is not counted.
 
 Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 n``.
 
