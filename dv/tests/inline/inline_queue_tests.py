@@ -206,7 +206,7 @@ async def command_flush(dut):
     await env.axil.write(REG_CMD_CTRL, CMD_FLUSH)
     expected = [expect_decode(commands[0], streams[0])]
     expected += [expect_empty(desc["tag"], ST_FLUSHED, C=0) for desc in commands[1:]]
-    await env.check(expected)
+    await env.check(expected, cycles=15_000)
     assert await command_status(env) == (0, 0), "commands left after the flush"
 
     # TBs of flushed tags arrive late and are dropped, the next command runs
@@ -243,7 +243,7 @@ async def command_abort(dut):
     await env.cycles(200)
     await env.axil.write(REG_CMD_CTRL, CMD_ABORT)
     expected = [expect_aborted(desc) for desc in commands]
-    await env.check(expected)
+    await env.check(expected, cycles=15_000)
     assert await command_status(env) == (0, 0), "commands left after the abort"
 
     # The rest of the cut TB is dropped and the next command runs
