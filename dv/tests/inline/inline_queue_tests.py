@@ -119,10 +119,11 @@ async def statistics_after_errors(dut):
     tag = 0x0700
     bad_harq = HARQ_BASE
     env.memory.error_ranges.append((bad_harq, bad_harq + 0x2000))
-    kinds = ["good", "good", "weak", "weak", "param", "early", "extra", "skip", "harq"]
+    kinds = [kind for kind in ("good", "good", "weak", "weak", "param", "early", "extra", "skip", "harq")
+             for _ in range(3)]
+    pick.shuffle(kinds)
 
-    for index in range(26):
-        kind = pick.choice(kinds)
+    for index, kind in enumerate(kinds):
         shape = dict(pick.choice(({"A": 200, "G": 1200, "bg2": 1}, {"A": 560, "G": 1800, "bg2": 1, "Qm": 4},
                                   {"A": 1000, "G": 2400, "Qm": 4})))
         desc = command(tag, shape.pop("A"), shape.pop("G"), max_iter=pick.randint(2, 8), **shape)
