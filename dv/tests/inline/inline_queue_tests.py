@@ -210,7 +210,7 @@ async def command_flush(dut):
     await env.check(expected, cycles=15_000)
     assert await command_status(env) == (0, 0), "commands left after the flush"
 
-    # TBs of flushed tags arrive late and are dropped, the next command runs
+    # Send the flushed tags' TBs late, to be dropped, and run the next command
     after = command(tag + 4, **SMALL)
     after_soft = transmit(after, rng)[1]
     await env.push(command_word(after))
@@ -247,7 +247,7 @@ async def command_abort(dut):
     await env.check(expected, cycles=15_000)
     assert await command_status(env) == (0, 0), "commands left after the abort"
 
-    # The rest of the cut TB is dropped and the next command runs
+    # Send the rest of the cut TB, to be dropped, and run the next command
     after = command(tag + 3, **SMALL)
     after_soft = transmit(after, rng)[1]
     await env.push(command_word(after))

@@ -158,7 +158,7 @@ class StatisticsCounters(QueueTest):
         memory = env.memory.model
         items = []
 
-        # Mixed jobs on two decode rings and one encode ring
+        # Post mixed jobs on two decode rings and one encode ring
         for number in range(18):
             ring = (0, 1)[number % 2]
             kind = self.rng.choice(("good", "good", "weak", "param", "harq-fetch", "harq-write", "output"))
@@ -195,7 +195,7 @@ class StatisticsCounters(QueueTest):
         await env.run_jobs(items)
         await env.settle(items)
 
-        # Expected counters from the model
+        # Count the expected statistics from the model
         for item in items:
             status = item.result["status"]
             expected = item.expected
@@ -210,7 +210,7 @@ class StatisticsCounters(QueueTest):
                 stats.job(status, blocks=stats.decoded(expected))
         await self.compare_statistics(stats, "after the mixed jobs")
 
-        # An abort with both cores busy, and a flush
+        # Abort a ring with both cores busy, then flush it
         await env.configure_ring(2, size_log2=4)
         aborted = [self.long_job(2, f"aborted{n}", allowed={ST_ABORTED: 0}) for n in range(3)]
         await env.run_jobs(aborted)

@@ -106,7 +106,7 @@ class FlushRing(QueueTest):
         assert await self.register(0, RING_TAIL) == ring.head & 0xFFFF, "TAIL short of HEAD after the flush"
         self.logger.info("flush of a stopped ring: %d records with status flushed", len(flushed))
 
-        # A flush written together with enable is ignored
+        # Write a flush together with enable, which ignores it
         await env.enable_ring(0)
         running = [self.short_job(0, f"running{n}") for n in range(3)]
         await env.run_jobs(running)
@@ -133,13 +133,13 @@ class FlushRing(QueueTest):
         assert status & STATE_MASK != 1, "the ring still runs after the flush"
         self.logger.info("running ring flushed: %d jobs ran, %d flushed", first_flushed, len(busy) - first_flushed)
 
-        # The ring runs normally again
+        # Run a job on the ring again
         await env.enable_ring(0)
         await self.run_and_wait([self.short_job(0, "good")])
 
 
 # Known issue: the flush also takes descriptors posted after its CTRL write, which the specification keeps
-# posted (case sent to the job queue owner). The test stays in and is expected to fail until it is fixed.
+# posted. The test stays in and is expected to fail until it is fixed.
 @pyuvm.test(expect_fail=True)
 class FlushPostRace(QueueTest):
     """Descriptors posted right behind a flush stay posted and run once the ring is enabled."""
@@ -185,7 +185,7 @@ class InterruptMasking(QueueTest):
         write = env.registers.write
         read = env.registers.read
 
-        # A masked ring sets its status bit but not the line
+        # Check that a masked ring sets its status bit but not the line
         await write(REG_IRQ_ENABLE, 0x0002)
         await self.run_and_wait([self.short_job(0, "masked")])
         await driver.consume(env.rings[0])
@@ -193,7 +193,7 @@ class InterruptMasking(QueueTest):
         assert await read(REG_IRQ_STATUS) & 0x1, "record of ring 0 did not set IRQ_STATUS"
         assert not self.dut.irq.value, "irq raised by a masked status bit"
 
-        # Enabling the bit raises the line, clearing it drops the line
+        # Enable the bit to raise the line, then clear it
         await write(REG_IRQ_ENABLE, 0x0003)
         await ClockCycles(self.clk, 4)
         assert self.dut.irq.value, "irq low with an enabled status bit set"
@@ -201,7 +201,7 @@ class InterruptMasking(QueueTest):
         await ClockCycles(self.clk, 4)
         assert not self.dut.irq.value and not await read(REG_IRQ_STATUS) & 0x1, "W1C did not clear ring 0"
 
-        # Masking a set bit drops the line and keeps the bit
+        # Mask a set bit, which drops the line and keeps the bit
         await self.run_and_wait([self.short_job(1, "unmasked")])
         await driver.consume(env.rings[1])
         await ClockCycles(self.clk, 20)
@@ -212,7 +212,7 @@ class InterruptMasking(QueueTest):
         assert await read(REG_IRQ_STATUS) & 0x2, "masking cleared the status bit"
         await write(REG_IRQ_STATUS, 0xFFFF)
 
-        # An error bit is masked on its own
+        # Mask an error bit on its own
         bad = await env.configure_ring(2)
         await write(REG_IRQ_ENABLE, 0x0007)
         env.memory.model.add_error(bad.desc_address(0), bad.desc_address(0) + 64, SLVERR, writes=False, count=1)
@@ -237,7 +237,7 @@ class InterruptMasking(QueueTest):
 
 
 # Known issue: a completion bit cannot be cleared while the ring's records are not yet consumed, so a W1C never
-# clears it (case sent to the register file owner). The test stays in and is expected to fail until it is fixed.
+# clears it. The test stays in and is expected to fail until it is fixed.
 @pyuvm.test(expect_fail=True)
 class InterruptClearRace(QueueTest):
     """A W1C clears a completion bit whose record is not yet consumed, and a W1C in the cycle a record sets its
@@ -307,7 +307,7 @@ class InterruptClearRace(QueueTest):
         if lost:
             env.scoreboard.fail(f"the record's interrupt was lost for W1C offsets {lost}")
 
-        # The sweep must cross the set: early clears leave the bit set, late ones clear it
+        # Check that the sweep crossed the set, because early clears leave the bit set and late ones clear it
         self.logger.info("W1C offsets that left the bit set: %s", kept)
         if not kept or len(kept) == len(sweep):
             env.scoreboard.fail(f"the W1C sweep did not cross the cycle of the set (bit kept at {kept})")
@@ -346,7 +346,7 @@ class CompletionRingFull(QueueTest):
         await env.settle(more)
         self.logger.info("ring resumed after its records were consumed")
 
-        # Twelve long jobs on one ring: TAIL never runs more than eight ahead of CPL_HEAD
+        # Keep TAIL within eight of CPL_HEAD with twelve long jobs on one ring
         items = [self.long_job(0, f"deep{n}", max_iter=2) for n in range(12)]
         await env.run_jobs(items)
         most = 0
