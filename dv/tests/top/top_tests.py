@@ -121,6 +121,11 @@ class RandomTraffic(TopTest):
             await task
         items = [item for items in batches.values() for item in items]
         await env.settle(items)
+
+        # Read the counters once CPL_HEAD covers every record, because a job counts only after its B response
+        for ring in env.rings.values():
+            while await env.registers.read(ring_register(ring.number, RING_CPL_HEAD)) & 0xFFFF != ring.head & 0xFFFF:
+                await ClockCycles(self.clk, 1)
         jobs = await env.registers.read(REG_STAT_JOBS)
         errors = await env.registers.read(REG_STAT_ERRORS)
         if (jobs, errors) != (len(items), 0):
