@@ -119,10 +119,11 @@ async def statistics_after_errors(dut):
     tag = 0x0700
     bad_harq = HARQ_BASE
     env.memory.error_ranges.append((bad_harq, bad_harq + 0x2000))
-    kinds = ["good", "good", "weak", "weak", "param", "early", "extra", "skip", "harq"]
+    kinds = [kind for kind in ("good", "good", "weak", "weak", "param", "early", "extra", "skip", "harq")
+             for _ in range(3)]
+    pick.shuffle(kinds)
 
-    for index in range(26):
-        kind = pick.choice(kinds)
+    for index, kind in enumerate(kinds):
         shape = dict(pick.choice(({"A": 200, "G": 1200, "bg2": 1}, {"A": 560, "G": 1800, "bg2": 1, "Qm": 4},
                                   {"A": 1000, "G": 2400, "Qm": 4})))
         desc = command(tag, shape.pop("A"), shape.pop("G"), max_iter=pick.randint(2, 8), **shape)
@@ -206,10 +207,10 @@ async def command_flush(dut):
     await env.axil.write(REG_CMD_CTRL, CMD_FLUSH)
     expected = [expect_decode(commands[0], streams[0])]
     expected += [expect_empty(desc["tag"], ST_FLUSHED, C=0) for desc in commands[1:]]
-    await env.check(expected)
+    await env.check(expected, cycles=15_000)
     assert await command_status(env) == (0, 0), "commands left after the flush"
 
-    # TBs of flushed tags arrive late and are dropped, the next command runs
+    # Send the flushed tags' TBs late, to be dropped, and run the next command
     after = command(tag + 4, **SMALL)
     after_soft = transmit(after, rng)[1]
     await env.push(command_word(after))
@@ -243,10 +244,10 @@ async def command_abort(dut):
     await env.cycles(200)
     await env.axil.write(REG_CMD_CTRL, CMD_ABORT)
     expected = [expect_aborted(desc) for desc in commands]
-    await env.check(expected)
+    await env.check(expected, cycles=15_000)
     assert await command_status(env) == (0, 0), "commands left after the abort"
 
-    # The rest of the cut TB is dropped and the next command runs
+    # Send the rest of the cut TB, to be dropped, and run the next command
     after = command(tag + 3, **SMALL)
     after_soft = transmit(after, rng)[1]
     await env.push(command_word(after))
