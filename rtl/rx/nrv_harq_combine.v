@@ -230,11 +230,14 @@ module nrv_harq_combine (
 
   generate
     for (lane = 0; lane < 64; lane = lane + 1) begin : g_lane
-      wire [LLR_W-1:0] held = fetch_reg ? m_harq_rd_data[lane*LLR_W+:LLR_W] : {LLR_W{1'b0}};
+      wire [LLR_W-1:0] fetched = m_harq_rd_data[lane*LLR_W+:LLR_W];
+      // Read a stored -128 as -127, as for soft bits. Setting bit 0 turns 0x80 into 0x81.
+      wire fetched_min = (fetched == {1'b1, {(LLR_W - 1) {1'b0}}});
+      wire [LLR_W-1:0] held = fetch_reg ? {fetched[LLR_W-1:1], fetched[0] | fetched_min} : {LLR_W{1'b0}};
       wire [SUM_W-1:0] sum = s_sbuf_data[lane*SUM_W+:SUM_W];
-      wire [  SUM_W:0] total = {sum[SUM_W-1], sum} + {{(SUM_W - LLR_W + 1) {held[LLR_W-1]}}, held};
-      wire             over = !total[SUM_W] && ($signed(total) > $signed(SUM_MAX));
-      wire             under = total[SUM_W] && ($signed(total) < $signed(SUM_MIN));
+      wire [SUM_W:0] total = {sum[SUM_W-1], sum} + {{(SUM_W - LLR_W + 1) {held[LLR_W-1]}}, held};
+      wire over = !total[SUM_W] && ($signed(total) > $signed(SUM_MAX));
+      wire under = total[SUM_W] && ($signed(total) < $signed(SUM_MIN));
       wire [LLR_W-1:0] clipped = over ? LLR_MAX : under ? -LLR_MAX : total[LLR_W-1:0];
       assign join_llr[lane*LLR_W+:LLR_W] = join_fill[lane] ? LLR_MAX :
                                            join_inside[lane] ? clipped : {LLR_W{1'b0}};

@@ -67,10 +67,9 @@ async def retransmission(dut):
     assert want["payload"] == tb, "process B did not recover its TB after three transmissions"
 
 
-# Known issue: after the fetch error, one position of the next command's HARQ buffer
-# differs by one from the model (position 408, seen 155, expected 156). The test stays
-# in and is expected to fail until the cause is fixed.
-@cocotb.test(expect_fail=True)
+# The buffer at HARQ_C keeps the memory model's random fill, so the fetch also meets
+# stored bytes of -128
+@cocotb.test()
 async def harq_fetch_error(dut):
     """An SLVERR on a HARQ fetch ends that command with a read error and the next one runs normally."""
     env = InlineEnv(dut, seed=32)

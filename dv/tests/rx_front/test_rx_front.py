@@ -184,6 +184,26 @@ async def harq_errors(dut):
 
 
 @cocotb.test()
+async def harq_stored_minus_128(dut):
+    """Fetched buffers that software wrote, with -128 in them, read as -127 before the add."""
+    env = await start(dut, 22, name="harq_stored_minus_128")
+    rng = np.random.default_rng(22)
+    # BG2, A = 560: Zc 60, Ncb 3000, F 24; three buffers with every byte value, one of them all -128
+    for job, base in enumerate((0x5000, 0x6000, 0x7000)):
+        stored = rng.integers(0, 256, 3000).astype(np.uint8)
+        stored[rng.integers(0, 3000, 300)] = 0x80
+        if job == 2:
+            stored[:] = 0x80
+        env.memory[base:base + 3000] = stored
+        env.expected_memory[base:base + 3000] = stored
+        env.undefined[base:base + 3000] = False
+        desc = descriptor(560, 1800 + 600 * job, 4, bg2=1, rv=2 * job % 4, new_data=0, harq_en=1)
+        dut._log.info("buffer %#x: %d stored bytes of -128", base, int((stored == 0x80).sum()))
+        await run_tbs(env, [(desc, soft_bits(rng, desc["G"]), {"job": job, "harq_base": base})])
+        env.check()
+
+
+@cocotb.test()
 async def abort_and_drop(dut):
     """Dropped commands and an abort of one ring while its code blocks wait."""
     env = await start(dut, 16, name="abort_and_drop")
