@@ -161,7 +161,8 @@ rd_valid          out    1             read data beat
 rd_ready          in     1
 rd_data           out    512           packed stream, first byte of the request in byte 0
 rd_last           out    1             last of ``ceil(len/64)`` beats
-rd_err            out    1             set on the last beat if any burst returned an error
+rd_resp           out    2             on the last beat, the response of the first failing beat
+                                       (2 SLVERR, 3 DECERR), zero on other beats and without error
 wr_req_valid      in     1             write request
 wr_req_ready      out    1
 wr_req_addr       in     64            byte address, any alignment
@@ -172,7 +173,8 @@ wr_data           in     512           packed stream, first byte in byte 0
 wr_last           in     1             last of ``ceil(len/64)`` beats
 wr_resp_valid     out    1             every burst of the request has its B response
 wr_resp_ready     in     1
-wr_resp_err       out    1             a burst returned SLVERR or DECERR
+wr_resp_code      out    2             response of the first burst that returned SLVERR or DECERR,
+                                       zero when none did
 ================  =====  ============  =========================================================
 
 A read error never shortens the stream. Bytes of an errored burst are
@@ -252,7 +254,7 @@ s_cmd_drop        1          consume the soft bits and produce nothing
 The command travels with the code block from rate recovery into the combiner.
 The combiner returns one status per command, in command order, after the
 write-back of that code block has its response (``m_status_valid``,
-``m_status_ready``, ``m_status_tag``, ``m_status_err``, ``m_status_phase``),
+``m_status_ready``, ``m_status_tag``, ``m_status_resp``, ``m_status_phase``),
 and streams the code block towards the dispatcher in the decoder-core load
 format, with ``m_load_params`` carrying ``s_cmd_cbp``. A dropped command
 returns its status and no load beats.
@@ -485,7 +487,8 @@ HARQ combiner
 with the matching beat of the fetched HARQ buffer, one beat a cycle. Each
 entry becomes ``sat(H + S)`` in -127..127, filler positions become +127 and
 positions at or above Ncb become zero. H is taken as zero when the code block
-has new data or HARQ off. The combined beat is pushed into a four-entry
+has new data or HARQ off, and a fetched byte of -128 is taken as -127 by
+setting its low bit before the add. The combined beat is pushed into a four-entry
 write-back FIFO when HARQ is on, and it also feeds the load stream. The load
 stream delays the combined beats by the 2Zc punctured positions with a
 two-beat shifter and adds zero beats up to ``ceil(68 Zc/64)`` (BG1) or
@@ -500,7 +503,8 @@ compare. The write-back request follows the fetch request.
 Each code block puts one entry into a four-entry status FIFO, and the entry of
 a code block with HARQ on leaves only together with its write response. A
 fetch error is reported with phase HARQ read and a write-back error with phase
-HARQ write. A fetch error does not stop the code block. Its data still goes
+HARQ write, each with its response code, and the fetch error is reported when
+a code block has both. A fetch error does not stop the code block. Its data still goes
 to the core and to the write-back. A header taken with the drop flag, or in
 the cycle of an abort of its ring, produces a status and no load beats. Once
 the header has been taken, the code block runs to its end even if its ring is
@@ -510,7 +514,7 @@ aborted.
 Memory              Size         Contents
 ==================  ===========  ============================================
 Write-back FIFO     4 x 513      combined beats and last flag
-Status FIFO         4 x 18       tag, fetch error, HARQ enable
+Status FIFO         4 x 19       tag, fetch response, HARQ enable
 ==================  ===========  ============================================
 
 DMA engine
@@ -527,15 +531,16 @@ A read burst is offered to the AR stage only when its beats fit into the free
 part of its client's 64-beat landing buffer, and that space is reserved when
 the burst is granted. Read data therefore always has room, RREADY stays high
 and a slow client cannot block another. A realigner shifts the landed beats
-so that the first requested byte is byte 0 of the first output beat. An error
-on any beat of a request is reported on its last output beat.
+so that the first requested byte is byte 0 of the first output beat. The
+response code of the first failing beat of a request is reported on its last
+output beat.
 
 A write channel shifts the client stream up by the start offset and adds the
 byte strobes of the first and last beat. A burst is offered to the AW stage
 only when all of its beats are in the 64-beat buffer, so W never waits for a
 client, and W beats follow AW order through the order FIFO. Each client has
 at most 8 requests open, and the B responses of a request's bursts are
-collected into one ``wr_resp`` whose error is the OR of theirs. BREADY stays
+collected into one ``wr_resp`` that carries the code of the first failing burst. BREADY stays
 high, because the open-request limit leaves room for the responses.
 
 ======================  ============  =======================================
@@ -821,6 +826,7 @@ Bits     Order entry
 9:2      marker status
 13:10    marker phase
 20:14    marker count of code blocks sent to the cores
+22:21    marker AXI response of the first DMA error
 =======  ====================================================================
 
 =========  ==================================================================

@@ -24,7 +24,7 @@ module nrv_reassembly_props (
     input wire [`NRV_RING_W-1:0] abort_ring
 );
 
-  localparam ORDER_W = 21;
+  localparam ORDER_W = 23;
   localparam INFO_W = 216;
   localparam ORDER_DEPTH = 4;
   localparam MAX_BLOCKS = 2;
@@ -62,8 +62,8 @@ module nrv_reassembly_props (
   wire block_push = job_open_reg && env_push && !env_marker && order_s_ready && (job_blocks_reg < MAX_BLOCKS) &&
                     core_room[env_core];
 
-  wire [ORDER_W-1:0] block_entry = {19'd0, env_core, 1'b0};
-  wire [ORDER_W-1:0] marker_entry = {5'd0, job_blocks_reg, 4'd0, 8'd0, 1'b0, 1'b1};
+  wire [ORDER_W-1:0] block_entry = {21'd0, env_core, 1'b0};
+  wire [ORDER_W-1:0] marker_entry = {7'd0, job_blocks_reg, 4'd0, 8'd0, 1'b0, 1'b1};
 
   // One-beat code blocks (K' of 40 bits) and three payload bytes
   reg [INFO_W-1:0] info_entry;
@@ -230,7 +230,7 @@ module nrv_reassembly_props (
       .m_out_wr_last      (wr_last),
       .s_out_wr_resp_valid(resp_valid_reg),
       .s_out_wr_resp_ready(resp_ready),
-      .s_out_wr_resp_err  (resp_err_reg),
+      .s_out_wr_resp_code ({resp_err_reg, 1'b0}),
       .m_cpl_valid        (cpl_valid),
       .m_cpl_ready        (cpl_ready),
       .m_cpl_record       (cpl_record)

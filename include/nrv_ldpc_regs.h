@@ -110,6 +110,10 @@
 #define NRV_PH_TB_RD            5u
 #define NRV_PH_OUT_WR           6u
 
+/* AXI responses reported in records and ERR_INFO */
+#define NRV_RESP_SLVERR         2u
+#define NRV_RESP_DECERR         3u
+
 /* Descriptor, 64 bytes, little-endian */
 struct nrv_desc {
     uint32_t word0;      /* tag, opcode and flags */
@@ -157,7 +161,7 @@ struct nrv_desc {
 /* Completion record, 64 bytes, little-endian */
 struct nrv_cpl {
     uint32_t word0;      /* tag, opcode, ring, status */
-    uint32_t word1;      /* tb_crc_ok, phase, C, fail_count */
+    uint32_t word1;      /* tb_crc_ok, resp, phase, C, fail_count */
     uint64_t fail_map;
     uint32_t word4;      /* iter_sum, iter_min, iter_max */
     uint32_t word5;      /* [15:0] descriptor index */
@@ -175,6 +179,8 @@ struct nrv_cpl {
 #define NRV_R0_STATUS_MASK      0xFF000000u
 
 #define NRV_R1_TB_CRC_OK        (1u << 0)
+#define NRV_R1_RESP_SHIFT       2
+#define NRV_R1_RESP_MASK        0x0000000Cu
 #define NRV_R1_PHASE_SHIFT      4
 #define NRV_R1_PHASE_MASK       0x000000F0u
 #define NRV_R1_C_SHIFT          8

@@ -26,6 +26,7 @@ SIDEBAND_FIELDS = {
     "tag": (15, 0),
     "status": (23, 16),
     "tb_crc_ok": (24, 24),
+    "resp": (27, 26),
     "phase": (31, 28),
     "C": (38, 32),
     "fail_count": (46, 40),

@@ -14,7 +14,7 @@ PH_HARQ_RD = 3
 # A bad command whose TB never comes may end either way, because a newer TB can reach it before its check
 ST_BAD_WITHOUT_TB = (ST_PARAM_ERR, ST_SEQ_ERR)
 
-CHECKED_FIELDS = ("tb_crc_ok", "phase", "C", "fail_count", "iter_min", "iter_max")
+CHECKED_FIELDS = ("tb_crc_ok", "resp", "phase", "C", "fail_count", "iter_min", "iter_max")
 
 
 def command(tag, A, G, **fields):

@@ -97,6 +97,7 @@
 `define NRV_R_RING 22:20
 `define NRV_R_STATUS 31:24
 `define NRV_R_TB_CRC_OK 32
+`define NRV_R_RESP 35:34
 `define NRV_R_PHASE 39:36
 `define NRV_R_C 46:40
 `define NRV_R_FAIL_COUNT 54:48

@@ -7,7 +7,7 @@ module nrv_dispatch #(
     parameter ORDER_ADDR_W = 4,
     parameter INFO_DEPTH   = 8,
     parameter INFO_ADDR_W  = 3,
-    parameter ORDER_W      = 21,
+    parameter ORDER_W      = 23,
     parameter INFO_W       = 216
 ) (
     input  wire                         clk,
@@ -27,7 +27,7 @@ module nrv_dispatch #(
     output wire [  `NRV_AXI_ADDR_W-1:0] m_soft_rd_req_addr,
     output wire [       `NRV_LEN_W-1:0] m_soft_rd_req_len,
     input  wire                         soft_rd_err_valid,
-    input  wire                         soft_rd_err,
+    input  wire [                  1:0] soft_rd_resp,
     // Commands into rate recovery
     output wire                         m_cmd_valid,
     input  wire                         m_cmd_ready,
@@ -46,7 +46,7 @@ module nrv_dispatch #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       `NRV_TAG_W-1:0] s_status_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                         s_status_err,
+    input  wire [                  1:0] s_status_resp,
     input  wire [                  3:0] s_status_phase,
     // Combiner load stream
     input  wire                         s_load_valid,
@@ -95,6 +95,7 @@ module nrv_dispatch #(
   localparam O_STATUS_LSB = 2;
   localparam O_PHASE_LSB = 10;
   localparam O_COUNT_LSB = 14;
+  localparam O_RESP_LSB = 21;
 
   // Job information fields
   localparam I_TAG_LSB = 0;
@@ -248,6 +249,7 @@ module nrv_dispatch #(
   reg tab_aborted_reg[0:TABLE_DEPTH-1];
   reg [7:0] tab_status_reg[0:TABLE_DEPTH-1];
   reg [3:0] tab_phase_reg[0:TABLE_DEPTH-1];
+  reg [1:0] tab_resp_reg[0:TABLE_DEPTH-1];
   reg [C_W-1:0] tab_issued_reg[0:TABLE_DEPTH-1];
   reg tab_issue_done_reg[0:TABLE_DEPTH-1];
   reg [C_W-1:0] tab_answered_reg[0:TABLE_DEPTH-1];
@@ -298,7 +300,7 @@ module nrv_dispatch #(
   // Tell a stream source that this job reads no soft bits
   assign soft_skip = start && !start_run;
 
-  assign tbp_m_ready  = start;
+  assign tbp_m_ready = start;
   assign hold_m_ready = start;
 
   wire read_take = m_soft_rd_req_valid && m_soft_rd_req_ready;
@@ -384,16 +386,16 @@ module nrv_dispatch #(
       // Load the next command
       if (cmd_take) cmd_valid_reg <= 1'b0;
       if (cmd_load) begin
-        cmd_valid_reg     <= 1'b1;
-        cmd_tbp_reg       <= iss_tbp_reg;
+        cmd_valid_reg <= 1'b1;
+        cmd_tbp_reg <= iss_tbp_reg;
         cmd_cbp_reg       <= iss_cbp_reg | ({{(`NRV_CBP_W - CB_W) {1'b0}}, iss_cb_reg} << (`NRV_CBP_W - `NRV_TAG_W));
-        cmd_e_reg         <= iss_e;
-        cmd_last_cb_reg   <= iss_last_cb;
+        cmd_e_reg <= iss_e;
+        cmd_last_cb_reg <= iss_last_cb;
         cmd_harq_addr_reg <= iss_harq_addr_reg;
-        cmd_new_data_reg  <= iss_new_data_reg;
-        cmd_harq_en_reg   <= iss_harq_en_reg;
-        cmd_drop_reg      <= iss_drop;
-        iss_cb_reg        <= iss_cb_reg + 1'b1;
+        cmd_new_data_reg <= iss_new_data_reg;
+        cmd_harq_en_reg <= iss_harq_en_reg;
+        cmd_drop_reg <= iss_drop;
+        iss_cb_reg <= iss_cb_reg + 1'b1;
         iss_harq_addr_reg <= iss_harq_addr_reg + iss_harq_stride_reg;
         if (iss_last_cb) iss_state_reg <= ISS_IDLE;
       end
@@ -473,6 +475,7 @@ module nrv_dispatch #(
   assign marker_entry[O_STATUS_LSB+:8] = head_aborted ? `NRV_ST_ABORTED : tab_status_reg[head_idx];
   assign marker_entry[O_PHASE_LSB+:4] = head_aborted ? `NRV_PH_NONE : tab_phase_reg[head_idx];
   assign marker_entry[O_COUNT_LSB+:C_W] = tab_loaded_reg[head_idx];
+  assign marker_entry[O_RESP_LSB+:2] = head_aborted ? 2'b00 : tab_resp_reg[head_idx];
 
   wire [ORDER_W-1:0] block_entry = {{(ORDER_W - 2) {1'b0}}, (route_pick == ROUTE_CORE1), 1'b0};
 
@@ -533,6 +536,7 @@ module nrv_dispatch #(
   wire status_take = s_status_valid && s_status_ready;
   wire [TABLE_ADDR_W-1:0] status_idx = s_status_tag[CB_W+:TABLE_ADDR_W];
   wire [7:0] status_code = (s_status_phase == `NRV_PH_HARQ_WR) ? `NRV_ST_DMA_WR_ERR : `NRV_ST_DMA_RD_ERR;
+  wire soft_rd_fail = soft_rd_err_valid && soft_rd_resp[1];
 
   assign s_status_ready = run_reg;
 
@@ -546,6 +550,7 @@ module nrv_dispatch #(
         tab_aborted_reg[slot]    <= 1'b0;
         tab_status_reg[slot]     <= `NRV_ST_OK;
         tab_phase_reg[slot]      <= `NRV_PH_NONE;
+        tab_resp_reg[slot]       <= 2'b00;
         tab_issued_reg[slot]     <= {C_W{1'b0}};
         tab_issue_done_reg[slot] <= 1'b0;
         tab_answered_reg[slot]   <= {C_W{1'b0}};
@@ -563,19 +568,21 @@ module nrv_dispatch #(
       // Soft-read end, with its error
       if (soft_rd_err_valid && rdq_m_valid) begin
         tab_read_wait_reg[rdq_idx] <= 1'b0;
-        if (soft_rd_err && (tab_status_reg[rdq_idx] == `NRV_ST_OK)) begin
+        if (soft_rd_resp[1] && (tab_status_reg[rdq_idx] == `NRV_ST_OK)) begin
           tab_status_reg[rdq_idx] <= `NRV_ST_DMA_RD_ERR;
           tab_phase_reg[rdq_idx]  <= `NRV_PH_SOFT_RD;
+          tab_resp_reg[rdq_idx]   <= soft_rd_resp;
         end
       end
 
       // Count the combiner status against its job and keep the first error
       if (status_take) begin
         tab_answered_reg[status_idx] <= tab_answered_reg[status_idx] + 1'b1;
-        if (s_status_err && (tab_status_reg[status_idx] == `NRV_ST_OK) &&
-            !(soft_rd_err_valid && soft_rd_err && (rdq_idx == status_idx))) begin
+        if (s_status_resp[1] && (tab_status_reg[status_idx] == `NRV_ST_OK) &&
+            !(soft_rd_fail && (rdq_idx == status_idx))) begin
           tab_status_reg[status_idx] <= status_code;
           tab_phase_reg[status_idx]  <= s_status_phase;
+          tab_resp_reg[status_idx]   <= s_status_resp;
         end
       end
 
@@ -599,6 +606,7 @@ module nrv_dispatch #(
         tab_aborted_reg[tail_idx]    <= start_abort && !param_err;
         tab_status_reg[tail_idx]     <= param_err ? `NRV_ST_PARAM_ERR : `NRV_ST_OK;
         tab_phase_reg[tail_idx]      <= `NRV_PH_NONE;
+        tab_resp_reg[tail_idx]       <= 2'b00;
         tab_issued_reg[tail_idx]     <= {C_W{1'b0}};
         tab_issue_done_reg[tail_idx] <= !start_run;
         tab_answered_reg[tail_idx]   <= {C_W{1'b0}};

@@ -30,7 +30,7 @@ module nrv_harq_combine (
     output wire                       m_harq_rd_ready,
     input  wire [`NRV_AXI_DATA_W-1:0] m_harq_rd_data,
     input  wire                       m_harq_rd_last,
-    input  wire                       m_harq_rd_err,
+    input  wire [                1:0] m_harq_rd_resp,
     output wire                       m_harq_wr_req_valid,
     input  wire                       m_harq_wr_req_ready,
     output wire [`NRV_AXI_ADDR_W-1:0] m_harq_wr_req_addr,
@@ -41,7 +41,7 @@ module nrv_harq_combine (
     output wire                       m_harq_wr_last,
     input  wire                       m_harq_wr_resp_valid,
     output wire                       m_harq_wr_resp_ready,
-    input  wire                       m_harq_wr_resp_err,
+    input  wire [                1:0] m_harq_wr_resp_code,
     output wire                       m_load_valid,
     input  wire                       m_load_ready,
     output wire [     `NRV_CBP_W-1:0] m_load_params,
@@ -51,7 +51,7 @@ module nrv_harq_combine (
     output wire                       m_status_valid,
     input  wire                       m_status_ready,
     output wire [     `NRV_TAG_W-1:0] m_status_tag,
-    output wire                       m_status_err,
+    output wire [                1:0] m_status_resp,
     output wire [                3:0] m_status_phase
 );
 
@@ -68,7 +68,7 @@ module nrv_harq_combine (
   localparam [1:0] ST_RUN = 2'd1;
   localparam [1:0] ST_FINISH = 2'd2;
 
-  localparam STATUS_W = TAG_W + 2;
+  localparam STATUS_W = TAG_W + 3;
   localparam STATUS_DEPTH = 4;
   localparam STATUS_AW = 2;
 
@@ -98,7 +98,7 @@ module nrv_harq_combine (
   reg [6:0] lead_shift_reg;
   reg fetch_pending_reg;
   reg write_pending_reg;
-  reg fetch_err_reg;
+  reg [1:0] fetch_resp_reg;
   reg [OUTSTANDING_W-1:0] outstanding_reg;
 
   wire status_push;
@@ -247,13 +247,13 @@ module nrv_harq_combine (
   always @(posedge clk) begin
     if (!rst_n) begin
       combined_valid_reg <= 1'b0;
-      fetch_err_reg <= 1'b0;
+      fetch_resp_reg <= 2'b00;
     end else begin
       if (join_fire) combined_valid_reg <= 1'b1;
       else if (combined_take) combined_valid_reg <= 1'b0;
-      if (header_start) fetch_err_reg <= 1'b0;
-      else if (m_harq_rd_valid && m_harq_rd_ready && m_harq_rd_last && m_harq_rd_err)
-        fetch_err_reg <= 1'b1;
+      if (header_start) fetch_resp_reg <= 2'b00;
+      else if (m_harq_rd_valid && m_harq_rd_ready && m_harq_rd_last)
+        fetch_resp_reg <= m_harq_rd_resp;
     end
   end
 
@@ -380,26 +380,28 @@ module nrv_harq_combine (
 
   // Status in command order
 
-  wire                status_valid;
+  wire status_valid;
   wire [STATUS_W-1:0] status_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ STATUS_AW:0] status_level;
+  wire [STATUS_AW:0] status_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                 out_valid_reg;
-  reg  [   TAG_W-1:0] out_tag_reg;
-  reg                 out_err_reg;
-  reg  [         3:0] out_phase_reg;
+  reg out_valid_reg;
+  reg [TAG_W-1:0] out_tag_reg;
+  reg [1:0] out_resp_reg;
+  reg [3:0] out_phase_reg;
 
-  wire                head_resp = status_head[TAG_W+1];
-  wire                head_fetch_err = status_head[TAG_W];
-  wire                out_free = !out_valid_reg || m_status_ready;
-  wire                status_pop = status_valid && out_free && (!head_resp || m_harq_wr_resp_valid);
+  wire head_resp = status_head[TAG_W+2];
+  wire [1:0] head_fetch_resp = status_head[TAG_W+:2];
+  wire head_fetch_err = head_fetch_resp[1];
+  wire head_write_err = head_resp && m_harq_wr_resp_code[1];
+  wire out_free = !out_valid_reg || m_status_ready;
+  wire status_pop = status_valid && out_free && (!head_resp || m_harq_wr_resp_valid);
 
   assign status_push = header_skip || ((state_reg == ST_FINISH) && status_fifo_ready);
   assign m_harq_wr_resp_ready = ports_on_reg && status_valid && head_resp && out_free;
 
-  wire [STATUS_W-1:0] status_entry = header_skip ? {2'b00, s_sbuf_cbp[`NRV_CBP_TAG]} :
-                                                {harq_en_reg, fetch_err_reg, cbp_reg[`NRV_CBP_TAG]};
+  wire [STATUS_W-1:0] status_entry = header_skip ? {3'b000, s_sbuf_cbp[`NRV_CBP_TAG]} :
+                                                {harq_en_reg, fetch_resp_reg, cbp_reg[`NRV_CBP_TAG]};
 
   nrv_fifo #(
       .WIDTH (STATUS_W),
@@ -426,15 +428,14 @@ module nrv_harq_combine (
     end
     if (status_pop) begin
       out_tag_reg <= status_head[TAG_W-1:0];
-      out_err_reg <= head_fetch_err || (head_resp && m_harq_wr_resp_err);
-      out_phase_reg <= head_fetch_err ? `NRV_PH_HARQ_RD :
-                       (head_resp && m_harq_wr_resp_err) ? `NRV_PH_HARQ_WR : `NRV_PH_NONE;
+      out_resp_reg <= head_fetch_err ? head_fetch_resp : head_write_err ? m_harq_wr_resp_code : 2'b00;
+      out_phase_reg <= head_fetch_err ? `NRV_PH_HARQ_RD : head_write_err ? `NRV_PH_HARQ_WR : `NRV_PH_NONE;
     end
   end
 
   assign m_status_valid = out_valid_reg;
   assign m_status_tag   = out_tag_reg;
-  assign m_status_err   = out_err_reg;
+  assign m_status_resp  = out_resp_reg;
   assign m_status_phase = out_phase_reg;
 
 endmodule

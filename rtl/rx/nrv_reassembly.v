@@ -3,7 +3,7 @@
 `include "nrv_defs.vh"
 
 module nrv_reassembly #(
-    parameter ORDER_W = 21,
+    parameter ORDER_W = 23,
     parameter INFO_W  = 216
 ) (
     input  wire                       clk,
@@ -42,7 +42,7 @@ module nrv_reassembly #(
     output wire                       m_out_wr_last,
     input  wire                       s_out_wr_resp_valid,
     output wire                       s_out_wr_resp_ready,
-    input  wire                       s_out_wr_resp_err,
+    input  wire [                1:0] s_out_wr_resp_code,
     // Completion records
     output wire                       m_cpl_valid,
     input  wire                       m_cpl_ready,
@@ -55,6 +55,7 @@ module nrv_reassembly #(
   localparam O_STATUS_LSB = 2;
   localparam O_PHASE_LSB = 10;
   localparam O_COUNT_LSB = 14;
+  localparam O_RESP_LSB = 21;
 
   // Job information fields
   localparam I_TAG_LSB = 0;
@@ -133,7 +134,7 @@ module nrv_reassembly #(
   assign s_hd1_ready = hd_ready && order_core;
 
   // Completion stage handshake
-  reg  cs_busy_reg;
+  reg cs_busy_reg;
   wire cs_free;
 
   wire job_begin = (rt_state_reg == RT_IDLE) && s_info_valid && s_order_valid && (order_marker || seg_job_ready);
@@ -149,6 +150,7 @@ module nrv_reassembly #(
   // Marker of the job in progress
   reg [7:0] rt_status_reg;
   reg [3:0] rt_phase_reg;
+  reg [1:0] rt_resp_reg;
   reg [C_W-1:0] rt_count_reg;
 
   // Output write request
@@ -211,6 +213,7 @@ module nrv_reassembly #(
       rt_decoded_reg     <= 1'b0;
       rt_status_reg      <= `NRV_ST_OK;
       rt_phase_reg       <= `NRV_PH_NONE;
+      rt_resp_reg        <= 2'b00;
       rt_count_reg       <= {C_W{1'b0}};
       pend_valid_reg     <= 1'b0;
       pend_cb_reg        <= 6'd0;
@@ -236,6 +239,7 @@ module nrv_reassembly #(
       if (empty_marker_take) begin
         rt_status_reg <= s_order_data[O_STATUS_LSB+:8];
         rt_phase_reg  <= s_order_data[O_PHASE_LSB+:4];
+        rt_resp_reg   <= s_order_data[O_RESP_LSB+:2];
         rt_count_reg  <= {C_W{1'b0}};
       end
 
@@ -272,6 +276,7 @@ module nrv_reassembly #(
         rt_state_reg  <= RT_CLOSE;
         rt_status_reg <= s_order_data[O_STATUS_LSB+:8];
         rt_phase_reg  <= s_order_data[O_PHASE_LSB+:4];
+        rt_resp_reg   <= s_order_data[O_RESP_LSB+:2];
         rt_count_reg  <= s_order_data[O_COUNT_LSB+:C_W];
       end
 
@@ -281,7 +286,7 @@ module nrv_reassembly #(
 
   // Complete the job after its write response
   reg cs_wait_resp_reg;
-  reg cs_wr_err_reg;
+  reg [1:0] cs_wr_resp_reg;
   reg cs_raised_reg;
   reg [15:0] cs_tag_reg;
   reg [3:0] cs_opcode_reg;
@@ -290,6 +295,7 @@ module nrv_reassembly #(
   reg [63:0] cs_cookie_reg;
   reg [7:0] cs_status_reg;
   reg [3:0] cs_phase_reg;
+  reg [1:0] cs_resp_reg;
   reg cs_tb_crc_ok_reg;
   reg [C_W-1:0] cs_c_reg;
   reg [C_W-1:0] cs_fail_count_reg;
@@ -319,7 +325,7 @@ module nrv_reassembly #(
     if (!rst_n) begin
       cs_busy_reg       <= 1'b0;
       cs_wait_resp_reg  <= 1'b0;
-      cs_wr_err_reg     <= 1'b0;
+      cs_wr_resp_reg    <= 2'b00;
       cs_raised_reg     <= 1'b0;
       cs_tag_reg        <= 16'd0;
       cs_opcode_reg     <= 4'd0;
@@ -328,6 +334,7 @@ module nrv_reassembly #(
       cs_cookie_reg     <= 64'd0;
       cs_status_reg     <= `NRV_ST_OK;
       cs_phase_reg      <= `NRV_PH_NONE;
+      cs_resp_reg       <= 2'b00;
       cs_tb_crc_ok_reg  <= 1'b0;
       cs_c_reg          <= {C_W{1'b0}};
       cs_fail_count_reg <= {C_W{1'b0}};
@@ -346,7 +353,7 @@ module nrv_reassembly #(
         cs_busy_reg       <= 1'b1;
         cs_raised_reg     <= 1'b0;
         cs_wait_resp_reg  <= close_ready && rt_write_reg;
-        cs_wr_err_reg     <= 1'b0;
+        cs_wr_resp_reg    <= 2'b00;
         cs_tag_reg        <= s_info_data[I_TAG_LSB+:16];
         cs_opcode_reg     <= s_info_data[I_OPCODE_LSB+:4];
         cs_ring_reg       <= s_info_data[I_RING_LSB+:RING_W];
@@ -361,11 +368,12 @@ module nrv_reassembly #(
         cs_iter_max_reg   <= close_ready ? rt_iter_max_reg : {ITER_W{1'b0}};
         cs_status_reg     <= close_ready ? rt_status_reg : s_order_data[O_STATUS_LSB+:8];
         cs_phase_reg      <= close_ready ? rt_phase_reg : s_order_data[O_PHASE_LSB+:4];
+        cs_resp_reg       <= close_ready ? rt_resp_reg : s_order_data[O_RESP_LSB+:2];
       end
 
       if (resp_take) begin
         cs_wait_resp_reg <= 1'b0;
-        cs_wr_err_reg    <= s_out_wr_resp_err;
+        cs_wr_resp_reg   <= s_out_wr_resp_code;
       end
 
       // Raise the record, with an abort still pending for the ring taking precedence
@@ -374,10 +382,12 @@ module nrv_reassembly #(
         if (raise_aborted) begin
           cs_status_reg    <= `NRV_ST_ABORTED;
           cs_phase_reg     <= `NRV_PH_NONE;
+          cs_resp_reg      <= 2'b00;
           cs_tb_crc_ok_reg <= 1'b0;
-        end else if (cs_wr_err_reg && (cs_status_reg == `NRV_ST_OK)) begin
+        end else if (cs_wr_resp_reg[1] && (cs_status_reg == `NRV_ST_OK)) begin
           cs_status_reg <= `NRV_ST_DMA_WR_ERR;
           cs_phase_reg  <= `NRV_PH_OUT_WR;
+          cs_resp_reg   <= cs_wr_resp_reg;
         end
       end
     end
@@ -416,6 +426,7 @@ module nrv_reassembly #(
     record[`NRV_R_RING] = cs_ring_reg;
     record[`NRV_R_STATUS] = cs_status_reg;
     record[`NRV_R_TB_CRC_OK] = cs_tb_crc_ok_reg;
+    record[`NRV_R_RESP] = cs_resp_reg;
     record[`NRV_R_PHASE] = cs_phase_reg;
     record[`NRV_R_C] = cs_c_reg;
     record[`NRV_R_FAIL_COUNT] = cs_fail_count_reg;

@@ -30,7 +30,7 @@ module nrv_rx_front #(
     output wire m_harq_rd_ready,
     input wire [`NRV_AXI_DATA_W-1:0] m_harq_rd_data,
     input wire m_harq_rd_last,
-    input wire m_harq_rd_err,
+    input wire [1:0] m_harq_rd_resp,
     output wire m_harq_wr_req_valid,
     input wire m_harq_wr_req_ready,
     output wire [`NRV_AXI_ADDR_W-1:0] m_harq_wr_req_addr,
@@ -41,7 +41,7 @@ module nrv_rx_front #(
     output wire m_harq_wr_last,
     input wire m_harq_wr_resp_valid,
     output wire m_harq_wr_resp_ready,
-    input wire m_harq_wr_resp_err,
+    input wire [1:0] m_harq_wr_resp_code,
     output wire m_load_valid,
     input wire m_load_ready,
     output wire [`NRV_CBP_W-1:0] m_load_params,
@@ -51,7 +51,7 @@ module nrv_rx_front #(
     output wire m_status_valid,
     input wire m_status_ready,
     output wire [`NRV_TAG_W-1:0] m_status_tag,
-    output wire m_status_err,
+    output wire [1:0] m_status_resp,
     output wire [3:0] m_status_phase
 );
 
@@ -125,7 +125,7 @@ module nrv_rx_front #(
       .m_harq_rd_ready(m_harq_rd_ready),
       .m_harq_rd_data(m_harq_rd_data),
       .m_harq_rd_last(m_harq_rd_last),
-      .m_harq_rd_err(m_harq_rd_err),
+      .m_harq_rd_resp(m_harq_rd_resp),
       .m_harq_wr_req_valid(m_harq_wr_req_valid),
       .m_harq_wr_req_ready(m_harq_wr_req_ready),
       .m_harq_wr_req_addr(m_harq_wr_req_addr),
@@ -136,7 +136,7 @@ module nrv_rx_front #(
       .m_harq_wr_last(m_harq_wr_last),
       .m_harq_wr_resp_valid(m_harq_wr_resp_valid),
       .m_harq_wr_resp_ready(m_harq_wr_resp_ready),
-      .m_harq_wr_resp_err(m_harq_wr_resp_err),
+      .m_harq_wr_resp_code(m_harq_wr_resp_code),
       .m_load_valid(m_load_valid),
       .m_load_ready(m_load_ready),
       .m_load_params(m_load_params),
@@ -146,7 +146,7 @@ module nrv_rx_front #(
       .m_status_valid(m_status_valid),
       .m_status_ready(m_status_ready),
       .m_status_tag(m_status_tag),
-      .m_status_err(m_status_err),
+      .m_status_resp(m_status_resp),
       .m_status_phase(m_status_phase)
   );
 

@@ -2,7 +2,9 @@
 
 `include "nrv_defs.vh"
 
-module nrv_dispatch_sva (
+module nrv_dispatch_sva #(
+    parameter ORDER_W = 23
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       m_soft_rd_req_valid,
@@ -23,7 +25,7 @@ module nrv_dispatch_sva (
     input logic                       m_load1_valid,
     input logic                       m_order_valid,
     input logic                       m_order_ready,
-    input logic [               20:0] m_order_data,
+    input logic [        ORDER_W-1:0] m_order_data,
     input logic                       m_info_valid,
     input logic                       m_info_ready,
     input logic                       marker_push,
@@ -62,7 +64,7 @@ module nrv_dispatch_sva (
   );
 
   nrv_hs_checker #(
-      .WIDTH(21)
+      .WIDTH(ORDER_W)
   ) u_order_hs (
       .clk  (clk),
       .rst_n(rst_n),
@@ -104,7 +106,9 @@ module nrv_dispatch_sva (
 
 endmodule
 
-bind nrv_dispatch nrv_dispatch_sva u_dispatch_sva (
+bind nrv_dispatch nrv_dispatch_sva #(
+    .ORDER_W(ORDER_W)
+) u_dispatch_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .m_soft_rd_req_valid(m_soft_rd_req_valid),

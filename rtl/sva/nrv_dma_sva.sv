@@ -16,12 +16,12 @@ module nrv_dma_sva #(
     input logic [      3:0] rd_ready,
     input logic [4*512-1:0] rd_data,
     input logic [      3:0] rd_last,
-    input logic [      3:0] rd_err,
+    input logic [      7:0] rd_resp,
     input logic [      3:0] wr_req_valid,
     input logic [      3:0] wr_req_ready,
     input logic [      3:0] wr_resp_valid,
     input logic [      3:0] wr_resp_ready,
-    input logic [      3:0] wr_resp_err,
+    input logic [      7:0] wr_resp_code,
     input logic [ ID_W-1:0] m_axi_awid,
     input logic [     63:0] m_axi_awaddr,
     input logic [      7:0] m_axi_awlen,
@@ -106,28 +106,34 @@ module nrv_dma_sva #(
   generate
     for (c = 0; c < 4; c = c + 1) begin : g_client
       nrv_hs_checker #(
-          .WIDTH(512 + 2)
+          .WIDTH(512 + 3)
       ) u_rd_hs (
           .clk  (clk),
           .rst_n(rst_n),
           .valid(rd_valid[c]),
           .ready(rd_ready[c]),
-          .data ({rd_data[c*512+:512], rd_last[c], rd_err[c]})
+          .data ({rd_data[c*512+:512], rd_last[c], rd_resp[c*2+:2]})
       );
 
       nrv_hs_checker #(
-          .WIDTH(1)
+          .WIDTH(2)
       ) u_resp_hs (
           .clk  (clk),
           .rst_n(rst_n),
           .valid(wr_resp_valid[c]),
           .ready(wr_resp_ready[c]),
-          .data (wr_resp_err[c])
+          .data (wr_resp_code[c*2+:2])
       );
 
-      // Errors only on the last beat
+      // Errors only on the last beat, and only SLVERR or DECERR
       a_err_on_last :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[c] && rd_err[c] |-> rd_last[c]);
+      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[c] && (rd_resp[c*2+:2] != 2'b00) |-> rd_last[c]);
+
+      a_rd_resp_code :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[c] |-> rd_resp[c*2+:2] != 2'b01);
+
+      a_wr_resp_code :
+      assert property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[c] |-> wr_resp_code[c*2+:2] != 2'b01);
 
       // One write response per request
       logic [7:0] pending_reg;
@@ -224,12 +230,12 @@ bind nrv_dma nrv_dma_sva #(
     .rd_ready     (rd_ready),
     .rd_data      (rd_data),
     .rd_last      (rd_last),
-    .rd_err       (rd_err),
+    .rd_resp      (rd_resp),
     .wr_req_valid (wr_req_valid),
     .wr_req_ready (wr_req_ready),
     .wr_resp_valid(wr_resp_valid),
     .wr_resp_ready(wr_resp_ready),
-    .wr_resp_err  (wr_resp_err),
+    .wr_resp_code (wr_resp_code),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awaddr (m_axi_awaddr),
     .m_axi_awlen  (m_axi_awlen),

@@ -34,7 +34,7 @@ module nrv_harq_combine_sva (
     input logic                       m_status_valid,
     input logic                       m_status_ready,
     input logic [     `NRV_TAG_W-1:0] m_status_tag,
-    input logic                       m_status_err,
+    input logic [                1:0] m_status_resp,
     input logic [                3:0] m_status_phase,
     input logic [                1:0] state_reg,
     input logic [                3:0] outstanding_reg,
@@ -92,13 +92,13 @@ module nrv_harq_combine_sva (
   );
 
   nrv_hs_checker #(
-      .WIDTH(`NRV_TAG_W + 5)
+      .WIDTH(`NRV_TAG_W + 6)
   ) u_status_hs (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(m_status_valid),
       .ready(m_status_ready),
-      .data ({m_status_tag, m_status_err, m_status_phase})
+      .data ({m_status_tag, m_status_resp, m_status_phase})
   );
 
   // No transfer while in reset or in the cycle it ends
@@ -173,7 +173,7 @@ bind nrv_harq_combine nrv_harq_combine_sva u_harq_combine_sva (
     .m_status_valid      (m_status_valid),
     .m_status_ready      (m_status_ready),
     .m_status_tag        (m_status_tag),
-    .m_status_err        (m_status_err),
+    .m_status_resp       (m_status_resp),
     .m_status_phase      (m_status_phase),
     .state_reg           (state_reg),
     .outstanding_reg     (outstanding_reg),

@@ -3,7 +3,7 @@
 `include "nrv_defs.vh"
 
 module nrv_reassembly_sva #(
-    parameter ORDER_W = 21
+    parameter ORDER_W = 23
 ) (
     input logic                       clk,
     input logic                       rst_n,

@@ -23,7 +23,7 @@ module nrv_dec_path #(
     output wire                       s_soft_ready,
     input  wire [`NRV_AXI_DATA_W-1:0] s_soft_data,
     input  wire                       s_soft_last,
-    input  wire                       s_soft_err,
+    input  wire [                1:0] s_soft_resp,
     output wire                       m_harq_rd_req_valid,
     input  wire                       m_harq_rd_req_ready,
     output wire [`NRV_AXI_ADDR_W-1:0] m_harq_rd_req_addr,
@@ -32,7 +32,7 @@ module nrv_dec_path #(
     output wire                       m_harq_rd_ready,
     input  wire [`NRV_AXI_DATA_W-1:0] m_harq_rd_data,
     input  wire                       m_harq_rd_last,
-    input  wire                       m_harq_rd_err,
+    input  wire [                1:0] m_harq_rd_resp,
     output wire                       m_harq_wr_req_valid,
     input  wire                       m_harq_wr_req_ready,
     output wire [`NRV_AXI_ADDR_W-1:0] m_harq_wr_req_addr,
@@ -43,7 +43,7 @@ module nrv_dec_path #(
     output wire                       m_harq_wr_last,
     input  wire                       m_harq_wr_resp_valid,
     output wire                       m_harq_wr_resp_ready,
-    input  wire                       m_harq_wr_resp_err,
+    input  wire [                1:0] m_harq_wr_resp_code,
     output wire                       m_out_wr_req_valid,
     input  wire                       m_out_wr_req_ready,
     output wire [`NRV_AXI_ADDR_W-1:0] m_out_wr_req_addr,
@@ -54,7 +54,7 @@ module nrv_dec_path #(
     output wire                       m_out_wr_last,
     input  wire                       m_out_wr_resp_valid,
     output wire                       m_out_wr_resp_ready,
-    input  wire                       m_out_wr_resp_err,
+    input  wire [                1:0] m_out_wr_resp_code,
     output wire                       m_cpl_valid,
     input  wire                       m_cpl_ready,
     output wire [     `NRV_CPL_W-1:0] m_cpl_record,
@@ -65,76 +65,76 @@ module nrv_dec_path #(
 
   localparam ADDR_W = `NRV_AXI_ADDR_W;
   localparam DATA_W = `NRV_AXI_DATA_W;
-  localparam ORDER_W = 21;
+  localparam ORDER_W = 23;
   localparam INFO_W = 216;
 
   // Decode command path
-  wire                     cmd_valid;
-  wire                     cmd_ready;
-  wire [   `NRV_TBP_W-1:0] cmd_tbp;
-  wire [   `NRV_CBP_W-1:0] cmd_cbp;
-  wire [     `NRV_E_W-1:0] cmd_e;
-  wire                     cmd_last_cb;
-  wire [       ADDR_W-1:0] cmd_harq_addr;
-  wire                     cmd_new_data;
-  wire                     cmd_harq_en;
-  wire                     cmd_drop;
-  wire                     status_valid;
-  wire                     status_ready;
-  wire [   `NRV_TAG_W-1:0] status_tag;
-  wire                     status_err;
-  wire [              3:0] status_phase;
-  wire                     load_valid;
-  wire                     load_ready;
-  wire [   `NRV_CBP_W-1:0] load_params;
-  wire [       DATA_W-1:0] load_llr;
-  wire [             63:0] load_filler;
-  wire                     load_last;
-  wire                     order_valid;
-  wire                     order_ready;
-  wire [      ORDER_W-1:0] order_data;
-  wire                     info_valid;
-  wire                     info_ready;
-  wire [       INFO_W-1:0] info_data;
-  wire                     job_taken_valid;
-  wire [              2:0] job_taken_ring;
-  wire                     pool_job_valid;
-  wire [              6:0] pool_job_seq;
-  wire [              2:0] pool_job_ring;
-  wire [  `NRV_ITER_W-1:0] pool_job_max_iter;
-  wire [  `NRV_ITER_W-1:0] pool_job_iter_cap;
-  wire                     pool_job_pool_en;
+  wire                          cmd_valid;
+  wire                          cmd_ready;
+  wire [        `NRV_TBP_W-1:0] cmd_tbp;
+  wire [        `NRV_CBP_W-1:0] cmd_cbp;
+  wire [          `NRV_E_W-1:0] cmd_e;
+  wire                          cmd_last_cb;
+  wire [            ADDR_W-1:0] cmd_harq_addr;
+  wire                          cmd_new_data;
+  wire                          cmd_harq_en;
+  wire                          cmd_drop;
+  wire                          status_valid;
+  wire                          status_ready;
+  wire [        `NRV_TAG_W-1:0] status_tag;
+  wire [                   1:0] status_resp;
+  wire [                   3:0] status_phase;
+  wire                          load_valid;
+  wire                          load_ready;
+  wire [        `NRV_CBP_W-1:0] load_params;
+  wire [            DATA_W-1:0] load_llr;
+  wire [                  63:0] load_filler;
+  wire                          load_last;
+  wire                          order_valid;
+  wire                          order_ready;
+  wire [           ORDER_W-1:0] order_data;
+  wire                          info_valid;
+  wire                          info_ready;
+  wire [            INFO_W-1:0] info_data;
+  wire                          job_taken_valid;
+  wire [                   2:0] job_taken_ring;
+  wire                          pool_job_valid;
+  wire [                   6:0] pool_job_seq;
+  wire [                   2:0] pool_job_ring;
+  wire [       `NRV_ITER_W-1:0] pool_job_max_iter;
+  wire [       `NRV_ITER_W-1:0] pool_job_iter_cap;
+  wire                          pool_job_pool_en;
 
   // Per-core signals
-  wire [              1:0] core_load_valid;
-  wire [              1:0] core_load_ready;
-  wire [ 2*`NRV_CBP_W-1:0] core_load_params;
-  wire [     2*DATA_W-1:0] core_load_llr;
-  wire [         2*64-1:0] core_load_filler;
-  wire [              1:0] core_load_last;
-  wire [              1:0] core_load_free;
-  wire [              1:0] pool_req_valid;
-  wire [              1:0] pool_req_ready;
-  wire [ 2*`NRV_TAG_W-1:0] pool_req_tag;
-  wire [2*`NRV_ITER_W-1:0] pool_req_iters;
-  wire [              1:0] pool_grant_valid;
-  wire [              1:0] pool_grant;
-  wire [              1:0] done_valid;
-  wire [ 2*`NRV_TAG_W-1:0] done_tag;
-  wire [2*`NRV_ITER_W-1:0] done_iters;
+  wire [                   1:0] core_load_valid;
+  wire [                   1:0] core_load_ready;
+  wire [      2*`NRV_CBP_W-1:0] core_load_params;
+  wire [          2*DATA_W-1:0] core_load_llr;
+  wire [              2*64-1:0] core_load_filler;
+  wire [                   1:0] core_load_last;
+  wire [                   1:0] core_load_free;
+  wire [                   1:0] pool_req_valid;
+  wire [                   1:0] pool_req_ready;
+  wire [      2*`NRV_TAG_W-1:0] pool_req_tag;
+  wire [     2*`NRV_ITER_W-1:0] pool_req_iters;
+  wire [                   1:0] pool_grant_valid;
+  wire [                   1:0] pool_grant;
+  wire [                   1:0] done_valid;
+  wire [      2*`NRV_TAG_W-1:0] done_tag;
+  wire [     2*`NRV_ITER_W-1:0] done_iters;
   // The converged flag reaches the statistics through the hard-decision result instead
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [              1:0] done_converged;
+  wire [                   1:0] done_converged;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [              1:0] hd_valid;
-  wire [              1:0] hd_ready;
-  wire [  2*`NRV_HD_W-1:0] hd_data;
-  wire [              1:0] hd_last;
-  wire [ 2*`NRV_CBR_W-1:0] hd_result;
+  wire [                   1:0] hd_valid;
+  wire [                   1:0] hd_ready;
+  wire [       2*`NRV_HD_W-1:0] hd_data;
+  wire [                   1:0] hd_last;
+  wire [      2*`NRV_CBR_W-1:0] hd_result;
 
   // Decode statistics from the hard-decision streams
-  wire                     stat_core1;
-  wire                     stat_cb_aborted;
+  wire                          stat_core1;
+  wire                          stat_cb_aborted;
 
   wire [`NRV_CBR_CONVERGED+1:0] stat_result;
 
@@ -165,7 +165,7 @@ module nrv_dec_path #(
       .m_soft_rd_req_addr (m_soft_rd_req_addr),
       .m_soft_rd_req_len  (m_soft_rd_req_len),
       .soft_rd_err_valid  (s_soft_valid && s_soft_ready && s_soft_last),
-      .soft_rd_err        (s_soft_err),
+      .soft_rd_resp       (s_soft_resp),
       .m_cmd_valid        (cmd_valid),
       .m_cmd_ready        (cmd_ready),
       .m_cmd_tbp          (cmd_tbp),
@@ -179,7 +179,7 @@ module nrv_dec_path #(
       .s_status_valid     (status_valid),
       .s_status_ready     (status_ready),
       .s_status_tag       (status_tag),
-      .s_status_err       (status_err),
+      .s_status_resp      (status_resp),
       .s_status_phase     (status_phase),
       .s_load_valid       (load_valid),
       .s_load_ready       (load_ready),
@@ -246,7 +246,7 @@ module nrv_dec_path #(
       .m_harq_rd_ready     (m_harq_rd_ready),
       .m_harq_rd_data      (m_harq_rd_data),
       .m_harq_rd_last      (m_harq_rd_last),
-      .m_harq_rd_err       (m_harq_rd_err),
+      .m_harq_rd_resp      (m_harq_rd_resp),
       .m_harq_wr_req_valid (m_harq_wr_req_valid),
       .m_harq_wr_req_ready (m_harq_wr_req_ready),
       .m_harq_wr_req_addr  (m_harq_wr_req_addr),
@@ -257,7 +257,7 @@ module nrv_dec_path #(
       .m_harq_wr_last      (m_harq_wr_last),
       .m_harq_wr_resp_valid(m_harq_wr_resp_valid),
       .m_harq_wr_resp_ready(m_harq_wr_resp_ready),
-      .m_harq_wr_resp_err  (m_harq_wr_resp_err),
+      .m_harq_wr_resp_code (m_harq_wr_resp_code),
       .m_load_valid        (load_valid),
       .m_load_ready        (load_ready),
       .m_load_params       (load_params),
@@ -267,7 +267,7 @@ module nrv_dec_path #(
       .m_status_valid      (status_valid),
       .m_status_ready      (status_ready),
       .m_status_tag        (status_tag),
-      .m_status_err        (status_err),
+      .m_status_resp       (status_resp),
       .m_status_phase      (status_phase)
   );
 
@@ -377,7 +377,7 @@ module nrv_dec_path #(
       .m_out_wr_last      (m_out_wr_last),
       .s_out_wr_resp_valid(m_out_wr_resp_valid),
       .s_out_wr_resp_ready(m_out_wr_resp_ready),
-      .s_out_wr_resp_err  (m_out_wr_resp_err),
+      .s_out_wr_resp_code (m_out_wr_resp_code),
       .m_cpl_valid        (m_cpl_valid),
       .m_cpl_ready        (m_cpl_ready),
       .m_cpl_record       (m_cpl_record)

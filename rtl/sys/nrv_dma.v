@@ -22,7 +22,7 @@ module nrv_dma #(
     input  wire [   3:0] rd_ready,
     output wire [2047:0] rd_data,
     output wire [   3:0] rd_last,
-    output wire [   3:0] rd_err,
+    output wire [   7:0] rd_resp,
 
     // Write clients
     input  wire [   3:0] wr_req_valid,
@@ -35,7 +35,7 @@ module nrv_dma #(
     input  wire [   3:0] wr_last,
     output wire [   3:0] wr_resp_valid,
     input  wire [   3:0] wr_resp_ready,
-    output wire [   3:0] wr_resp_err,
+    output wire [   7:0] wr_resp_code,
 
     // AXI4 manager
     output wire [  `NRV_AXI_ID_W-1:0] m_axi_awid,
@@ -53,10 +53,7 @@ module nrv_dma #(
     output wire                       m_axi_wvalid,
     input  wire                       m_axi_wready,
     input  wire [  `NRV_AXI_ID_W-1:0] m_axi_bid,
-    // Bit 1 alone tells SLVERR and DECERR from OKAY and EXOKAY
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                1:0] m_axi_bresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       m_axi_bvalid,
     output wire                       m_axi_bready,
     output wire [  `NRV_AXI_ID_W-1:0] m_axi_arid,
@@ -70,9 +67,7 @@ module nrv_dma #(
     input  wire                       m_axi_arready,
     input  wire [  `NRV_AXI_ID_W-1:0] m_axi_rid,
     input  wire [`NRV_AXI_DATA_W-1:0] m_axi_rdata,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                1:0] m_axi_rresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       m_axi_rlast,
     input  wire                       m_axi_rvalid,
     output wire                       m_axi_rready
@@ -142,14 +137,14 @@ module nrv_dma #(
           .rd_ready   (rd_ready[c]),
           .rd_data    (rd_data[c*DATA_W+:DATA_W]),
           .rd_last    (rd_last[c]),
-          .rd_err     (rd_err[c]),
+          .rd_resp    (rd_resp[c*2+:2]),
           .burst_valid(rd_burst_valid[c]),
           .burst_addr (rd_burst_addr[c*64+:64]),
           .burst_len  (rd_burst_len[c*LEN_W+:LEN_W]),
           .burst_grant(rd_burst_grant[c]),
           .land_valid (land_valid[c]),
           .land_data  (m_axi_rdata),
-          .land_err   (m_axi_rresp[1])
+          .land_resp  (m_axi_rresp)
       );
     end
   endgenerate
@@ -242,7 +237,7 @@ module nrv_dma #(
           .wr_last      (wr_last[c]),
           .wr_resp_valid(wr_resp_valid[c]),
           .wr_resp_ready(wr_resp_ready[c]),
-          .wr_resp_err  (wr_resp_err[c]),
+          .wr_resp_code (wr_resp_code[c*2+:2]),
           .burst_valid  (wr_burst_valid[c]),
           .burst_addr   (wr_burst_addr[c*64+:64]),
           .burst_len    (wr_burst_len[c*LEN_W+:LEN_W]),
@@ -252,7 +247,7 @@ module nrv_dma #(
           .beat_data    (beat_data[c*DATA_W+:DATA_W]),
           .beat_strb    (beat_strb[c*64+:64]),
           .b_valid      (b_valid[c]),
-          .b_err        (m_axi_bresp[1])
+          .b_resp       (m_axi_bresp)
       );
     end
   endgenerate

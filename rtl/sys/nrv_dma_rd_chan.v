@@ -17,14 +17,14 @@ module nrv_dma_rd_chan #(
     input  wire             rd_ready,
     output wire [    511:0] rd_data,
     output wire             rd_last,
-    output wire             rd_err,
+    output wire [      1:0] rd_resp,
     output wire             burst_valid,
     output wire [     63:0] burst_addr,
     output wire [BURST_W:0] burst_len,
     input  wire             burst_grant,
     input  wire             land_valid,
     input  wire [    511:0] land_data,
-    input  wire             land_err
+    input  wire [      1:0] land_resp
 );
 
   // Unused FIFO levels and flags are left open
@@ -87,10 +87,10 @@ module nrv_dma_rd_chan #(
   // Landing buffer
   wire              head_valid;
   wire [DATA_W-1:0] head_data;
-  wire              head_err;
+  wire [       1:0] head_resp;
 
   nrv_fifo_ram #(
-      .WIDTH (DATA_W + 1),
+      .WIDTH (DATA_W + 2),
       .DEPTH (LAND_DEPTH),
       .ADDR_W(LAND_AW)
   ) u_land (
@@ -98,10 +98,10 @@ module nrv_dma_rd_chan #(
       .rst_n    (rst_n),
       .s_valid  (land_valid),
       .s_ready  (),
-      .s_data   ({land_err, land_data}),
+      .s_data   ({land_resp, land_data}),
       .m_valid  (head_valid),
       .m_ready  (land_pop),
-      .m_data   ({head_err, head_data}),
+      .m_data   ({head_resp, head_data}),
       .ram_level()
   );
 
@@ -134,10 +134,11 @@ module nrv_dma_rd_chan #(
   reg                 aligned_done_reg;
   reg  [  DATA_W-1:0] prev_reg;
   reg                 err_reg;
+  reg                 decerr_reg;
   reg                 out_valid_reg;
   reg  [  DATA_W-1:0] out_data_reg;
   reg                 out_last_reg;
-  reg                 out_err_reg;
+  reg  [         1:0] out_resp_reg;
 
   wire                out_free = !out_valid_reg || rd_ready;
   wire                prime = cmd_valid && (cmd_offset != 6'd0) && (aligned_cnt_reg == 27'd0);
@@ -151,6 +152,10 @@ module nrv_dma_rd_chan #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  DATA_W-1:0] out_data = (cmd_offset == 6'd0) ? head_data : joined[DATA_W-1:0];
 
+  // Keep SLVERR and DECERR, and report OKAY and EXOKAY as zero
+  wire [         1:0] head_error = head_resp[1] ? head_resp : 2'b00;
+  wire [         1:0] first_error = err_reg ? {1'b1, decerr_reg} : take ? head_error : 2'b00;
+
   assign land_pop = take;
   assign cmd_pop  = produce && out_last;
 
@@ -160,15 +165,20 @@ module nrv_dma_rd_chan #(
       out_cnt_reg      <= 26'd0;
       aligned_done_reg <= 1'b0;
       err_reg          <= 1'b0;
+      decerr_reg       <= 1'b0;
     end else if (cmd_pop) begin
       aligned_cnt_reg  <= 27'd0;
       out_cnt_reg      <= 26'd0;
       aligned_done_reg <= 1'b0;
       err_reg          <= 1'b0;
+      decerr_reg       <= 1'b0;
     end else begin
       if (take) begin
         aligned_cnt_reg <= aligned_cnt_reg + 27'd1;
-        err_reg         <= err_reg || head_err;
+        if (!err_reg) begin
+          err_reg    <= head_error[1];
+          decerr_reg <= head_error[0];
+        end
         if (aligned_cnt_reg == cmd_aligned_m1) aligned_done_reg <= 1'b1;
       end
       if (produce) out_cnt_reg <= out_cnt_reg + 26'd1;
@@ -184,11 +194,11 @@ module nrv_dma_rd_chan #(
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
       out_last_reg  <= 1'b0;
-      out_err_reg   <= 1'b0;
+      out_resp_reg  <= 2'b00;
     end else if (out_free) begin
       out_valid_reg <= produce;
       out_last_reg  <= out_last;
-      out_err_reg   <= out_last && (err_reg || (take && head_err));
+      out_resp_reg  <= out_last ? first_error : 2'b00;
     end
   end
 
@@ -199,6 +209,6 @@ module nrv_dma_rd_chan #(
   assign rd_valid = out_valid_reg;
   assign rd_data  = out_data_reg;
   assign rd_last  = out_last_reg;
-  assign rd_err   = out_err_reg;
+  assign rd_resp  = out_resp_reg;
 
 endmodule

@@ -24,7 +24,7 @@ module nrv_dma_wr_chan #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire             wr_resp_valid,
     input  wire             wr_resp_ready,
-    output wire             wr_resp_err,
+    output wire [      1:0] wr_resp_code,
     output wire             burst_valid,
     output wire [     63:0] burst_addr,
     output wire [BURST_W:0] burst_len,
@@ -34,7 +34,7 @@ module nrv_dma_wr_chan #(
     output wire [    511:0] beat_data,
     output wire [     63:0] beat_strb,
     input  wire             b_valid,
-    input  wire             b_err
+    input  wire [      1:0] b_resp
 );
 
   localparam RESP_DEPTH = 8;
@@ -202,9 +202,9 @@ module nrv_dma_wr_chan #(
       .level  ()
   );
 
-  // Collect burst responses into one per request
-  reg  err_acc_reg;
-  wire resp_err = err_acc_reg || b_err;
+  // Collect burst responses into one per request, keeping the first error
+  reg [1:0] error_acc_reg;
+  wire [1:0] resp_code = error_acc_reg[1] ? error_acc_reg : b_resp[1] ? b_resp : 2'b00;
   wire resp_push = b_valid && flag_valid && flag_last;
   // Room is guaranteed by the open request limit and checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -213,12 +213,12 @@ module nrv_dma_wr_chan #(
   wire resp_valid;
 
   always @(posedge clk) begin
-    if (!rst_n) err_acc_reg <= 1'b0;
-    else if (b_valid) err_acc_reg <= flag_last ? 1'b0 : resp_err;
+    if (!rst_n) error_acc_reg <= 2'b00;
+    else if (b_valid) error_acc_reg <= flag_last ? 2'b00 : resp_code;
   end
 
   nrv_fifo #(
-      .WIDTH (1),
+      .WIDTH (2),
       .DEPTH (RESP_DEPTH),
       .ADDR_W(RESP_AW)
   ) u_resp (
@@ -226,10 +226,10 @@ module nrv_dma_wr_chan #(
       .rst_n  (rst_n),
       .s_valid(resp_push),
       .s_ready(resp_space),
-      .s_data (resp_err),
+      .s_data (resp_code),
       .m_valid(resp_valid),
       .m_ready(wr_resp_ready && run),
-      .m_data (wr_resp_err),
+      .m_data (wr_resp_code),
       .level  ()
   );
 

@@ -51,18 +51,18 @@ module nrv_inline_out (
   localparam ST_SEQ = 3'd7;
 
   // Command order and length errors
-  wire               seq_valid;
-  wire               seq_ready;
-  wire               seq_error;
-  wire               seq_payload;
-  wire [  TAG_W-1:0] seq_tag;
-  wire               len_valid;
-  wire               len_ready;
-  wire [  TAG_W-1:0] len_tag;
+  wire             seq_valid;
+  wire             seq_ready;
+  wire             seq_error;
+  wire             seq_payload;
+  wire [TAG_W-1:0] seq_tag;
+  wire             len_valid;
+  wire             len_ready;
+  wire [TAG_W-1:0] len_tag;
   // FIFO levels are not needed: the sender only pushes while not full
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        4:0] seq_level;
-  wire [        2:0] len_level;
+  wire [      4:0] seq_level;
+  wire [      2:0] len_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nrv_fifo #(
@@ -97,22 +97,22 @@ module nrv_inline_out (
       .level  (len_level)
   );
 
-  reg  [        2:0] state_reg;
-  reg  [  LEN_W-1:0] bytes_left_reg;
-  reg  [`NRV_AXI_DATA_W-1:0] beat_reg;
-  reg                half_reg;
+  reg [2:0] state_reg;
+  reg [LEN_W-1:0] bytes_left_reg;
+  reg [`NRV_AXI_DATA_W-1:0] beat_reg;
+  reg half_reg;
 
   // Bytes in the half being sent
-  wire               last_half = (bytes_left_reg <= 32);
-  wire [        5:0] half_bytes = last_half ? bytes_left_reg[5:0] : 6'd32;
-  wire [HALF_W-1:0]  half_data = half_reg ? beat_reg[HALF_W+:HALF_W] : beat_reg[0+:HALF_W];
-  wire [       31:0] half_keep = ~(32'hFFFF_FFFF << half_bytes);
+  wire last_half = (bytes_left_reg <= 32);
+  wire [5:0] half_bytes = last_half ? bytes_left_reg[5:0] : 6'd32;
+  wire [HALF_W-1:0] half_data = half_reg ? beat_reg[HALF_W+:HALF_W] : beat_reg[0+:HALF_W];
+  wire [31:0] half_keep = ~(32'hFFFF_FFFF << half_bytes);
 
   // Status sideband from the record
-  wire [        7:0] record_status = s_cpl_record[`NRV_R_STATUS];
-  wire               len_hit = len_valid && (len_tag == s_cpl_record[`NRV_R_TAG]);
-  wire [        7:0] status = (len_hit && (record_status == `NRV_ST_OK)) ? `NRV_ST_LEN_ERR : record_status;
-  wire [       63:0] record_user = {
+  wire [7:0] record_status = s_cpl_record[`NRV_R_STATUS];
+  wire len_hit = len_valid && (len_tag == s_cpl_record[`NRV_R_TAG]);
+  wire [7:0] status = (len_hit && (record_status == `NRV_ST_OK)) ? `NRV_ST_LEN_ERR : record_status;
+  wire [63:0] record_user = {
     s_cpl_record[`NRV_R_ITER_MAX],
     s_cpl_record[`NRV_R_ITER_MIN],
     1'b0,
@@ -120,18 +120,19 @@ module nrv_inline_out (
     1'b0,
     s_cpl_record[`NRV_R_C],
     s_cpl_record[`NRV_R_PHASE],
-    3'b000,
+    s_cpl_record[`NRV_R_RESP],
+    1'b0,
     s_cpl_record[`NRV_R_TB_CRC_OK],
     status,
     s_cpl_record[`NRV_R_TAG]
   };
-  wire [       63:0] seq_user = {40'd0, `NRV_ST_SEQ_ERR, seq_tag};
+  wire [63:0] seq_user = {40'd0, `NRV_ST_SEQ_ERR, seq_tag};
 
   // Output beat
-  wire               send_half = (state_reg == ST_HALF) && !last_half;
-  wire               send_final = (state_reg == ST_FINAL) && s_cpl_valid;
-  wire               send_empty = (state_reg == ST_EMPTY) && s_cpl_valid;
-  wire               send_seq = (state_reg == ST_SEQ);
+  wire send_half = (state_reg == ST_HALF) && !last_half;
+  wire send_final = (state_reg == ST_FINAL) && s_cpl_valid;
+  wire send_empty = (state_reg == ST_EMPTY) && s_cpl_valid;
+  wire send_seq = (state_reg == ST_SEQ);
 
   assign m_axis_tvalid = send_half || send_final || send_empty || send_seq;
   assign m_axis_tdata  = (send_half || send_final) ? half_data : {HALF_W{1'b0}};

@@ -49,7 +49,7 @@ module nrv_job_queue #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire         s_desc_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire         s_desc_err,
+    input  wire [  1:0] s_desc_resp,
 
     // Completion record write, DMA write client 3
     output wire         m_rec_req_valid,
@@ -62,7 +62,7 @@ module nrv_job_queue #(
     output wire         m_rec_last,
     input  wire         s_rec_resp_valid,
     output wire         s_rec_resp_ready,
-    input  wire         s_rec_resp_err,
+    input  wire [  1:0] s_rec_resp_code,
 
     // Decode path
     output wire                   m_dec_job_valid,
@@ -99,7 +99,6 @@ module nrv_job_queue #(
   localparam [3:0] CAUSE_NONE = 4'd0;
   localparam [3:0] CAUSE_FETCH = 4'd1;
   localparam [3:0] CAUSE_CPL = 4'd2;
-  localparam [1:0] RESP_SLVERR = 2'b10;
   localparam KIND_JOB = 1'b0;
   localparam KIND_FLUSH = 1'b1;
   localparam JOB_W = `NRV_DESC_W + 3 + 16;
@@ -277,8 +276,8 @@ module nrv_job_queue #(
   wire        ret_live = (info_kind == KIND_JOB) ?
                          (state_reg[info_ring] == ST_RUNNING) && !aborting_reg[info_ring] :
                          flushing_reg[info_ring] && (state_reg[info_ring] != ST_RUNNING);
-  wire ret_take = ret && !s_desc_err && ret_live;
-  wire ret_error = ret && s_desc_err;
+  wire ret_take = ret && !s_desc_resp[1] && ret_live;
+  wire ret_error = ret && s_desc_resp[1];
   wire ret_job = ret_take && (info_kind == KIND_JOB);
   wire ret_flush = ret_take && (info_kind == KIND_FLUSH);
   wire [15:0] ret_index = tail_reg[info_ring];
@@ -577,8 +576,8 @@ module nrv_job_queue #(
   assign s_rec_resp_ready = run_reg && resp_valid;
 
   wire              resp_stale = (stale_reg[resp_ring] != 5'd0);
-  wire              resp_ack = resp_take && !resp_stale && !s_rec_resp_err;
-  wire              resp_fail = resp_take && !resp_stale && s_rec_resp_err;
+  wire              resp_ack = resp_take && !resp_stale && !s_rec_resp_code[1];
+  wire              resp_fail = resp_take && !resp_stale && s_rec_resp_code[1];
   wire [REC_AW-1:0] resp_ack_slot = ack_ptr_reg[resp_ring][REC_AW-1:0];
 
   // Ring state updates
@@ -652,7 +651,7 @@ module nrv_job_queue #(
           state_reg[r]    <= ST_ERROR;
           cause_reg[r]    <= CAUSE_FETCH;
           err_slot_reg[r] <= tail_reg[r];
-          err_info_reg[r] <= RESP_SLVERR;
+          err_info_reg[r] <= s_desc_resp;
           flushing_reg[r] <= 1'b0;
           irq_err_set[r]  <= 1'b1;
         end
@@ -681,7 +680,7 @@ module nrv_job_queue #(
           state_reg[r] <= ST_ERROR;
           cause_reg[r] <= CAUSE_CPL;
           err_slot_reg[r] <= cpl_head_reg[r];
-          err_info_reg[r] <= RESP_SLVERR;
+          err_info_reg[r] <= s_rec_resp_code;
           flushing_reg[r] <= 1'b0;
           cpl_hold_reg[r] <= 1'b1;
           irq_err_set[r] <= 1'b1;

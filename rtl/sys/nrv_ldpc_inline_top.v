@@ -92,120 +92,120 @@ module nrv_ldpc_inline_top #(
   end
 
   // Ring registers have no job queue behind them in this variant
-  wire [         8*64-1:0] ring_desc_base_unused;
-  wire [          8*4-1:0] ring_size_unused;
-  wire [         8*16-1:0] ring_head_unused;
-  wire [         8*64-1:0] ring_cpl_base_unused;
-  wire [         8*16-1:0] ring_cpl_tail_unused;
-  wire [              7:0] ring_enable_unused;
-  wire [              7:0] ring_type_unused;
-  wire [          8*3-1:0] ring_prio_unused;
-  wire [              7:0] ring_ctrl_write_unused;
-  wire [              7:0] ring_abort_unused;
-  wire [              7:0] ring_flush_unused;
+  wire [    8*64-1:0] ring_desc_base_unused;
+  wire [     8*4-1:0] ring_size_unused;
+  wire [    8*16-1:0] ring_head_unused;
+  wire [    8*64-1:0] ring_cpl_base_unused;
+  wire [    8*16-1:0] ring_cpl_tail_unused;
+  wire [         7:0] ring_enable_unused;
+  wire [         7:0] ring_type_unused;
+  wire [     8*3-1:0] ring_prio_unused;
+  wire [         7:0] ring_ctrl_write_unused;
+  wire [         7:0] ring_abort_unused;
+  wire [         7:0] ring_flush_unused;
 
   // DMA client vectors
-  wire [              3:0] rd_req_valid;
-  wire [              3:0] rd_req_ready;
-  wire [     4*ADDR_W-1:0] rd_req_addr;
-  wire [      4*LEN_W-1:0] rd_req_len;
-  wire [              3:0] rd_valid;
-  wire [              3:0] rd_ready;
-  // Only the HARQ read client returns data in this variant
+  wire [         3:0] rd_req_valid;
+  wire [         3:0] rd_req_ready;
+  wire [4*ADDR_W-1:0] rd_req_addr;
+  wire [ 4*LEN_W-1:0] rd_req_len;
+  wire [         3:0] rd_valid;
+  wire [         3:0] rd_ready;
+  // Only the HARQ clients return data and responses in this variant
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     4*DATA_W-1:0] rd_data;
+  wire [4*DATA_W-1:0] rd_data;
+  wire [     4*2-1:0] rd_resp;
+  wire [     4*2-1:0] wr_resp_code;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [              3:0] rd_last;
-  wire [              3:0] rd_err;
-  wire [              3:0] wr_req_valid;
-  wire [              3:0] wr_req_ready;
-  wire [     4*ADDR_W-1:0] wr_req_addr;
-  wire [      4*LEN_W-1:0] wr_req_len;
-  wire [              3:0] wr_valid;
-  wire [              3:0] wr_ready;
-  wire [     4*DATA_W-1:0] wr_data;
-  wire [              3:0] wr_last;
-  wire [              3:0] wr_resp_valid;
-  wire [              3:0] wr_resp_ready;
-  wire [              3:0] wr_resp_err;
+  wire [         3:0] rd_last;
+  wire [         3:0] wr_req_valid;
+  wire [         3:0] wr_req_ready;
+  wire [4*ADDR_W-1:0] wr_req_addr;
+  wire [ 4*LEN_W-1:0] wr_req_len;
+  wire [         3:0] wr_valid;
+  wire [         3:0] wr_ready;
+  wire [4*DATA_W-1:0] wr_data;
+  wire [         3:0] wr_last;
+  wire [         3:0] wr_resp_valid;
+  wire [         3:0] wr_resp_ready;
 
   // Only the HARQ clients of the DMA engine are used
-  assign rd_req_valid[RD_SOFT]            = 1'b0;
-  assign rd_req_valid[3]                  = 1'b0;
-  assign rd_req_valid[0]                  = 1'b0;
-  assign rd_req_addr[0+:ADDR_W]           = {ADDR_W{1'b0}};
+  assign rd_req_valid[RD_SOFT]               = 1'b0;
+  assign rd_req_valid[3]                     = 1'b0;
+  assign rd_req_valid[0]                     = 1'b0;
+  assign rd_req_addr[0+:ADDR_W]              = {ADDR_W{1'b0}};
   assign rd_req_addr[RD_SOFT*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
-  assign rd_req_addr[3*ADDR_W+:ADDR_W]    = {ADDR_W{1'b0}};
-  assign rd_req_len[0+:LEN_W]             = {LEN_W{1'b0}};
-  assign rd_req_len[RD_SOFT*LEN_W+:LEN_W] = {LEN_W{1'b0}};
-  assign rd_req_len[3*LEN_W+:LEN_W]       = {LEN_W{1'b0}};
-  assign rd_ready[0]                      = 1'b1;
-  assign rd_ready[RD_SOFT]                = 1'b1;
-  assign rd_ready[3]                      = 1'b1;
-  assign wr_req_valid[3:1]                = 3'b000;
-  assign wr_req_addr[4*ADDR_W-1:ADDR_W]   = {(3 * ADDR_W) {1'b0}};
-  assign wr_req_len[4*LEN_W-1:LEN_W]      = {(3 * LEN_W) {1'b0}};
-  assign wr_valid[3:1]                    = 3'b000;
-  assign wr_data[4*DATA_W-1:DATA_W]       = {(3 * DATA_W) {1'b0}};
-  assign wr_last[3:1]                     = 3'b000;
-  assign wr_resp_ready[3:1]               = 3'b111;
+  assign rd_req_addr[3*ADDR_W+:ADDR_W]       = {ADDR_W{1'b0}};
+  assign rd_req_len[0+:LEN_W]                = {LEN_W{1'b0}};
+  assign rd_req_len[RD_SOFT*LEN_W+:LEN_W]    = {LEN_W{1'b0}};
+  assign rd_req_len[3*LEN_W+:LEN_W]          = {LEN_W{1'b0}};
+  assign rd_ready[0]                         = 1'b1;
+  assign rd_ready[RD_SOFT]                   = 1'b1;
+  assign rd_ready[3]                         = 1'b1;
+  assign wr_req_valid[3:1]                   = 3'b000;
+  assign wr_req_addr[4*ADDR_W-1:ADDR_W]      = {(3 * ADDR_W) {1'b0}};
+  assign wr_req_len[4*LEN_W-1:LEN_W]         = {(3 * LEN_W) {1'b0}};
+  assign wr_valid[3:1]                       = 3'b000;
+  assign wr_data[4*DATA_W-1:DATA_W]          = {(3 * DATA_W) {1'b0}};
+  assign wr_last[3:1]                        = 3'b000;
+  assign wr_resp_ready[3:1]                  = 3'b111;
 
   // Commands, jobs and records
-  wire                     cmd_push;
-  wire [  `NRV_DESC_W-1:0] cmd_desc;
-  wire                     cmd_drop;
-  wire [             31:0] cmd_status;
-  wire                     cmd_valid;
-  wire                     cmd_ready;
-  wire [  `NRV_DESC_W-1:0] cmd_data;
-  wire                     dec_job_valid;
-  wire                     dec_job_ready;
-  wire [  `NRV_DESC_W-1:0] dec_job_desc;
-  wire [             15:0] dec_job_index;
-  wire                     dec_cpl_valid;
-  wire                     dec_cpl_ready;
-  wire [   `NRV_CPL_W-1:0] dec_cpl_record;
-  wire                     soft_skip;
-  wire                     soft_req_valid;
-  wire                     soft_req_ready;
-  wire [     ADDR_W-1:0]   soft_req_addr_unused;
-  wire [      LEN_W-1:0]   soft_req_len;
-  wire                     soft_valid;
-  wire                     soft_ready;
-  wire [     DATA_W-1:0]   soft_data;
-  wire                     soft_last;
-  wire                     seq_valid;
-  wire                     seq_ready;
-  wire                     seq_error;
-  wire                     seq_payload;
-  wire [      TAG_W-1:0]   seq_tag;
-  wire                     len_valid;
-  wire                     len_ready;
-  wire [      TAG_W-1:0]   len_tag;
-  wire                     out_req_valid;
-  wire                     out_req_ready;
-  wire [     ADDR_W-1:0]   out_req_addr_unused;
-  wire [      LEN_W-1:0]   out_req_len;
-  wire                     out_valid;
-  wire                     out_ready;
-  wire [     DATA_W-1:0]   out_data;
-  wire                     out_last_unused;
-  wire                     out_resp_valid;
-  wire                     out_resp_ready;
-  wire                     job_done_valid;
-  wire                     job_done_err;
-  wire                     stat_cb_valid;
-  wire                     stat_cb_good;
-  wire [  `NRV_ITER_W-1:0] stat_cb_iters;
-  wire                     axis_soft_tready_int;
-  wire                     axis_dec_tvalid_int;
+  wire                   cmd_push;
+  wire [`NRV_DESC_W-1:0] cmd_desc;
+  wire                   cmd_drop;
+  wire [           31:0] cmd_status;
+  wire                   cmd_valid;
+  wire                   cmd_ready;
+  wire [`NRV_DESC_W-1:0] cmd_data;
+  wire                   dec_job_valid;
+  wire                   dec_job_ready;
+  wire [`NRV_DESC_W-1:0] dec_job_desc;
+  wire [           15:0] dec_job_index;
+  wire                   dec_cpl_valid;
+  wire                   dec_cpl_ready;
+  wire [ `NRV_CPL_W-1:0] dec_cpl_record;
+  wire                   soft_skip;
+  wire                   soft_req_valid;
+  wire                   soft_req_ready;
+  wire [     ADDR_W-1:0] soft_req_addr_unused;
+  wire [      LEN_W-1:0] soft_req_len;
+  wire                   soft_valid;
+  wire                   soft_ready;
+  wire [     DATA_W-1:0] soft_data;
+  wire                   soft_last;
+  wire                   seq_valid;
+  wire                   seq_ready;
+  wire                   seq_error;
+  wire                   seq_payload;
+  wire [      TAG_W-1:0] seq_tag;
+  wire                   len_valid;
+  wire                   len_ready;
+  wire [      TAG_W-1:0] len_tag;
+  wire                   out_req_valid;
+  wire                   out_req_ready;
+  wire [     ADDR_W-1:0] out_req_addr_unused;
+  wire [      LEN_W-1:0] out_req_len;
+  wire                   out_valid;
+  wire                   out_ready;
+  wire [     DATA_W-1:0] out_data;
+  wire                   out_last_unused;
+  wire                   out_resp_valid;
+  wire                   out_resp_ready;
+  wire                   job_done_valid;
+  wire                   job_done_err;
+  wire                   stat_cb_valid;
+  wire                   stat_cb_good;
+  wire [`NRV_ITER_W-1:0] stat_cb_iters;
+  wire                   axis_soft_tready_int;
+  wire                   axis_dec_tvalid_int;
 
   // Register file
-  wire s_axil_awready_int;
-  wire s_axil_wready_int;
-  wire s_axil_bvalid_int;
-  wire s_axil_arready_int;
-  wire s_axil_rvalid_int;
+  wire                   s_axil_awready_int;
+  wire                   s_axil_wready_int;
+  wire                   s_axil_bvalid_int;
+  wire                   s_axil_arready_int;
+  wire                   s_axil_rvalid_int;
 
   nrv_regfile #(
       .LANES  (LANES),
@@ -375,7 +375,7 @@ module nrv_ldpc_inline_top #(
       .rd_ready     (rd_ready),
       .rd_data      (rd_data),
       .rd_last      (rd_last),
-      .rd_err       (rd_err),
+      .rd_resp      (rd_resp),
       .wr_req_valid (wr_req_valid),
       .wr_req_ready (wr_req_ready),
       .wr_req_addr  (wr_req_addr),
@@ -386,7 +386,7 @@ module nrv_ldpc_inline_top #(
       .wr_last      (wr_last),
       .wr_resp_valid(wr_resp_valid),
       .wr_resp_ready(wr_resp_ready),
-      .wr_resp_err  (wr_resp_err),
+      .wr_resp_code (wr_resp_code),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -450,7 +450,7 @@ module nrv_ldpc_inline_top #(
       .s_soft_ready        (soft_ready),
       .s_soft_data         (soft_data),
       .s_soft_last         (soft_last),
-      .s_soft_err          (1'b0),
+      .s_soft_resp         (2'b00),
       .m_harq_rd_req_valid (rd_req_valid[RD_HARQ]),
       .m_harq_rd_req_ready (rd_req_ready[RD_HARQ]),
       .m_harq_rd_req_addr  (rd_req_addr[RD_HARQ*ADDR_W+:ADDR_W]),
@@ -459,7 +459,7 @@ module nrv_ldpc_inline_top #(
       .m_harq_rd_ready     (rd_ready[RD_HARQ]),
       .m_harq_rd_data      (rd_data[RD_HARQ*DATA_W+:DATA_W]),
       .m_harq_rd_last      (rd_last[RD_HARQ]),
-      .m_harq_rd_err       (rd_err[RD_HARQ]),
+      .m_harq_rd_resp      (rd_resp[RD_HARQ*2+:2]),
       .m_harq_wr_req_valid (wr_req_valid[WR_HARQ]),
       .m_harq_wr_req_ready (wr_req_ready[WR_HARQ]),
       .m_harq_wr_req_addr  (wr_req_addr[WR_HARQ*ADDR_W+:ADDR_W]),
@@ -470,7 +470,7 @@ module nrv_ldpc_inline_top #(
       .m_harq_wr_last      (wr_last[WR_HARQ]),
       .m_harq_wr_resp_valid(wr_resp_valid[WR_HARQ]),
       .m_harq_wr_resp_ready(wr_resp_ready[WR_HARQ]),
-      .m_harq_wr_resp_err  (wr_resp_err[WR_HARQ]),
+      .m_harq_wr_resp_code (wr_resp_code[WR_HARQ*2+:2]),
       .m_out_wr_req_valid  (out_req_valid),
       .m_out_wr_req_ready  (out_req_ready),
       .m_out_wr_req_addr   (out_req_addr_unused),
@@ -481,7 +481,7 @@ module nrv_ldpc_inline_top #(
       .m_out_wr_last       (out_last_unused),
       .m_out_wr_resp_valid (out_resp_valid),
       .m_out_wr_resp_ready (out_resp_ready),
-      .m_out_wr_resp_err   (1'b0),
+      .m_out_wr_resp_code  (2'b00),
       .m_cpl_valid         (dec_cpl_valid),
       .m_cpl_ready         (dec_cpl_ready),
       .m_cpl_record        (dec_cpl_record),

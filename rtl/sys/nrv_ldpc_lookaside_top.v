@@ -84,86 +84,86 @@ module nrv_ldpc_lookaside_top #(
   end
 
   // Register file to job queue
-  wire [         8*64-1:0] ring_desc_base;
-  wire [          8*4-1:0] ring_size;
-  wire [         8*16-1:0] ring_head;
-  wire [         8*64-1:0] ring_cpl_base;
-  wire [         8*16-1:0] ring_cpl_tail;
-  wire [              7:0] ring_enable;
-  wire [              7:0] ring_type;
-  wire [          8*3-1:0] ring_prio;
-  wire [              7:0] ring_ctrl_write;
-  wire [              7:0] ring_abort;
-  wire [              7:0] ring_flush;
-  wire [         8*16-1:0] ring_tail;
-  wire [         8*16-1:0] ring_cpl_head;
-  wire [          8*2-1:0] ring_state;
-  wire [              7:0] ring_busy;
-  wire [          8*4-1:0] ring_err_cause;
-  wire [         8*16-1:0] ring_err_slot;
-  wire [          8*2-1:0] ring_err_info;
-  wire                     irq_cpl_set;
-  wire [              2:0] irq_cpl_ring;
-  wire [              7:0] irq_err_set;
-  wire                     stat_job_valid;
-  wire                     stat_job_err;
-  wire [            511:0] cmd_desc_unused;
-  wire                     cmd_push_unused;
+  wire [       8*64-1:0] ring_desc_base;
+  wire [        8*4-1:0] ring_size;
+  wire [       8*16-1:0] ring_head;
+  wire [       8*64-1:0] ring_cpl_base;
+  wire [       8*16-1:0] ring_cpl_tail;
+  wire [            7:0] ring_enable;
+  wire [            7:0] ring_type;
+  wire [        8*3-1:0] ring_prio;
+  wire [            7:0] ring_ctrl_write;
+  wire [            7:0] ring_abort;
+  wire [            7:0] ring_flush;
+  wire [       8*16-1:0] ring_tail;
+  wire [       8*16-1:0] ring_cpl_head;
+  wire [        8*2-1:0] ring_state;
+  wire [            7:0] ring_busy;
+  wire [        8*4-1:0] ring_err_cause;
+  wire [       8*16-1:0] ring_err_slot;
+  wire [        8*2-1:0] ring_err_info;
+  wire                   irq_cpl_set;
+  wire [            2:0] irq_cpl_ring;
+  wire [            7:0] irq_err_set;
+  wire                   stat_job_valid;
+  wire                   stat_job_err;
+  wire [          511:0] cmd_desc_unused;
+  wire                   cmd_push_unused;
 
   // DMA client vectors
-  wire [              3:0] rd_req_valid;
-  wire [              3:0] rd_req_ready;
-  wire [     4*ADDR_W-1:0] rd_req_addr;
-  wire [      4*LEN_W-1:0] rd_req_len;
-  wire [              3:0] rd_valid;
-  wire [              3:0] rd_ready;
-  wire [     4*DATA_W-1:0] rd_data;
-  wire [              3:0] rd_last;
-  wire [              3:0] rd_err;
-  wire [              3:0] wr_req_valid;
-  wire [              3:0] wr_req_ready;
-  wire [     4*ADDR_W-1:0] wr_req_addr;
-  wire [      4*LEN_W-1:0] wr_req_len;
-  wire [              3:0] wr_valid;
-  wire [              3:0] wr_ready;
-  wire [     4*DATA_W-1:0] wr_data;
-  wire [              3:0] wr_last;
-  wire [              3:0] wr_resp_valid;
-  wire [              3:0] wr_resp_ready;
-  wire [              3:0] wr_resp_err;
+  wire [            3:0] rd_req_valid;
+  wire [            3:0] rd_req_ready;
+  wire [   4*ADDR_W-1:0] rd_req_addr;
+  wire [    4*LEN_W-1:0] rd_req_len;
+  wire [            3:0] rd_valid;
+  wire [            3:0] rd_ready;
+  wire [   4*DATA_W-1:0] rd_data;
+  wire [            3:0] rd_last;
+  wire [        4*2-1:0] rd_resp;
+  wire [            3:0] wr_req_valid;
+  wire [            3:0] wr_req_ready;
+  wire [   4*ADDR_W-1:0] wr_req_addr;
+  wire [    4*LEN_W-1:0] wr_req_len;
+  wire [            3:0] wr_valid;
+  wire [            3:0] wr_ready;
+  wire [   4*DATA_W-1:0] wr_data;
+  wire [            3:0] wr_last;
+  wire [            3:0] wr_resp_valid;
+  wire [            3:0] wr_resp_ready;
+  wire [        4*2-1:0] wr_resp_code;
 
   // Jobs, records and abort
-  wire                     dec_job_valid;
-  wire                     dec_job_ready;
-  wire [  `NRV_DESC_W-1:0] dec_job_desc;
-  wire [              2:0] dec_job_ring;
-  wire [             15:0] dec_job_index;
-  wire                     enc_job_valid;
-  wire                     enc_job_ready;
-  wire [  `NRV_DESC_W-1:0] enc_job_desc;
-  wire [              2:0] enc_job_ring;
-  wire [             15:0] enc_job_index;
-  wire                     dec_cpl_valid;
-  wire                     dec_cpl_ready;
-  wire [   `NRV_CPL_W-1:0] dec_cpl_record;
-  wire                     enc_cpl_valid;
-  wire                     enc_cpl_ready;
-  wire [   `NRV_CPL_W-1:0] enc_cpl_record;
-  wire                     abort_valid;
-  wire [              2:0] abort_ring;
+  wire                   dec_job_valid;
+  wire                   dec_job_ready;
+  wire [`NRV_DESC_W-1:0] dec_job_desc;
+  wire [            2:0] dec_job_ring;
+  wire [           15:0] dec_job_index;
+  wire                   enc_job_valid;
+  wire                   enc_job_ready;
+  wire [`NRV_DESC_W-1:0] enc_job_desc;
+  wire [            2:0] enc_job_ring;
+  wire [           15:0] enc_job_index;
+  wire                   dec_cpl_valid;
+  wire                   dec_cpl_ready;
+  wire [ `NRV_CPL_W-1:0] dec_cpl_record;
+  wire                   enc_cpl_valid;
+  wire                   enc_cpl_ready;
+  wire [ `NRV_CPL_W-1:0] enc_cpl_record;
+  wire                   abort_valid;
+  wire [            2:0] abort_ring;
 
   // Decode statistics
-  wire                      stat_cb_valid;
-  wire                      stat_cb_good;
-  wire [   `NRV_ITER_W-1:0] stat_cb_iters;
-  wire                      soft_skip_unused;
+  wire                   stat_cb_valid;
+  wire                   stat_cb_good;
+  wire [`NRV_ITER_W-1:0] stat_cb_iters;
+  wire                   soft_skip_unused;
 
   // Register file
-  wire s_axil_awready_int;
-  wire s_axil_wready_int;
-  wire s_axil_bvalid_int;
-  wire s_axil_arready_int;
-  wire s_axil_rvalid_int;
+  wire                   s_axil_awready_int;
+  wire                   s_axil_wready_int;
+  wire                   s_axil_bvalid_int;
+  wire                   s_axil_arready_int;
+  wire                   s_axil_rvalid_int;
 
   nrv_regfile #(
       .LANES  (LANES),
@@ -265,7 +265,7 @@ module nrv_ldpc_lookaside_top #(
       .s_desc_ready    (rd_ready[RD_DESC]),
       .s_desc_data     (rd_data[RD_DESC*DATA_W+:DATA_W]),
       .s_desc_last     (rd_last[RD_DESC]),
-      .s_desc_err      (rd_err[RD_DESC]),
+      .s_desc_resp     (rd_resp[RD_DESC*2+:2]),
       .m_rec_req_valid (wr_req_valid[WR_CPL]),
       .m_rec_req_ready (wr_req_ready[WR_CPL]),
       .m_rec_req_addr  (wr_req_addr[WR_CPL*ADDR_W+:ADDR_W]),
@@ -276,7 +276,7 @@ module nrv_ldpc_lookaside_top #(
       .m_rec_last      (wr_last[WR_CPL]),
       .s_rec_resp_valid(wr_resp_valid[WR_CPL]),
       .s_rec_resp_ready(wr_resp_ready[WR_CPL]),
-      .s_rec_resp_err  (wr_resp_err[WR_CPL]),
+      .s_rec_resp_code (wr_resp_code[WR_CPL*2+:2]),
       .m_dec_job_valid (dec_job_valid),
       .m_dec_job_ready (dec_job_ready),
       .m_dec_job_desc  (dec_job_desc),
@@ -315,7 +315,7 @@ module nrv_ldpc_lookaside_top #(
       .rd_ready     (rd_ready),
       .rd_data      (rd_data),
       .rd_last      (rd_last),
-      .rd_err       (rd_err),
+      .rd_resp      (rd_resp),
       .wr_req_valid (wr_req_valid),
       .wr_req_ready (wr_req_ready),
       .wr_req_addr  (wr_req_addr),
@@ -326,7 +326,7 @@ module nrv_ldpc_lookaside_top #(
       .wr_last      (wr_last),
       .wr_resp_valid(wr_resp_valid),
       .wr_resp_ready(wr_resp_ready),
-      .wr_resp_err  (wr_resp_err),
+      .wr_resp_code (wr_resp_code),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -389,7 +389,7 @@ module nrv_ldpc_lookaside_top #(
       .m_tb_rd_ready      (rd_ready[RD_TB]),
       .m_tb_rd_data       (rd_data[RD_TB*DATA_W+:DATA_W]),
       .m_tb_rd_last       (rd_last[RD_TB]),
-      .m_tb_rd_err        (rd_err[RD_TB]),
+      .m_tb_rd_resp       (rd_resp[RD_TB*2+:2]),
       .m_out_wr_req_valid (wr_req_valid[WR_ENC]),
       .m_out_wr_req_ready (wr_req_ready[WR_ENC]),
       .m_out_wr_req_addr  (wr_req_addr[WR_ENC*ADDR_W+:ADDR_W]),
@@ -400,7 +400,7 @@ module nrv_ldpc_lookaside_top #(
       .m_out_wr_last      (wr_last[WR_ENC]),
       .m_out_wr_resp_valid(wr_resp_valid[WR_ENC]),
       .m_out_wr_resp_ready(wr_resp_ready[WR_ENC]),
-      .m_out_wr_resp_err  (wr_resp_err[WR_ENC]),
+      .m_out_wr_resp_code (wr_resp_code[WR_ENC*2+:2]),
       .m_cpl_valid        (enc_cpl_valid),
       .m_cpl_ready        (enc_cpl_ready),
       .m_cpl_record       (enc_cpl_record)
@@ -428,7 +428,7 @@ module nrv_ldpc_lookaside_top #(
       .s_soft_ready        (rd_ready[RD_SOFT]),
       .s_soft_data         (rd_data[RD_SOFT*DATA_W+:DATA_W]),
       .s_soft_last         (rd_last[RD_SOFT]),
-      .s_soft_err          (rd_err[RD_SOFT]),
+      .s_soft_resp         (rd_resp[RD_SOFT*2+:2]),
       .m_harq_rd_req_valid (rd_req_valid[RD_HARQ]),
       .m_harq_rd_req_ready (rd_req_ready[RD_HARQ]),
       .m_harq_rd_req_addr  (rd_req_addr[RD_HARQ*ADDR_W+:ADDR_W]),
@@ -437,7 +437,7 @@ module nrv_ldpc_lookaside_top #(
       .m_harq_rd_ready     (rd_ready[RD_HARQ]),
       .m_harq_rd_data      (rd_data[RD_HARQ*DATA_W+:DATA_W]),
       .m_harq_rd_last      (rd_last[RD_HARQ]),
-      .m_harq_rd_err       (rd_err[RD_HARQ]),
+      .m_harq_rd_resp      (rd_resp[RD_HARQ*2+:2]),
       .m_harq_wr_req_valid (wr_req_valid[WR_HARQ]),
       .m_harq_wr_req_ready (wr_req_ready[WR_HARQ]),
       .m_harq_wr_req_addr  (wr_req_addr[WR_HARQ*ADDR_W+:ADDR_W]),
@@ -448,7 +448,7 @@ module nrv_ldpc_lookaside_top #(
       .m_harq_wr_last      (wr_last[WR_HARQ]),
       .m_harq_wr_resp_valid(wr_resp_valid[WR_HARQ]),
       .m_harq_wr_resp_ready(wr_resp_ready[WR_HARQ]),
-      .m_harq_wr_resp_err  (wr_resp_err[WR_HARQ]),
+      .m_harq_wr_resp_code (wr_resp_code[WR_HARQ*2+:2]),
       .m_out_wr_req_valid  (wr_req_valid[WR_DEC]),
       .m_out_wr_req_ready  (wr_req_ready[WR_DEC]),
       .m_out_wr_req_addr   (wr_req_addr[WR_DEC*ADDR_W+:ADDR_W]),
@@ -459,7 +459,7 @@ module nrv_ldpc_lookaside_top #(
       .m_out_wr_last       (wr_last[WR_DEC]),
       .m_out_wr_resp_valid (wr_resp_valid[WR_DEC]),
       .m_out_wr_resp_ready (wr_resp_ready[WR_DEC]),
-      .m_out_wr_resp_err   (wr_resp_err[WR_DEC]),
+      .m_out_wr_resp_code  (wr_resp_code[WR_DEC*2+:2]),
       .m_cpl_valid         (dec_cpl_valid),
       .m_cpl_ready         (dec_cpl_ready),
       .m_cpl_record        (dec_cpl_record),

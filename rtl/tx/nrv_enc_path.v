@@ -25,7 +25,7 @@ module nrv_enc_path #(
     output wire                       m_tb_rd_ready,
     input  wire [`NRV_AXI_DATA_W-1:0] m_tb_rd_data,
     input  wire                       m_tb_rd_last,
-    input  wire                       m_tb_rd_err,
+    input  wire [                1:0] m_tb_rd_resp,
     output wire                       m_out_wr_req_valid,
     input  wire                       m_out_wr_req_ready,
     output wire [`NRV_AXI_ADDR_W-1:0] m_out_wr_req_addr,
@@ -36,7 +36,7 @@ module nrv_enc_path #(
     output wire                       m_out_wr_last,
     input  wire                       m_out_wr_resp_valid,
     output wire                       m_out_wr_resp_ready,
-    input  wire                       m_out_wr_resp_err,
+    input  wire [                1:0] m_out_wr_resp_code,
     output wire                       m_cpl_valid,
     input  wire                       m_cpl_ready,
     output wire [     `NRV_CPL_W-1:0] m_cpl_record
@@ -172,7 +172,7 @@ module nrv_enc_path #(
   reg  [     ADDR_W-1:0] in_addr_reg;
   reg                    rd_req_pending_reg;
   reg                    seg_job_pending_reg;
-  reg                    rd_err_reg;
+  reg  [            1:0] rd_resp_reg;
   reg                    cb_first_reg;
   reg                    cb_forward_reg;
   reg                    cb_decided_reg;
@@ -187,7 +187,7 @@ module nrv_enc_path #(
   wire                   enc_bits_ready;
   wire                   cb_fifo_s_ready;
   reg                    cb_fifo_s_valid;
-  reg  [            2:0] cb_fifo_s_data;
+  reg  [            3:0] cb_fifo_s_data;
 
   wire [   `NRV_A_W-1:0] in_tb_bits = in_tbp_reg[`NRV_TBP_A];
   wire                   in_abort_now = abort_valid && (abort_ring == in_ring_reg);
@@ -217,7 +217,7 @@ module nrv_enc_path #(
       in_ring_aborted_reg <= 1'b0;
       rd_req_pending_reg  <= 1'b0;
       seg_job_pending_reg <= 1'b0;
-      rd_err_reg          <= 1'b0;
+      rd_resp_reg         <= 2'b00;
       cb_first_reg        <= 1'b1;
       cb_forward_reg      <= 1'b0;
       cb_decided_reg      <= 1'b0;
@@ -229,7 +229,7 @@ module nrv_enc_path #(
         in_ring_aborted_reg <= 1'b0;
         rd_req_pending_reg  <= 1'b1;
         seg_job_pending_reg <= 1'b1;
-        rd_err_reg          <= 1'b0;
+        rd_resp_reg         <= 2'b00;
         cb_first_reg        <= 1'b1;
         cb_decided_reg      <= 1'b0;
         drop_reg            <= 1'b0;
@@ -237,7 +237,7 @@ module nrv_enc_path #(
       if (in_abort_now && in_busy_reg) in_ring_aborted_reg <= 1'b1;
       if (m_tb_rd_req_valid && m_tb_rd_req_ready) rd_req_pending_reg <= 1'b0;
       if (seg_job_pending_reg && seg_job_ready) seg_job_pending_reg <= 1'b0;
-      if (rd_beat && m_tb_rd_last && m_tb_rd_err) rd_err_reg <= 1'b1;
+      if (rd_beat && m_tb_rd_last && m_tb_rd_resp[1]) rd_resp_reg <= m_tb_rd_resp;
 
       // Code-block boundaries
       if (cb_start && !cb_decided_reg) begin
@@ -270,15 +270,15 @@ module nrv_enc_path #(
     end
   end
 
-  // Code-block entries: {marker, aborted, read error}
+  // Code-block entries: {marker, aborted, read response}
   always @(*) begin
     cb_fifo_s_valid = 1'b0;
-    cb_fifo_s_data  = 3'b000;
+    cb_fifo_s_data  = 4'b0000;
     if (cb_start && cb_choice && seg_bits_ready) begin
       cb_fifo_s_valid = 1'b1;
     end else if (marker_pending_reg && !cb_start) begin
       cb_fifo_s_valid = 1'b1;
-      cb_fifo_s_data  = {1'b1, drop_reg || in_ring_aborted_reg, rd_err_reg};
+      cb_fifo_s_data  = {1'b1, drop_reg || in_ring_aborted_reg, rd_resp_reg};
     end
   end
 
@@ -392,8 +392,8 @@ module nrv_enc_path #(
 
   reg  [            2:0] out_state_reg;
   reg                    out_aborted_reg;
-  reg                    out_rd_err_reg;
-  reg                    out_wr_err_reg;
+  reg  [            1:0] out_rd_resp_reg;
+  reg  [            1:0] out_wr_resp_reg;
   reg  [            7:0] out_status_reg;
   reg  [           15:0] out_tag_reg;
   reg  [            3:0] out_opcode_reg;
@@ -407,14 +407,14 @@ module nrv_enc_path #(
 
   wire                   cb_fifo_m_valid;
   wire                   cb_fifo_m_ready;
-  wire [            2:0] cb_fifo_m_data;
+  wire [            3:0] cb_fifo_m_data;
   // verilator lint_off UNUSEDSIGNAL
   // Entries are bounded by the handshake alone
   wire [   CB_FIFO_AW:0] cb_fifo_level;
   // verilator lint_on UNUSEDSIGNAL
 
   nrv_fifo #(
-      .WIDTH (3),
+      .WIDTH (4),
       .DEPTH (CB_FIFO_DEPTH),
       .ADDR_W(CB_FIFO_AW)
   ) u_cb_fifo (
@@ -437,7 +437,7 @@ module nrv_enc_path #(
   // A 32-bit G gives at most 2^29 bytes
   wire [32:0] out_bytes = ({1'b0, out_g} + 33'd7) >> 3;
   // verilator lint_on UNUSEDSIGNAL
-  wire entry_marker = cb_fifo_m_data[2];
+  wire entry_marker = cb_fifo_m_data[3];
   wire last_block = (out_cb_reg == out_c - 1'b1);
 
   assign slot_take = slot_valid_reg && (out_state_reg == OUT_IDLE);
@@ -473,8 +473,8 @@ module nrv_enc_path #(
     if (!rst_n) begin
       out_state_reg   <= OUT_IDLE;
       out_aborted_reg <= 1'b0;
-      out_rd_err_reg  <= 1'b0;
-      out_wr_err_reg  <= 1'b0;
+      out_rd_resp_reg <= 2'b00;
+      out_wr_resp_reg <= 2'b00;
       out_cb_reg      <= {C_W{1'b0}};
       out_beats_reg   <= 24'd0;
     end else begin
@@ -486,8 +486,8 @@ module nrv_enc_path #(
         OUT_IDLE: begin
           if (slot_take) begin
             out_aborted_reg <= slot_aborted_reg || (abort_valid && (abort_ring == slot_ring_reg));
-            out_rd_err_reg  <= 1'b0;
-            out_wr_err_reg  <= 1'b0;
+            out_rd_resp_reg <= 2'b00;
+            out_wr_resp_reg <= 2'b00;
             out_cb_reg      <= {C_W{1'b0}};
             out_beats_reg   <= 24'd0;
             out_state_reg   <= slot_data_reg ? OUT_REQUEST : OUT_RECORD;
@@ -499,9 +499,9 @@ module nrv_enc_path #(
         OUT_BLOCKS: begin
           if (cb_fifo_m_valid && cb_fifo_m_ready) begin
             if (entry_marker) begin
-              if (cb_fifo_m_data[1]) out_aborted_reg <= 1'b1;
-              out_rd_err_reg <= cb_fifo_m_data[0];
-              out_state_reg  <= (out_cb_reg == out_c) ? OUT_PAD : OUT_FLUSH;
+              if (cb_fifo_m_data[2]) out_aborted_reg <= 1'b1;
+              out_rd_resp_reg <= cb_fifo_m_data[1:0];
+              out_state_reg   <= (out_cb_reg == out_c) ? OUT_PAD : OUT_FLUSH;
             end else begin
               out_cb_reg <= out_cb_reg + 1'b1;
             end
@@ -516,8 +516,8 @@ module nrv_enc_path #(
         end
         OUT_RESPONSE: begin
           if (m_out_wr_resp_valid) begin
-            out_wr_err_reg <= m_out_wr_resp_err;
-            out_state_reg  <= OUT_RECORD;
+            out_wr_resp_reg <= m_out_wr_resp_code;
+            out_state_reg   <= OUT_RECORD;
           end
         end
         OUT_RECORD: begin
@@ -545,16 +545,20 @@ module nrv_enc_path #(
   // Completion record
   reg [7:0] record_status;
   reg [3:0] record_phase;
+  reg [1:0] record_resp;
   always @(*) begin
     record_status = out_status_reg;
     record_phase  = `NRV_PH_NONE;
+    record_resp   = 2'b00;
     if (out_status_reg == `NRV_ST_OK) begin
-      if (out_rd_err_reg) begin
+      if (out_rd_resp_reg[1]) begin
         record_status = `NRV_ST_DMA_RD_ERR;
         record_phase  = `NRV_PH_TB_RD;
-      end else if (out_wr_err_reg) begin
+        record_resp   = out_rd_resp_reg;
+      end else if (out_wr_resp_reg[1]) begin
         record_status = `NRV_ST_DMA_WR_ERR;
         record_phase  = `NRV_PH_OUT_WR;
+        record_resp   = out_wr_resp_reg;
       end else if (out_aborted_reg) begin
         record_status = `NRV_ST_ABORTED;
       end
@@ -568,6 +572,7 @@ module nrv_enc_path #(
     record[`NRV_R_OPCODE] = out_opcode_reg;
     record[`NRV_R_RING] = out_ring_reg;
     record[`NRV_R_STATUS] = record_status;
+    record[`NRV_R_RESP] = record_resp;
     record[`NRV_R_PHASE] = record_phase;
     record[`NRV_R_C] = (out_status_reg == `NRV_ST_PARAM_ERR) ? {C_W{1'b0}} : out_c;
     record[`NRV_R_DESC_INDEX] = out_index_reg;

@@ -42,6 +42,7 @@ RECORD_FIELDS = {
     "ring": (22, 20),
     "status": (31, 24),
     "tb_crc_ok": (32, 32),
+    "resp": (35, 34),
     "phase": (39, 36),
     "C": (46, 40),
     "fail_count": (54, 48),

@@ -21,6 +21,7 @@ HD_BITS = 64
 
 ST_OK, ST_PARAM_ERR, ST_DMA_RD_ERR, ST_DMA_WR_ERR, ST_ABORTED = 0, 1, 2, 3, 4
 PH_SOFT_RD, PH_HARQ_RD, PH_HARQ_WR, PH_OUT_WR = 2, 3, 4, 6
+SLVERR, DECERR = 2, 3
 
 
 def make_tag(ring, seq, cb):
@@ -55,9 +56,10 @@ class Job:
             out_addr=0x2000_0000 + 0x10_0000 * seq, harq_addr=0x3000_0000 + 0x10_0000 * seq,
             cookie=rng.randrange(1 << 64))
         self.tbp = params.derive(self.desc, ring_type=1)
-        self.read_err = False
+        # Injected errors: AXI response codes, zero for none, and {code block: (phase, code)}
+        self.read_err = 0
         self.harq_err = {}
-        self.out_err = False
+        self.out_err = 0
         self.aborted = False
         self.hard = []
         self.need = []
@@ -112,19 +114,19 @@ class Job:
             iter_min=min(iterations), iter_max=max(iterations))
 
     def expected_status(self):
-        """Status and phase the spec requires when an error or abort was injected."""
+        """Status, phase and response code the spec requires when an error or abort was injected."""
         if self.aborted:
-            return ST_ABORTED, 0
+            return ST_ABORTED, 0, 0
         if self.tbp["ERR"]:
-            return ST_PARAM_ERR, 0
+            return ST_PARAM_ERR, 0, 0
         if self.read_err:
-            return ST_DMA_RD_ERR, PH_SOFT_RD
+            return ST_DMA_RD_ERR, PH_SOFT_RD, self.read_err
         if self.harq_err:
-            phase = self.harq_err[min(self.harq_err)]
-            return (ST_DMA_RD_ERR if phase == PH_HARQ_RD else ST_DMA_WR_ERR), phase
+            phase, code = self.harq_err[min(self.harq_err)]
+            return (ST_DMA_RD_ERR if phase == PH_HARQ_RD else ST_DMA_WR_ERR), phase, code
         if self.out_err:
-            return ST_DMA_WR_ERR, PH_OUT_WR
-        return ST_OK, 0
+            return ST_DMA_WR_ERR, PH_OUT_WR, self.out_err
+        return ST_OK, 0, 0
 
 
 class Env:
@@ -172,15 +174,15 @@ class Env:
 
     def clear_inputs(self):
         dut = self.dut
-        for name in ("s_job_valid", "abort_valid", "m_soft_rd_req_ready", "soft_rd_err_valid", "soft_rd_err",
-                     "m_cmd_ready", "s_status_valid", "s_status_tag", "s_status_err", "s_status_phase",
+        for name in ("s_job_valid", "abort_valid", "m_soft_rd_req_ready", "soft_rd_err_valid", "soft_rd_resp",
+                     "m_cmd_ready", "s_status_valid", "s_status_tag", "s_status_resp", "s_status_phase",
                      "s_load_valid", "s_load_params", "s_load_llr", "s_load_filler", "s_load_last",
                      "m_load0_ready", "m_load1_ready", "load0_free", "load1_free", "s_hd0_valid", "s_hd0_data",
                      "s_hd0_last", "s_hd0_result", "s_hd1_valid", "s_hd1_data", "s_hd1_last", "s_hd1_result",
                      "pool0_req_valid", "pool0_req_tag", "pool0_req_iters", "pool1_req_valid", "pool1_req_tag",
                      "pool1_req_iters", "done0_valid", "done0_tag", "done0_iters", "done1_valid", "done1_tag",
                      "done1_iters", "m_out_wr_req_ready", "m_out_wr_ready", "s_out_wr_resp_valid",
-                     "s_out_wr_resp_err", "m_cpl_ready", "s_job_desc", "s_job_ring", "s_job_index", "abort_ring"):
+                     "s_out_wr_resp_code", "m_cpl_ready", "s_job_desc", "s_job_ring", "s_job_index", "abort_ring"):
             getattr(dut, name).value = 0
 
     # ------------------------------------------------------------------
@@ -285,7 +287,7 @@ class Env:
             job = self.jobs[self._seq_job(cmd["seq"])]
             if cmd["last"]:
                 dut.soft_rd_err_valid.value = 1
-                dut.soft_rd_err.value = int(job.read_err)
+                dut.soft_rd_resp.value = job.read_err
             phase = job.harq_err.get(cmd["cb"])
             early = self.rng.random() < 0.4
             if not cmd["drop"]:
@@ -330,8 +332,8 @@ class Env:
                 await RisingEdge(self.clk)
             dut.s_status_valid.value = 1
             dut.s_status_tag.value = tag
-            dut.s_status_err.value = int(phase is not None)
-            dut.s_status_phase.value = phase or 0
+            dut.s_status_resp.value = phase[1] if phase else 0
+            dut.s_status_phase.value = phase[0] if phase else 0
             await ReadOnly()
             assert dut.s_status_ready.value, "status port must always accept"
 
@@ -530,7 +532,7 @@ class Env:
                 await RisingEdge(self.clk)
             seq = (write["addr"] - 0x2000_0000) // 0x10_0000
             dut.s_out_wr_resp_valid.value = 1
-            dut.s_out_wr_resp_err.value = int(self.jobs[seq].out_err)
+            dut.s_out_wr_resp_code.value = self.jobs[seq].out_err
             await ReadOnly()
             while not dut.s_out_wr_resp_ready.value:
                 await RisingEdge(self.clk)

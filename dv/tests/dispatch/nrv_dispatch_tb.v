@@ -17,7 +17,7 @@ module nrv_dispatch_tb (
     output wire [  `NRV_AXI_ADDR_W-1:0] m_soft_rd_req_addr,
     output wire [       `NRV_LEN_W-1:0] m_soft_rd_req_len,
     input  wire                         soft_rd_err_valid,
-    input  wire                         soft_rd_err,
+    input  wire [                  1:0] soft_rd_resp,
     output wire                         m_cmd_valid,
     input  wire                         m_cmd_ready,
     output wire [       `NRV_TBP_W-1:0] m_cmd_tbp,
@@ -31,7 +31,7 @@ module nrv_dispatch_tb (
     input  wire                         s_status_valid,
     output wire                         s_status_ready,
     input  wire [       `NRV_TAG_W-1:0] s_status_tag,
-    input  wire                         s_status_err,
+    input  wire [                  1:0] s_status_resp,
     input  wire [                  3:0] s_status_phase,
     input  wire                         s_load_valid,
     output wire                         s_load_ready,
@@ -87,13 +87,13 @@ module nrv_dispatch_tb (
     output wire                         m_out_wr_last,
     input  wire                         s_out_wr_resp_valid,
     output wire                         s_out_wr_resp_ready,
-    input  wire                         s_out_wr_resp_err,
+    input  wire [                  1:0] s_out_wr_resp_code,
     output wire                         m_cpl_valid,
     input  wire                         m_cpl_ready,
     output wire [       `NRV_CPL_W-1:0] m_cpl_record
 );
 
-  localparam ORDER_W = 21;
+  localparam ORDER_W = 23;
   localparam INFO_W = 216;
 
   wire                         order_valid;
@@ -134,7 +134,7 @@ module nrv_dispatch_tb (
       .m_soft_rd_req_addr (m_soft_rd_req_addr),
       .m_soft_rd_req_len  (m_soft_rd_req_len),
       .soft_rd_err_valid  (soft_rd_err_valid),
-      .soft_rd_err        (soft_rd_err),
+      .soft_rd_resp       (soft_rd_resp),
       .m_cmd_valid        (m_cmd_valid),
       .m_cmd_ready        (m_cmd_ready),
       .m_cmd_tbp          (m_cmd_tbp),
@@ -148,7 +148,7 @@ module nrv_dispatch_tb (
       .s_status_valid     (s_status_valid),
       .s_status_ready     (s_status_ready),
       .s_status_tag       (s_status_tag),
-      .s_status_err       (s_status_err),
+      .s_status_resp      (s_status_resp),
       .s_status_phase     (s_status_phase),
       .s_load_valid       (s_load_valid),
       .s_load_ready       (s_load_ready),
@@ -219,7 +219,7 @@ module nrv_dispatch_tb (
       .m_out_wr_last      (m_out_wr_last),
       .s_out_wr_resp_valid(s_out_wr_resp_valid),
       .s_out_wr_resp_ready(s_out_wr_resp_ready),
-      .s_out_wr_resp_err  (s_out_wr_resp_err),
+      .s_out_wr_resp_code (s_out_wr_resp_code),
       .m_cpl_valid        (m_cpl_valid),
       .m_cpl_ready        (m_cpl_ready),
       .m_cpl_record       (m_cpl_record)

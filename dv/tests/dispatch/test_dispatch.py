@@ -10,7 +10,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from nrv_sim import run  # noqa: E402
 from tb.clock import reset, start_clock, start_watchdog  # noqa: E402
 
-from dispatch_env import PH_HARQ_RD, PH_HARQ_WR, ST_ABORTED, ST_OK, ST_PARAM_ERR, Env, Job  # noqa: E402
+from dispatch_env import (DECERR, PH_HARQ_RD, PH_HARQ_WR, SLVERR, ST_ABORTED, ST_OK, ST_PARAM_ERR, Env,  # noqa: E402
+                          Job)
 from nrv_model import job as model_job  # noqa: E402
 from nrv_model import params  # noqa: E402
 
@@ -55,11 +56,11 @@ def check(env, jobs, log):
         where = f"job {job.seq} (ring {job.ring} index {job.index})"
         assert (rec["ring"], rec["desc_index"], rec["tag"], rec["cookie"]) == (
             job.ring, job.index, job.desc["tag"], job.desc["cookie"]), f"{where}: record out of order {rec}"
-        status, phase = job.expected_status()
-        log.info("%s: status %d phase %d C %d fail_map %x iters %d..%d", where, rec["status"], rec["phase"], rec["C"],
-                 rec["fail_map"], rec["iter_min"], rec["iter_max"])
-        assert (rec["status"], rec["phase"]) == (status, phase), \
-            f"{where}: status {rec['status']} phase {rec['phase']}, expected {status} {phase}"
+        status, phase, resp = job.expected_status()
+        log.info("%s: status %d phase %d resp %d C %d fail_map %x iters %d..%d", where, rec["status"], rec["phase"],
+                 rec["resp"], rec["C"], rec["fail_map"], rec["iter_min"], rec["iter_max"])
+        assert (rec["status"], rec["phase"], rec["resp"]) == (status, phase, resp), \
+            f"{where}: status {rec['status']} phase {rec['phase']} resp {rec['resp']}, expected {status} {phase} {resp}"
         if status == ST_PARAM_ERR:
             assert rec == job.expected_record(), f"{where}: {rec} != {job.expected_record()}"
             assert job.desc["out_addr"] not in writes, f"{where}: parameter error wrote output"
@@ -155,10 +156,10 @@ async def dispatch_dma_errors(dut):
     jobs = []
     for seq in range(8):
         jobs.append(Job(rng, seq, 1, seq, a=multi_a(rng) if seq % 2 == 0 else 2000, pool_en=1))
-    jobs[0].read_err = True
-    jobs[2].harq_err = {1: PH_HARQ_RD}
-    jobs[4].harq_err = {0: PH_HARQ_WR}
-    jobs[6].out_err = True
+    jobs[0].read_err = SLVERR
+    jobs[2].harq_err = {1: (PH_HARQ_RD, DECERR)}
+    jobs[4].harq_err = {0: (PH_HARQ_WR, SLVERR)}
+    jobs[6].out_err = DECERR
     for job in jobs:
         env.submit(job)
     await wait_records(env, len(jobs), clk, 55000)
@@ -278,12 +279,14 @@ async def dispatch_stress(dut):
         else:
             job = random_job(rng, seq, rng.randrange(8))
             roll = rng.random()
+            # Each error kind gets DECERR on the lower half of its roll range and SLVERR on the upper
+            code = DECERR if (roll * 100) % 8 < 4 else SLVERR
             if roll < 0.08:
-                job.read_err = True
+                job.read_err = code
             elif roll < 0.16:
-                job.harq_err = {rng.randrange(job.tbp["C"]): rng.choice([PH_HARQ_RD, PH_HARQ_WR])}
+                job.harq_err = {rng.randrange(job.tbp["C"]): (rng.choice([PH_HARQ_RD, PH_HARQ_WR]), code)}
             elif roll < 0.22:
-                job.out_err = True
+                job.out_err = code
         jobs.append(job)
     for job in jobs[:20]:
         env.submit(job)

@@ -201,10 +201,12 @@ class ReadClients:
         self.done_per_client = [0] * 4
         self.done = 0
         self.errors_seen = 0
+        self.codes_seen = [{SLVERR: 0, DECERR: 0} for _ in range(4)]
         self.ready = 0
 
-    def request(self, client, addr, length, expect_err=False):
-        self.queue[client].append((addr, length, expect_err))
+    def request(self, client, addr, length, expect_resp=OKAY):
+        """Queue a read; expect_resp is the code of its first failing beat, OKAY when none fails."""
+        self.queue[client].append((addr, length, expect_resp))
 
     def busy(self):
         return any(self.queue) or any(self.pending)
@@ -235,28 +237,30 @@ class ReadClients:
             return
         data_all = int(dut.rd_data.value)
         last_all = int(dut.rd_last.value)
-        err_all = int(dut.rd_err.value)
+        resp_all = int(dut.rd_resp.value)
         for c in range(4):
             if not (beats >> c) & 1:
                 continue
             assert self.pending[c], f"read client {c}: beat without a request"
             self.beats[c].append((data_all >> (512 * c)) & MASK512)
-            last, err = (last_all >> c) & 1, (err_all >> c) & 1
-            addr, length, expect_err = self.pending[c][0]
+            last, resp = (last_all >> c) & 1, (resp_all >> (2 * c)) & 3
+            addr, length, expect_resp = self.pending[c][0]
             count = (length + BEAT - 1) // BEAT
             if not last:
-                assert not err, f"read client {c}: error flag before the last beat"
+                assert resp == OKAY, f"read client {c}: response {resp} before the last beat"
                 assert len(self.beats[c]) < count, f"read client {c}: stream longer than {count} beats"
                 continue
             self.pending[c].popleft()
             assert len(self.beats[c]) == count, \
                 f"read client {c}: {len(self.beats[c])} beats for {length} bytes at {addr:#x}"
-            assert err == int(expect_err), f"read client {c}: error {err}, expected {int(expect_err)} at {addr:#x}"
-            if not expect_err:
+            assert resp == expect_resp, f"read client {c}: response {resp}, expected {expect_resp} at {addr:#x}"
+            if expect_resp == OKAY:
                 got = b"".join(b.to_bytes(BEAT, "little") for b in self.beats[c])[:length]
                 want = self.mem.read(addr, length)
                 assert got == want, f"read client {c}: data mismatch for {length} bytes at {addr:#x}"
-            self.errors_seen += err
+            else:
+                self.codes_seen[c][resp] += 1
+            self.errors_seen += resp != OKAY
             self.beats[c] = []
             self.done += 1
             self.done_per_client[c] += 1
@@ -283,12 +287,14 @@ class WriteClients:
         self.done = 0
         self.done_per_client = [0] * 4
         self.errors_seen = 0
+        self.codes_seen = [{SLVERR: 0, DECERR: 0} for _ in range(4)]
         self.offer = 0
         self.resp_ready = 0
 
-    def request(self, client, addr, data, expect_err=False):
+    def request(self, client, addr, data, expect_resp=OKAY):
+        """Queue a write; expect_resp is the code of its first failing burst, OKAY when none fails."""
         guard = (self.mem.read(addr - BEAT, BEAT), self.mem.read(addr + len(data), BEAT))
-        entry = (addr, data, expect_err, guard)
+        entry = (addr, data, expect_resp, guard)
         self.queue[client].append(entry)
         count = (len(data) + BEAT - 1) // BEAT
         for k in range(count):
@@ -328,7 +334,7 @@ class WriteClients:
         accepted = int(dut.wr_req_ready.value) & int(dut.wr_req_valid.value)
         taken = int(dut.wr_ready.value) & self.offer
         resp = int(dut.wr_resp_valid.value) & self.resp_ready
-        resp_err = int(dut.wr_resp_err.value)
+        resp_code = int(dut.wr_resp_code.value)
         for c in range(4):
             if (accepted >> c) & 1:
                 self.pending[c].append(self.queue[c].popleft())
@@ -337,17 +343,19 @@ class WriteClients:
                 self.offer &= ~(1 << c)
             if (resp >> c) & 1:
                 assert self.pending[c], f"write client {c}: response without a request"
-                addr, data, expect_err, guard = self.pending[c].popleft()
-                err = (resp_err >> c) & 1
-                assert err == int(expect_err), \
-                    f"write client {c}: error {err}, expected {int(expect_err)} at {addr:#x}"
-                if not expect_err:
+                addr, data, expect_resp, guard = self.pending[c].popleft()
+                code = (resp_code >> (2 * c)) & 3
+                assert code == expect_resp, \
+                    f"write client {c}: response {code}, expected {expect_resp} at {addr:#x}"
+                if expect_resp == OKAY:
                     assert self.mem.read(addr, len(data)) == data, \
                         f"write client {c}: memory differs after {len(data)} bytes at {addr:#x}"
                     assert self.mem.read(addr - BEAT, BEAT) == guard[0], f"write client {c}: bytes before {addr:#x}"
                     assert self.mem.read(addr + len(data), BEAT) == guard[1], \
                         f"write client {c}: bytes after {addr + len(data):#x}"
-                self.errors_seen += err
+                else:
+                    self.codes_seen[c][code] += 1
+                self.errors_seen += code != OKAY
                 self.done += 1
                 self.done_per_client[c] += 1
                 if self.done % 100 == 0:

@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from nrv_sim import run  # noqa: E402
 from tb.clock import reset, start_clock, start_watchdog  # noqa: E402
 
-from dma_tb import BEAT, DECERR, SLVERR, DmaBench  # noqa: E402
+from dma_tb import BEAT, DECERR, OKAY, SLVERR, DmaBench  # noqa: E402
 
 READ_AREA = 0x0010_0000
 WRITE_AREA = 0x0080_0000
@@ -157,7 +157,7 @@ async def dma_stalled_client(dut):
 
 @cocotb.test()
 async def dma_errors(dut):
-    """SLVERR and DECERR by address range reach exactly the requests that touch them."""
+    """Each client returns the response code of the first failing beat or burst of its own requests."""
     clk = start_clock(dut)
     start_watchdog(clk, 150000, "dma_errors")
     rng = random.Random(14)
@@ -165,37 +165,58 @@ async def dma_errors(dut):
     bench.idle_inputs()
     await reset(dut, clk)
     ranges = []
-    for base in (READ_AREA, WRITE_AREA):
+    # Writes that cross two ranges go to their own area, so that they never overlap an allocated one
+    cross_area = WRITE_AREA + 0x40_0000
+    for base in (READ_AREA, WRITE_AREA, cross_area):
         for page in range(0, 0x80000, 0x8000):
             ranges.append((base + page + 0x3000, base + page + 0x3040, SLVERR))
             ranges.append((base + page + 0x5000, base + page + 0x6000, DECERR))
+            ranges.append((base + page + 0x6400, base + page + 0x6800, SLVERR))
     for low, high, resp in ranges:
         bench.mem.add_error(low, high, resp)
+    ranges.sort()
 
-    def touches(addr, length):
+    def first_error(addr, length):
+        """Code of the lowest failing range that the request's beats touch; bursts never span two ranges."""
         low, high = addr // BEAT * BEAT, (addr + length + BEAT - 1) // BEAT * BEAT
-        return any(low < hi and lo < high for lo, hi, _ in ranges)
+        return next((resp for lo, hi, resp in ranges if low < hi and lo < high), OKAY)
 
     alloc = WriteAllocator(WRITE_AREA)
-    expected_read_errors = expected_write_errors = 0
+    expected = {"read": {SLVERR: 0, DECERR: 0}, "write": {SLVERR: 0, DECERR: 0}}
     for c in range(4):
-        for _ in range(30):
-            length = random_length(rng)
-            addr = READ_AREA + rng.randint(0, 0x7FFFF)
-            err = touches(addr, length)
-            expected_read_errors += err
-            bench.reads.request(c, addr, length, err)
-            waddr = alloc.take(rng, length)
-            err = touches(waddr, length)
-            expected_write_errors += err
-            bench.writes.request(c, waddr, bytes(rng.getrandbits(8) for _ in range(length)), err)
-    dut._log.info("errors: %d reads and %d writes of 120 each should fail", expected_read_errors,
-                  expected_write_errors)
-    await bench.run_until_idle(120000)
-    dut._log.info("errors: %d of %d reads and %d of %d writes failed as expected", bench.reads.errors_seen,
-                  bench.reads.done, bench.writes.errors_seen, bench.writes.done)
-    assert bench.reads.errors_seen == expected_read_errors > 0
-    assert bench.writes.errors_seen == expected_write_errors > 0
+        for k in range(34):
+            # Four requests per client cross two ranges of different codes, two in each order
+            if k < 4:
+                if k % 2:
+                    offset, length = 0x2FC0 + rng.randint(0, 0x3F), 0x2100
+                else:
+                    offset, length = 0x5F80 + rng.randint(0, 0x3F), 0x600
+                addr = READ_AREA + 0x8000 * rng.randint(0, 15) + offset
+                waddr = cross_area + 0x8000 * (4 * c + k) + offset
+            else:
+                length = random_length(rng)
+                addr = READ_AREA + rng.randint(0, 0x7FFFF)
+                waddr = alloc.take(rng, length)
+            resp = first_error(addr, length)
+            if resp != OKAY:
+                expected["read"][resp] += 1
+            bench.reads.request(c, addr, length, resp)
+            resp = first_error(waddr, length)
+            if resp != OKAY:
+                expected["write"][resp] += 1
+            bench.writes.request(c, waddr, bytes(rng.getrandbits(8) for _ in range(length)), resp)
+    dut._log.info("errors: reads should see %d SLVERR and %d DECERR, writes %d SLVERR and %d DECERR",
+                  expected["read"][SLVERR], expected["read"][DECERR], expected["write"][SLVERR],
+                  expected["write"][DECERR])
+    await bench.run_until_idle(150000)
+    for kind, clients in (("read", bench.reads), ("write", bench.writes)):
+        for c in range(4):
+            dut._log.info("errors: %s client %d returned %d SLVERR and %d DECERR", kind, c,
+                          clients.codes_seen[c][SLVERR], clients.codes_seen[c][DECERR])
+            assert clients.codes_seen[c][SLVERR] > 0 and clients.codes_seen[c][DECERR] > 0, \
+                f"{kind} client {c} did not see both error codes"
+        seen = {code: sum(per[code] for per in clients.codes_seen) for code in (SLVERR, DECERR)}
+        assert seen == expected[kind], f"{kind} codes {seen}, expected {expected[kind]}"
 
 
 @cocotb.test()

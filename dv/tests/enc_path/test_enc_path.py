@@ -21,6 +21,7 @@ ENCODE_MODULE = sys.modules["py3gpp.nrLDPCEncode"]
 MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 ST_OK, ST_PARAM_ERR, ST_RD_ERR, ST_WR_ERR, ST_ABORTED = 0, 1, 2, 3, 4
 PH_TB_RD, PH_OUT_WR = 5, 6
+SLVERR, DECERR = 2, 3
 
 
 def set_index(zc):
@@ -64,7 +65,7 @@ def valid_a(rng, bg2, low, high):
 
 
 class Job:
-    def __init__(self, desc, ring, index, tb_bytes, status=ST_OK, phase=0, rd_err=False, wr_err=False,
+    def __init__(self, desc, ring, index, tb_bytes, status=ST_OK, phase=0, rd_err=0, wr_err=0,
                  expected=None, c=0):
         self.desc = desc
         self.ring = ring
@@ -72,8 +73,10 @@ class Job:
         self.tb_bytes = tb_bytes
         self.status = status
         self.phase = phase
+        # AXI response codes of the injected errors, zero for none; a read error is reported first
         self.rd_err = rd_err
         self.wr_err = wr_err
+        self.resp = rd_err or wr_err
         self.expected = expected
         self.c = c
         self.written = None
@@ -93,8 +96,8 @@ class EncPathBench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("s_job_valid", "s_job_desc", "s_job_ring", "s_job_index", "abort_valid", "abort_ring",
-                     "m_tb_rd_req_ready", "m_tb_rd_valid", "m_tb_rd_data", "m_tb_rd_last", "m_tb_rd_err",
-                     "m_out_wr_req_ready", "m_out_wr_ready", "m_out_wr_resp_valid", "m_out_wr_resp_err",
+                     "m_tb_rd_req_ready", "m_tb_rd_valid", "m_tb_rd_data", "m_tb_rd_last", "m_tb_rd_resp",
+                     "m_out_wr_req_ready", "m_out_wr_ready", "m_out_wr_resp_valid", "m_out_wr_resp_code",
                      "m_cpl_ready"):
             getattr(dut, name).value = 0
 
@@ -149,7 +152,7 @@ class EncPathBench:
                 dut.m_tb_rd_valid.value = 1
                 dut.m_tb_rd_data.value = int.from_bytes(beats[0], "little")
                 dut.m_tb_rd_last.value = int(len(beats) == 1)
-                dut.m_tb_rd_err.value = int(len(beats) == 1 and item.rd_err)
+                dut.m_tb_rd_resp.value = item.rd_err if len(beats) == 1 else 0
             else:
                 beat_valid = False
                 dut.m_tb_rd_valid.value = 0
@@ -161,7 +164,7 @@ class EncPathBench:
             dut.m_out_wr_ready.value = int(rng.random() < self.rate)
             resp_valid = bool(responses) and responses[0][0] <= self.cycle
             dut.m_out_wr_resp_valid.value = int(resp_valid)
-            dut.m_out_wr_resp_err.value = int(resp_valid and responses[0][1])
+            dut.m_out_wr_resp_code.value = responses[0][1] if resp_valid else 0
             dut.m_cpl_ready.value = int(rng.random() < self.rate)
 
             await ReadOnly()
@@ -224,7 +227,7 @@ class EncPathBench:
         for item, record in zip(jobs, records):
             tag = item.desc["tag"]
             want = {"tag": tag, "opcode": item.desc["opcode"], "ring": item.ring, "status": item.status,
-                    "phase": item.phase, "C": item.c, "desc_index": item.index, "cookie": item.desc["cookie"]}
+                    "phase": item.phase, "resp": item.resp, "C": item.c, "desc_index": item.index, "cookie": item.desc["cookie"]}
             for name, value in want.items():
                 assert record[name] == value, f"tag {tag}: record {name} {record[name]}, expected {value}"
             for name in ("tb_crc_ok", "fail_count", "fail_map", "iter_sum", "iter_min", "iter_max"):
@@ -338,10 +341,10 @@ async def enc_path_dma_errors(dut):
     await reset(dut, clk)
     a, tbp = valid_a(rng, 0, 9000, 14000)
     g = tbp["C"] * 4000
-    first = make_job(rng, 1, 3, 0, a, g, 2, 0, status=ST_RD_ERR, phase=PH_TB_RD, rd_err=True)
+    first = make_job(rng, 1, 3, 0, a, g, 2, 0, status=ST_RD_ERR, phase=PH_TB_RD, rd_err=DECERR)
     first.expected = None
     second = make_job(rng, 2, 3, 1, 800, 2000, 4, 1)
-    third = make_job(rng, 3, 4, 1, 1200, 3000, 2, 2, status=ST_WR_ERR, phase=PH_OUT_WR, wr_err=True)
+    third = make_job(rng, 3, 4, 1, 1200, 3000, 2, 2, status=ST_WR_ERR, phase=PH_OUT_WR, wr_err=SLVERR)
     third.expected = None
     fourth = make_job(rng, 4, 4, 0, 4000, 9000, 6, 0)
     await bench.run_jobs([first, second, third, fourth])
@@ -390,9 +393,9 @@ async def enc_path_random_jobs(dut):
         g = max(tbp["C"] * qm, int(tbp["C"] * n * rng.uniform(0.2, 1.2)) // qm * qm)
         flags = {}
         if ring != 2 and rng.random() < 0.15:
-            flags = {"status": ST_RD_ERR, "phase": PH_TB_RD, "rd_err": True}
+            flags = {"status": ST_RD_ERR, "phase": PH_TB_RD, "rd_err": rng.choice((SLVERR, DECERR))}
         elif ring != 2 and rng.random() < 0.15:
-            flags = {"status": ST_WR_ERR, "phase": PH_OUT_WR, "wr_err": True}
+            flags = {"status": ST_WR_ERR, "phase": PH_OUT_WR, "wr_err": rng.choice((SLVERR, DECERR))}
         item = make_job(rng, tag, ring, bg2, a, g, qm, rng.randrange(4), reference="model", **flags)
         if flags:
             item.expected = None

@@ -4,7 +4,7 @@ import numpy as np
 import cocotb
 
 from tb.clock import start_watchdog
-from tb.inline_env import InlineEnv
+from tb.inline_env import RESP_SLVERR, InlineEnv
 from tb.inline_stim import (LANES, PH_HARQ_RD, ST_DMA_RD_ERR, command, command_word, expect_decode, expect_empty, expect_failed,
                             transmit)
 
@@ -83,7 +83,7 @@ async def harq_fetch_error(dut):
     env.memory.error_ranges.append((HARQ_BAD, HARQ_BAD + 0x1000))
     bad = command(tag, 560, 1800, bg2=1, Qm=4, harq_en=1, new_data=0, rv=2, harq_addr=HARQ_BAD)
     _, soft = transmit(bad, rng)
-    expected.append(expect_failed(tag, ST_DMA_RD_ERR, 560 // 8, phase=PH_HARQ_RD))
+    expected.append(expect_failed(tag, ST_DMA_RD_ERR, 560 // 8, phase=PH_HARQ_RD, resp=RESP_SLVERR))
     await env.push(command_word(bad))
     env.source.send(tag, soft)
 

@@ -111,7 +111,7 @@ module nrv_job_queue_tb (
   wire [     3:0] rd_ready;
   wire [  2047:0] rd_data;
   wire [     3:0] rd_last;
-  wire [     3:0] rd_err;
+  wire [     7:0] rd_resp;
   wire [     3:0] wr_req_valid;
   wire [     3:0] wr_req_ready;
   wire [   255:0] wr_req_addr;
@@ -122,7 +122,7 @@ module nrv_job_queue_tb (
   wire [     3:0] wr_last;
   wire [     3:0] wr_resp_valid;
   wire [     3:0] wr_resp_ready;
-  wire [     3:0] wr_resp_err;
+  wire [     7:0] wr_resp_code;
 
   wire            desc_req_valid;
   wire [    63:0] desc_req_addr;
@@ -225,7 +225,7 @@ module nrv_job_queue_tb (
       .s_desc_ready    (desc_ready),
       .s_desc_data     (rd_data[511:0]),
       .s_desc_last     (rd_last[0]),
-      .s_desc_err      (rd_err[0]),
+      .s_desc_resp     (rd_resp[1:0]),
       .m_rec_req_valid (rec_req_valid),
       .m_rec_req_ready (wr_req_ready[3]),
       .m_rec_req_addr  (rec_req_addr),
@@ -236,7 +236,7 @@ module nrv_job_queue_tb (
       .m_rec_last      (rec_last),
       .s_rec_resp_valid(wr_resp_valid[3]),
       .s_rec_resp_ready(rec_resp_ready),
-      .s_rec_resp_err  (wr_resp_err[3]),
+      .s_rec_resp_code (wr_resp_code[7:6]),
       .m_dec_job_valid (m_dec_job_valid),
       .m_dec_job_ready (m_dec_job_ready),
       .m_dec_job_desc  (m_dec_job_desc),
@@ -281,7 +281,7 @@ module nrv_job_queue_tb (
       .rd_ready     (rd_ready),
       .rd_data      (rd_data),
       .rd_last      (rd_last),
-      .rd_err       (rd_err),
+      .rd_resp      (rd_resp),
       .wr_req_valid (wr_req_valid),
       .wr_req_ready (wr_req_ready),
       .wr_req_addr  (wr_req_addr),
@@ -292,7 +292,7 @@ module nrv_job_queue_tb (
       .wr_last      (wr_last),
       .wr_resp_valid(wr_resp_valid),
       .wr_resp_ready(wr_resp_ready),
-      .wr_resp_err  (wr_resp_err),
+      .wr_resp_code (wr_resp_code),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

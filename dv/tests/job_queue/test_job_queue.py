@@ -291,7 +291,7 @@ async def jq_fetch_error(dut):
     status = await ring.read(RING_STATUS)
     assert status & 3 == STATE_ERROR and (status >> 8) & 0xF == 1, f"STATUS {status:#x}"
     assert await ring.read(RING_ERR_SLOT) == 3 and await ring.read(RING_TAIL) == 3
-    assert await ring.read(RING_ERR_INFO) != 0
+    assert await ring.read(RING_ERR_INFO) == DECERR
     assert (await bench.read(REG_IRQ_STATUS)) & 0xFF00 == 0x0100
     dut._log.info("fetch error: ring stopped at descriptor 3")
     await bench.write(REG_IRQ_STATUS, 0x0100)
@@ -318,6 +318,7 @@ async def jq_completion_error(dut):
     status = await ring.read(RING_STATUS)
     assert status & 3 == STATE_ERROR and (status >> 8) & 0xF == 2, f"STATUS {status:#x}"
     assert await ring.read(RING_ERR_SLOT) == 2 and await ring.read(RING_CPL_HEAD) == 2
+    assert await ring.read(RING_ERR_INFO) == SLVERR
     taken = await ring.read(RING_TAIL)
     dut._log.info("completion error: record 2 failed with %d descriptors taken", taken)
     assert taken < 14

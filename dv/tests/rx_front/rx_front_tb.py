@@ -81,8 +81,8 @@ class CodeBlock:
         self.drop = drop
         self.tag = tag
         self.aborted = False
-        self.fetch_err = False
-        self.wr_err = False
+        self.fetch_err = 0
+        self.wr_err = 0
         self.reference = None
 
 
@@ -98,8 +98,9 @@ class RxFrontEnv:
         self.memory = np.zeros(MEMORY_BYTES, dtype=np.uint8)
         self.expected_memory = np.zeros(MEMORY_BYTES, dtype=np.uint8)
         self.undefined = np.zeros(MEMORY_BYTES, dtype=bool)
-        self.rd_error_addrs = set()
-        self.wr_error_addrs = set()
+        # HARQ buffer address to AXI error code (2 SLVERR, 3 DECERR)
+        self.rd_error_addrs = {}
+        self.wr_error_addrs = {}
         self.cycle = 0
         self.abort_at = {}
         self.public_checks = 0
@@ -146,8 +147,8 @@ class RxFrontEnv:
                               bool(desc["new_data"]), bool(desc["harq_en"]), r in drop, tag)
             start += e
             block.reference = None if references is None else references[r]
-            block.fetch_err = block.harq_en and not block.new_data and block.harq_addr in self.rd_error_addrs
-            block.wr_err = block.harq_en and block.harq_addr in self.wr_error_addrs
+            block.fetch_err = self.rd_error_addrs.get(block.harq_addr, 0) if block.harq_en and not block.new_data else 0
+            block.wr_err = self.wr_error_addrs.get(block.harq_addr, 0) if block.harq_en else 0
             self.cmds.append(block)
             self.blocks.append(block)
         assert start == len(soft)
@@ -185,11 +186,11 @@ class RxFrontEnv:
         dut.m_harq_rd_req_ready.value = 0
         dut.m_harq_rd_valid.value = 0
         dut.m_harq_rd_last.value = 0
-        dut.m_harq_rd_err.value = 0
+        dut.m_harq_rd_resp.value = 0
         dut.m_harq_wr_req_ready.value = 0
         dut.m_harq_wr_ready.value = 0
         dut.m_harq_wr_resp_valid.value = 0
-        dut.m_harq_wr_resp_err.value = 0
+        dut.m_harq_wr_resp_code.value = 0
         dut.m_load_ready.value = 0
         dut.m_status_ready.value = 0
         for name in ("s_cmd_tbp", "s_cmd_cbp", "s_cmd_e", "s_cmd_last_cb", "s_cmd_harq_addr", "s_cmd_new_data",
@@ -240,7 +241,7 @@ class RxFrontEnv:
             _, data, last, err = self.rd_beats[0]
             dut.m_harq_rd_data.value = data
             dut.m_harq_rd_last.value = int(last)
-            dut.m_harq_rd_err.value = int(err)
+            dut.m_harq_rd_resp.value = err
         dut.m_harq_rd_valid.value = int(rd_valid)
 
         # HARQ write-back: requests, data and responses
@@ -249,7 +250,7 @@ class RxFrontEnv:
         resp_valid = bool(self.wr_resps) and self.wr_resps[0][0] <= now and (
             self._go() or dut.m_harq_wr_resp_valid.value == 1)
         if resp_valid:
-            dut.m_harq_wr_resp_err.value = int(self.wr_resps[0][1])
+            dut.m_harq_wr_resp_code.value = self.wr_resps[0][1]
         dut.m_harq_wr_resp_valid.value = int(resp_valid)
 
         dut.m_load_ready.value = int(self._go())
@@ -272,11 +273,11 @@ class RxFrontEnv:
             length = int(dut.m_harq_rd_req_len.value)
             self.fetches.append((now, addr, length))
             ready_at = now + self.rng.randint(*self.latency)
-            err = addr in self.rd_error_addrs
+            err = self.rd_error_addrs.get(addr, 0)
             count = -(-length // BEAT)
             for index in range(count):
                 chunk = self.memory[addr + index * BEAT:addr + (index + 1) * BEAT]
-                self.rd_beats.append((ready_at, pack_bytes(chunk), index == count - 1, err and index == count - 1))
+                self.rd_beats.append((ready_at, pack_bytes(chunk), index == count - 1, err if index == count - 1 else 0))
         if dut.m_harq_rd_valid.value == 1 and dut.m_harq_rd_ready.value == 1:
             self.rd_beats.popleft()
 
@@ -293,7 +294,7 @@ class RxFrontEnv:
             assert last == (self.wr_offset >= length), "m_harq_wr_last on the wrong beat"
             if last:
                 self.writes.append((now, addr, length))
-                self.wr_resps.append((now + self.rng.randint(*self.latency), addr in self.wr_error_addrs))
+                self.wr_resps.append((now + self.rng.randint(*self.latency), self.wr_error_addrs.get(addr, 0)))
                 self.wr_current = None
         if self.wr_current is None and self.wr_requests:
             addr, length, _ = self.wr_requests.popleft()
@@ -313,7 +314,7 @@ class RxFrontEnv:
                 self.load_current = []
                 self.load_last[tag] = now
         if dut.m_status_valid.value == 1 and dut.m_status_ready.value == 1:
-            self.statuses.append((int(dut.m_status_tag.value), int(dut.m_status_err.value),
+            self.statuses.append((int(dut.m_status_tag.value), int(dut.m_status_resp.value),
                                   int(dut.m_status_phase.value), now))
         if self.probe is not None:
             self.probe(now)
@@ -343,16 +344,17 @@ class RxFrontEnv:
         loads = iter(self.loads)
         for block, status in zip(self.blocks, self.statuses):
             tbp = block.tbp
-            _, err, phase, _ = status
+            _, resp, phase, _ = status
             if block.drop or block.tag in aborted_tags:
-                assert (err, phase) == (0, 0), f"tag {block.tag:#x}: dropped block reports an error"
+                assert (resp, phase) == (0, 0), f"tag {block.tag:#x}: dropped block reports an error"
                 continue
             combined = self.expect(block)
             beats = next(loads)
-            expected_err = block.fetch_err or block.wr_err
+            # A fetch error comes first and wins over a write-back error of the same code block
+            expected_resp = block.fetch_err or block.wr_err
             expected_phase = 3 if block.fetch_err else 4 if block.wr_err else 0
-            assert (err, phase) == (int(expected_err), expected_phase), \
-                f"tag {block.tag:#x}: status err {err} phase {phase}"
+            assert (resp, phase) == (expected_resp, expected_phase), \
+                f"tag {block.tag:#x}: status resp {resp} phase {phase}, expected {expected_resp} {expected_phase}"
             span = raterecover.COLUMNS[2 if tbp["BG2"] else 1] * tbp["ZC"]
             assert len(beats) == -(-span // BEAT), f"tag {block.tag:#x}: {len(beats)} load beats"
             assert all(b[2] == block.cbp for b in beats), f"tag {block.tag:#x}: m_load_params"

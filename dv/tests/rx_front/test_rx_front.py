@@ -164,21 +164,22 @@ async def harq_transmissions(dut):
 
 @cocotb.test()
 async def harq_errors(dut):
-    """A fetch error, then a good code block; a write-back error."""
+    """Fetch and write-back errors with their response codes, and good code blocks around them."""
     env = await start(dut, 15, name="harq_errors")
     rng = np.random.default_rng(15)
     first = descriptor(1000, 3600, 2, bg2=0, new_data=1, harq_en=1)
     await run_tbs(env, [(first, soft_bits(rng, 3600), {"job": 1, "harq_base": 0x1000}),
                         (first, soft_bits(rng, 3600), {"job": 2, "harq_base": 0x2000})])
     env.check()
-    env.rd_error_addrs = {0x1000}
-    env.wr_error_addrs = {0x3000}
+    # DECERR on the fetch and SLVERR on the write-back of one buffer, SLVERR on the write-back of another
+    env.rd_error_addrs = {0x1000: 3}
+    env.wr_error_addrs = {0x1000: 2, 0x3000: 2}
     again = descriptor(1000, 3600, 2, bg2=0, rv=2, new_data=0, harq_en=1)
     await run_tbs(env, [(again, soft_bits(rng, 3600), {"job": 3, "harq_base": 0x1000}),
                         (again, soft_bits(rng, 3600), {"job": 4, "harq_base": 0x2000}),
                         (first, soft_bits(rng, 3600), {"job": 5, "harq_base": 0x3000}),
                         (first, soft_bits(rng, 3600), {"job": 6, "harq_base": 0x4000})])
-    statuses = [(tag, err, phase) for tag, err, phase, _ in env.statuses]
+    statuses = [(tag, resp, phase) for tag, resp, phase, _ in env.statuses]
     dut._log.info("statuses: %s", statuses)
     env.check()
 
