@@ -637,6 +637,16 @@ the HARQ clients of its DMA engine are connected.
 them itself, the output buffer included. A push on a full FIFO is dropped and
 raises ``drop`` for the interrupt status.
 
+A CMD_CTRL write marks the commands held at that moment as cancelled. The FIFO
+keeps two counts, one for an abort and one for a flush, each loaded with the
+number of commands held and lowered at every pop, and a flag that tells which
+of the two ranges starts at the head. The head leaves with ``m_cancel`` and
+``m_cancel_abort``, and ``nrv_inline_in`` ends it at once, without waiting for
+the stream. An abort also goes to the decode path as an abort of ring 0, which
+ends the jobs already taken as it does on a lookaside ring, and to
+``nrv_inline_out``, which ends every command still in its sequence stream with
+status aborted.
+
 Inline stream adapters
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -647,7 +657,8 @@ path's soft-bit read from the stream. Lengths are counted in whole beats
 ============  ===============================================================
 State         Action
 ============  ===============================================================
-HEAD          compares TUSER of the waiting beat with the tag of the oldest
+HEAD          ends a cancelled head command as flushed or aborted. Otherwise
+              compares TUSER of the waiting beat with the tag of the oldest
               command. A match hands the command to the decode path, an older
               tag drops the beat, and a newer tag completes the command with a
               sequence error.
@@ -661,19 +672,22 @@ REPORT        reports a length error for the command's tag
 ============  ===============================================================
 
 ``nrv_inline_out`` stands in for the decoded-TB write client. It takes the
-entries of the sequence stream in order. A sequence error becomes one empty
-TLAST beat. For any other entry it waits for either the decode path's write
+entries of the sequence stream in order. A sequence error or a cancelled
+command becomes one empty TLAST beat with its status. For any other entry it waits for either the decode path's write
 request, which brings payload, or a completion record without a request, which
 becomes one empty TLAST beat. Each 512-bit payload beat takes one load cycle
 and two output cycles, so the stream carries at most two beats in three
 cycles. The final half beat, with TLAST, TKEEP and TUSER, is held until the
 write response has been given and the completion record has arrived. A length
 error whose tag matches the record turns an ok status into a length error.
+After an abort, a count of the entries then in the sequence stream turns the
+status of each of them into aborted as it leaves.
 
 =========  =============  ==================  ===============================
 Stream     Direction      Depth               Contents
 =========  =============  ==================  ===============================
-seq        in to out      16                  command tag, sequence error
+seq        in to out      16                  command tag, payload flag, sequence
+                                              error, flushed or aborted
 len        in to out      4                   command tag with a length error
 =========  =============  ==================  ===============================
 

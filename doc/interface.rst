@@ -253,8 +253,15 @@ Offset  Register           Access  Contents
 0x030   STAT_ERRORS        RO      jobs completed with a status other than ok
 ======  =================  ======  ===================================================
 
-Statistics counters are 32 bits, wrap, and clear on reset. Ring ``n`` (0 to 7)
-has its registers at ``0x100 + 0x40 n``.
+Statistics counters are 32 bits, wrap, and clear on reset. A job counts in
+STAT_JOBS when its record is written (lookaside) or its TLAST beat is sent
+(inline), whatever its status, so flushed and aborted jobs count too, and
+STAT_ERRORS counts those of them whose status is not ok. STAT_CBS, STAT_CB_FAIL
+and STAT_ITERS count the code blocks that a core decoded to the end, including
+those of a job that failed later. A code block cut short by an abort is not
+counted.
+
+Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 n``.
 
 ======  =================  ======  ===================================================
 Offset  Register           Access  Contents
@@ -287,8 +294,24 @@ Offset  Register           Access  Contents
 ======  =================  ======  ===================================================
 0x400   CMD_WORD0..15      RW      the 16 words of a decode command
 0x440   CMD_PUSH           WO      any write pushes the 16 words as one command
-0x444   CMD_STATUS         RO      [4:0] commands queued, [8] full
+0x444   CMD_STATUS         RO      [4:0] commands queued (0 to 16), [8] full
+0x448   CMD_CTRL           WO      [0] abort, [1] flush (write 1)
 ======  =================  ======  ===================================================
+
+The command FIFO holds 16 commands, and CMD_STATUS counts the commands pushed
+that the decode path has not yet taken. A push while the FIFO is full is
+dropped and sets IRQ_STATUS bit 16.
+
+CMD_CTRL acts on the command queue as CTRL does on a ring. Flush ends every
+command pushed before the write whose TB has not started on the soft-bit
+stream, in order, with status flushed and one beat with TKEEP zero. Commands
+whose TB has started run normally. Abort ends every command pushed before the
+write that has not yet ended, in order, with status aborted. An aborted
+command whose output has not started sends one beat with TKEEP zero, and one
+whose output has started sends its A/8 bytes, whose content is undefined. The
+rest of a TB that was being received is dropped up to its TLAST, and a TB that
+arrives later with the tag of a flushed or aborted command is dropped as an
+older tag. A write with both bits set aborts.
 
 Rings
 -----
@@ -306,8 +329,9 @@ that the path has not yet taken. While a ring is running, the block takes descri
 ``HEAD - TAIL`` is nonzero and ``TAIL - CPL_TAIL`` is below the ring size,
 which reserves the completion slot. Among the rings with a descriptor to take,
 the decode path serves the highest priority of the decode rings first and
-rotates among rings of equal priority, and the encode path does the same for
-encode rings. Records of one ring are written in descriptor order. CPL_HEAD
+rotates among rings of equal priority in increasing ring number, starting
+after the ring it served last, and the encode path does the same for encode
+rings. Records of one ring are written in descriptor order. CPL_HEAD
 advances, and the ring's IRQ_STATUS bit is set, only after the record's write
 has its B response.
 
@@ -319,8 +343,11 @@ been taken: each completes in its turn with status aborted, and the ring stops.
 The HARQ buffers and output buffers of an aborted job are undefined. Flush
 applies to a ring that is not running (idle, stopped or in the error state),
 and a CTRL write that sets enable or abort ignores it. Every descriptor
-between TAIL and HEAD is read (for its tag and cookie) and completes with
-status flushed, without moving data.
+between TAIL and the HEAD of the moment of the write is read (for its tag and
+cookie) and completes with status flushed, without moving data. A flush
+written with enable 0 to a running ring stops the ring, the jobs it has taken
+complete normally, and the descriptors it has not taken complete as flushed
+after them.
 
 A descriptor fetch that returns an error puts the ring in the error state with
 the descriptor's index in ERR_SLOT, and TAIL is not advanced past it. A
@@ -364,6 +391,16 @@ Where requests meet
   job's status unchanged. Every later job of the ring completes as aborted,
   including a job that was being handed to its path in the cycle of the
   abort.
+* An abort while a descriptor fetch of the ring is in flight leaves that
+  descriptor untaken. TAIL does not pass it, no record is written for it, and
+  it runs when the ring is enabled again.
+* A job whose record write is in flight when its ring is aborted keeps the
+  status of that record.
+* A flush covers the descriptors posted before its CTRL write. A HEAD write
+  that follows the flush write adds descriptors that stay posted until the
+  ring is enabled or flushed again.
+* A CMD_CTRL write ends only the commands pushed before it. A command whose
+  TLAST beat was sent before the write keeps its status.
 * Jobs of different rings complete in the order their paths finish them.
   There is no order between the decode and encode paths.
 

@@ -87,6 +87,9 @@
 #define NRV_REG_CMD_STATUS      0x444u
 #define NRV_CMD_STATUS_COUNT_MASK 0x0000001Fu
 #define NRV_CMD_STATUS_FULL     (1u << 8)
+#define NRV_REG_CMD_CTRL        0x448u
+#define NRV_CMD_CTRL_ABORT      (1u << 0)
+#define NRV_CMD_CTRL_FLUSH      (1u << 1)
 
 /* Job opcodes */
 #define NRV_OP_DECODE           1u

@@ -7,11 +7,15 @@ module nrv_cmd_fifo (
     input  wire                   rst_n,
     input  wire                   push,
     input  wire [`NRV_DESC_W-1:0] push_desc,
+    input  wire                   ctrl_abort,
+    input  wire                   ctrl_flush,
     output wire                   drop,
     output wire [           31:0] status,
     output wire                   m_valid,
     input  wire                   m_ready,
-    output wire [`NRV_DESC_W-1:0] m_data
+    output wire [`NRV_DESC_W-1:0] m_data,
+    output wire                   m_cancel,
+    output wire                   m_cancel_abort
 );
 
   localparam DEPTH = 16;
@@ -54,6 +58,36 @@ module nrv_cmd_fifo (
     if (!rst_n) count_reg <= {(ADDR_W + 1) {1'b0}};
     else if (accept && !pop) count_reg <= count_reg + 1'b1;
     else if (pop && !accept) count_reg <= count_reg - 1'b1;
+  end
+
+  // Commands ended by a CMD_CTRL write are the first abort_left or flush_left ones held.
+  // abort_first tells which of the two ranges starts at the head when both are open.
+  reg [ADDR_W:0] abort_left_reg;
+  reg [ADDR_W:0] flush_left_reg;
+  reg abort_first_reg;
+
+  wire [ADDR_W:0] held_now = count_reg - {{ADDR_W{1'b0}}, pop};
+  wire [ADDR_W:0] abort_after = (abort_left_reg != {(ADDR_W + 1) {1'b0}}) ?
+                                abort_left_reg - {{ADDR_W{1'b0}}, pop} : {(ADDR_W + 1) {1'b0}};
+  wire [ADDR_W:0] flush_after = (flush_left_reg != {(ADDR_W + 1) {1'b0}}) ?
+                                flush_left_reg - {{ADDR_W{1'b0}}, pop} : {(ADDR_W + 1) {1'b0}};
+  wire abort_open = (abort_left_reg != {(ADDR_W + 1) {1'b0}});
+  wire flush_open = (flush_left_reg != {(ADDR_W + 1) {1'b0}});
+
+  assign m_cancel       = m_valid && (abort_open || flush_open);
+  assign m_cancel_abort = abort_open && (!flush_open || abort_first_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_left_reg  <= {(ADDR_W + 1) {1'b0}};
+      flush_left_reg  <= {(ADDR_W + 1) {1'b0}};
+      abort_first_reg <= 1'b0;
+    end else begin
+      abort_left_reg <= ctrl_abort ? held_now : abort_after;
+      flush_left_reg <= ctrl_flush ? held_now : flush_after;
+      if (ctrl_abort && (flush_after == {(ADDR_W + 1) {1'b0}})) abort_first_reg <= 1'b1;
+      if (ctrl_flush && (abort_after == {(ADDR_W + 1) {1'b0}})) abort_first_reg <= 1'b0;
+    end
   end
 
 endmodule

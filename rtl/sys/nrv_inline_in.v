@@ -8,6 +8,8 @@ module nrv_inline_in (
     input  wire                       s_cmd_valid,
     output wire                       s_cmd_ready,
     input  wire [    `NRV_DESC_W-1:0] s_cmd_data,
+    input  wire                       s_cmd_cancel,
+    input  wire                       s_cmd_cancel_abort,
     input  wire                       s_axis_tvalid,
     output wire                       s_axis_tready,
     input  wire [`NRV_AXI_DATA_W-1:0] s_axis_tdata,
@@ -28,7 +30,7 @@ module nrv_inline_in (
     output wire                       m_rd_last,
     output wire                       m_seq_valid,
     input  wire                       m_seq_ready,
-    output wire                       m_seq_error,
+    output wire [                1:0] m_seq_code,
     output wire                       m_seq_payload,
     output wire [     `NRV_TAG_W-1:0] m_seq_tag,
     output wire                       m_len_valid,
@@ -47,35 +49,43 @@ module nrv_inline_in (
   localparam ST_DROP_OLD = 3'd5;
   localparam ST_REPORT = 3'd6;
 
-  reg  [        2:0] state_reg;
-  reg  [BEATS_W-1:0] beats_left_reg;
-  reg  [  TAG_W-1:0] job_tag_reg;
-  reg  [       15:0] job_index_reg;
-  reg  [        5:0] last_byte_reg;
+  localparam [1:0] SEQ_RUN = 2'd0;
+  localparam [1:0] SEQ_SKIPPED = 2'd1;
+  localparam [1:0] SEQ_FLUSHED = 2'd2;
+  localparam [1:0] SEQ_ABORTED = 2'd3;
+
+  reg [2:0] state_reg;
+  reg [BEATS_W-1:0] beats_left_reg;
+  reg [TAG_W-1:0] job_tag_reg;
+  reg [15:0] job_index_reg;
+  reg [5:0] last_byte_reg;
 
   // Compare the stream tag with the oldest command
-  wire [  TAG_W-1:0] head_tag = s_cmd_data[`NRV_D_TAG];
-  wire [  TAG_W-1:0] tag_age = head_tag - s_axis_tuser;
-  wire               tag_match = (tag_age == {TAG_W{1'b0}});
-  wire               tag_older = !tag_match && !tag_age[TAG_W-1];
-  wire               at_head = (state_reg == ST_HEAD) && s_axis_tvalid && s_cmd_valid;
+  wire [TAG_W-1:0] head_tag = s_cmd_data[`NRV_D_TAG];
+  wire [TAG_W-1:0] tag_age = head_tag - s_axis_tuser;
+  wire tag_match = (tag_age == {TAG_W{1'b0}});
+  wire tag_older = !tag_match && !tag_age[TAG_W-1];
+  wire at_head = (state_reg == ST_HEAD) && s_axis_tvalid && s_cmd_valid && !s_cmd_cancel;
+
+  // End a command that a CMD_CTRL write covered, without looking at the stream
+  wire cancel = (state_reg == ST_HEAD) && s_cmd_valid && s_cmd_cancel;
 
   // Hand a matching command to the dispatcher, or fail it when its TB was skipped
-  wire               issue = at_head && tag_match;
-  wire               skip = at_head && !tag_match && !tag_older;
-  wire               waiting = (state_reg == ST_WAIT_REQ);
+  wire issue = at_head && tag_match;
+  wire skip = at_head && !tag_match && !tag_older;
+  wire waiting = (state_reg == ST_WAIT_REQ);
 
   // Record each command in order once it is known whether it carries a payload.
   // A job is issued only while the order FIFO has room, and nothing else pushes,
   // so the push at the dispatcher's answer always finds room.
-  assign m_job_valid   = issue && m_seq_ready;
-  assign m_job_desc    = s_cmd_data;
-  assign m_job_index   = job_index_reg;
-  assign m_seq_valid   = skip || (waiting && (s_rd_req_valid || soft_skip));
-  assign m_seq_error   = skip;
+  assign m_job_valid = issue && m_seq_ready;
+  assign m_job_desc = s_cmd_data;
+  assign m_job_index = job_index_reg;
+  assign m_seq_valid = skip || cancel || (waiting && (s_rd_req_valid || soft_skip));
+  assign m_seq_code    = cancel ? (s_cmd_cancel_abort ? SEQ_ABORTED : SEQ_FLUSHED) : skip ? SEQ_SKIPPED : SEQ_RUN;
   assign m_seq_payload = waiting && s_rd_req_valid;
-  assign m_seq_tag     = waiting ? job_tag_reg : head_tag;
-  assign s_cmd_ready   = (issue && m_job_ready && m_seq_ready) || (skip && m_seq_ready);
+  assign m_seq_tag = waiting ? job_tag_reg : head_tag;
+  assign s_cmd_ready = (issue && m_job_ready && m_seq_ready) || ((skip || cancel) && m_seq_ready);
 
   // Bytes past TKEEP on a TLAST beat read as zero
   wire [`NRV_AXI_DATA_W-1:0] keep_mask;
@@ -93,19 +103,19 @@ module nrv_inline_in (
   wire final_beat = (beats_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
 
   assign s_rd_req_ready = (state_reg == ST_WAIT_REQ);
-  assign m_rd_valid     = (serving && s_axis_tvalid) || padding;
+  assign m_rd_valid = (serving && s_axis_tvalid) || padding;
   assign m_rd_data      = serving ? (s_axis_tlast ? s_axis_tdata & keep_mask : s_axis_tdata) :
                           {`NRV_AXI_DATA_W{1'b0}};
-  assign m_rd_last      = final_beat;
+  assign m_rd_last = final_beat;
 
   // Take stream beats while serving, dropping or waiting for a command
   wire dropping = (state_reg == ST_DROP_EXTRA) || (state_reg == ST_DROP_OLD) ||
-                  ((state_reg == ST_HEAD) && s_axis_tvalid && s_cmd_valid && tag_older);
+                  (at_head && tag_older);
 
   assign s_axis_tready = (serving && m_rd_ready) || dropping;
 
   assign m_len_valid = (state_reg == ST_REPORT);
-  assign m_len_tag   = job_tag_reg;
+  assign m_len_tag = job_tag_reg;
 
   wire [5:0] request_last = s_rd_req_len[5:0] - 1'b1;
   wire short_final = !s_axis_tkeep[last_byte_reg];

@@ -7,12 +7,13 @@ module nrv_inline_out (
     input  wire                       rst_n,
     input  wire                       s_seq_valid,
     output wire                       s_seq_ready,
-    input  wire                       s_seq_error,
+    input  wire [                1:0] s_seq_code,
     input  wire                       s_seq_payload,
     input  wire [     `NRV_TAG_W-1:0] s_seq_tag,
     input  wire                       s_len_valid,
     output wire                       s_len_ready,
     input  wire [     `NRV_TAG_W-1:0] s_len_tag,
+    input  wire                       ctrl_abort,
     input  wire                       s_wr_req_valid,
     output wire                       s_wr_req_ready,
     input  wire [     `NRV_LEN_W-1:0] s_wr_req_len,
@@ -50,23 +51,27 @@ module nrv_inline_out (
   localparam ST_EMPTY = 3'd6;
   localparam ST_SEQ = 3'd7;
 
+  localparam [1:0] SEQ_RUN = 2'd0;
+  localparam [1:0] SEQ_SKIPPED = 2'd1;
+  localparam [1:0] SEQ_FLUSHED = 2'd2;
+
   // Command order and length errors
   wire             seq_valid;
   wire             seq_ready;
-  wire             seq_error;
+  wire [      1:0] seq_code;
   wire             seq_payload;
   wire [TAG_W-1:0] seq_tag;
   wire             len_valid;
   wire             len_ready;
   wire [TAG_W-1:0] len_tag;
-  // FIFO levels are not needed: the sender only pushes while not full
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [      4:0] seq_level;
+  // The length FIFO level is not needed: the sender only pushes while not full
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [      2:0] len_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nrv_fifo #(
-      .WIDTH (TAG_W + 2),
+      .WIDTH (TAG_W + 3),
       .DEPTH (16),
       .ADDR_W(4)
   ) u_seq_fifo (
@@ -74,10 +79,10 @@ module nrv_inline_out (
       .rst_n  (rst_n),
       .s_valid(s_seq_valid),
       .s_ready(s_seq_ready),
-      .s_data ({s_seq_error, s_seq_payload, s_seq_tag}),
+      .s_data ({s_seq_code, s_seq_payload, s_seq_tag}),
       .m_valid(seq_valid),
       .m_ready(seq_ready),
-      .m_data ({seq_error, seq_payload, seq_tag}),
+      .m_data ({seq_code, seq_payload, seq_tag}),
       .level  (seq_level)
   );
 
@@ -108,10 +113,22 @@ module nrv_inline_out (
   wire [HALF_W-1:0] half_data = half_reg ? beat_reg[HALF_W+:HALF_W] : beat_reg[0+:HALF_W];
   wire [31:0] half_keep = ~(32'hFFFF_FFFF << half_bytes);
 
+  // Commands that have not ended when CMD_CTRL aborts end as aborted, in order
+  reg [4:0] abort_left_reg;
+  wire aborting = (abort_left_reg != 5'd0);
+  wire [4:0] seq_held = seq_level + {4'd0, s_seq_valid && s_seq_ready} - {4'd0, seq_ready};
+
+  always @(posedge clk) begin
+    if (!rst_n) abort_left_reg <= 5'd0;
+    else if (ctrl_abort) abort_left_reg <= seq_held;
+    else if (aborting && seq_ready) abort_left_reg <= abort_left_reg - 5'd1;
+  end
+
   // Status sideband from the record
   wire [7:0] record_status = s_cpl_record[`NRV_R_STATUS];
   wire len_hit = len_valid && (len_tag == s_cpl_record[`NRV_R_TAG]);
-  wire [7:0] status = (len_hit && (record_status == `NRV_ST_OK)) ? `NRV_ST_LEN_ERR : record_status;
+  wire [7:0] status = aborting ? `NRV_ST_ABORTED :
+                       (len_hit && (record_status == `NRV_ST_OK)) ? `NRV_ST_LEN_ERR : record_status;
   wire [63:0] record_user = {
     s_cpl_record[`NRV_R_ITER_MAX],
     s_cpl_record[`NRV_R_ITER_MIN],
@@ -122,11 +139,14 @@ module nrv_inline_out (
     s_cpl_record[`NRV_R_PHASE],
     s_cpl_record[`NRV_R_RESP],
     1'b0,
-    s_cpl_record[`NRV_R_TB_CRC_OK],
+    s_cpl_record[`NRV_R_TB_CRC_OK] && !aborting,
     status,
     s_cpl_record[`NRV_R_TAG]
   };
-  wire [63:0] seq_user = {40'd0, `NRV_ST_SEQ_ERR, seq_tag};
+  wire [7:0] seq_status = aborting ? `NRV_ST_ABORTED :
+                           (seq_code == SEQ_SKIPPED) ? `NRV_ST_SEQ_ERR :
+                           (seq_code == SEQ_FLUSHED) ? `NRV_ST_FLUSHED : `NRV_ST_ABORTED;
+  wire [63:0] seq_user = {40'd0, seq_status, seq_tag};
 
   // Output beat
   wire send_half = (state_reg == ST_HALF) && !last_half;
@@ -160,15 +180,18 @@ module nrv_inline_out (
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (seq_valid && seq_error) state_reg <= ST_SEQ;
+          if (seq_valid && (seq_code != SEQ_RUN)) state_reg <= ST_SEQ;
           else if (seq_valid && seq_payload) state_reg <= ST_WAIT;
           else if (seq_valid) state_reg <= ST_EMPTY;
         end
 
+        // An aborted job that dispatched no code block ends with its record alone
         ST_WAIT: begin
           if (s_wr_req_valid) begin
             state_reg      <= ST_LOAD;
             bytes_left_reg <= s_wr_req_len;
+          end else if (s_cpl_valid) begin
+            state_reg <= ST_EMPTY;
           end
         end
 

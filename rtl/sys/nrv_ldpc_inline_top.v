@@ -152,6 +152,10 @@ module nrv_ldpc_inline_top #(
 
   // Commands, jobs and records
   wire                   cmd_push;
+  wire                   cmd_abort;
+  wire                   cmd_flush;
+  wire                   cmd_cancel;
+  wire                   cmd_cancel_abort;
   wire [`NRV_DESC_W-1:0] cmd_desc;
   wire                   cmd_drop;
   wire [           31:0] cmd_status;
@@ -176,7 +180,7 @@ module nrv_ldpc_inline_top #(
   wire                   soft_last;
   wire                   seq_valid;
   wire                   seq_ready;
-  wire                   seq_error;
+  wire [            1:0] seq_code;
   wire                   seq_payload;
   wire [      TAG_W-1:0] seq_tag;
   wire                   len_valid;
@@ -263,6 +267,8 @@ module nrv_ldpc_inline_top #(
       .irq            (irq),
       .cmd_desc       (cmd_desc),
       .cmd_push       (cmd_push),
+      .cmd_abort      (cmd_abort),
+      .cmd_flush      (cmd_flush),
       .cmd_status     (cmd_status)
   );
 
@@ -274,50 +280,56 @@ module nrv_ldpc_inline_top #(
 
   // Command FIFO
   nrv_cmd_fifo u_cmd_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (cmd_push),
-      .push_desc(cmd_desc),
-      .drop     (cmd_drop),
-      .status   (cmd_status),
-      .m_valid  (cmd_valid),
-      .m_ready  (cmd_ready),
-      .m_data   (cmd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (cmd_push),
+      .push_desc     (cmd_desc),
+      .ctrl_abort    (cmd_abort),
+      .ctrl_flush    (cmd_flush),
+      .drop          (cmd_drop),
+      .status        (cmd_status),
+      .m_valid       (cmd_valid),
+      .m_ready       (cmd_ready),
+      .m_data        (cmd_data),
+      .m_cancel      (cmd_cancel),
+      .m_cancel_abort(cmd_cancel_abort)
   );
 
   // Soft-bit stream in
   nrv_inline_in u_inline_in (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_cmd_valid   (cmd_valid),
-      .s_cmd_ready   (cmd_ready),
-      .s_cmd_data    (cmd_data),
-      .s_axis_tvalid (s_axis_soft_tvalid && port_enable),
-      .s_axis_tready (axis_soft_tready_int),
-      .s_axis_tdata  (s_axis_soft_tdata),
-      .s_axis_tkeep  (s_axis_soft_tkeep),
-      .s_axis_tlast  (s_axis_soft_tlast),
-      .s_axis_tuser  (s_axis_soft_tuser),
-      .m_job_valid   (dec_job_valid),
-      .m_job_ready   (dec_job_ready),
-      .m_job_desc    (dec_job_desc),
-      .m_job_index   (dec_job_index),
-      .soft_skip     (soft_skip),
-      .s_rd_req_valid(soft_req_valid),
-      .s_rd_req_ready(soft_req_ready),
-      .s_rd_req_len  (soft_req_len),
-      .m_rd_valid    (soft_valid),
-      .m_rd_ready    (soft_ready),
-      .m_rd_data     (soft_data),
-      .m_rd_last     (soft_last),
-      .m_seq_valid   (seq_valid),
-      .m_seq_ready   (seq_ready),
-      .m_seq_error   (seq_error),
-      .m_seq_payload (seq_payload),
-      .m_seq_tag     (seq_tag),
-      .m_len_valid   (len_valid),
-      .m_len_ready   (len_ready),
-      .m_len_tag     (len_tag)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_cmd_valid       (cmd_valid),
+      .s_cmd_ready       (cmd_ready),
+      .s_cmd_data        (cmd_data),
+      .s_cmd_cancel      (cmd_cancel),
+      .s_cmd_cancel_abort(cmd_cancel_abort),
+      .s_axis_tvalid     (s_axis_soft_tvalid && port_enable),
+      .s_axis_tready     (axis_soft_tready_int),
+      .s_axis_tdata      (s_axis_soft_tdata),
+      .s_axis_tkeep      (s_axis_soft_tkeep),
+      .s_axis_tlast      (s_axis_soft_tlast),
+      .s_axis_tuser      (s_axis_soft_tuser),
+      .m_job_valid       (dec_job_valid),
+      .m_job_ready       (dec_job_ready),
+      .m_job_desc        (dec_job_desc),
+      .m_job_index       (dec_job_index),
+      .soft_skip         (soft_skip),
+      .s_rd_req_valid    (soft_req_valid),
+      .s_rd_req_ready    (soft_req_ready),
+      .s_rd_req_len      (soft_req_len),
+      .m_rd_valid        (soft_valid),
+      .m_rd_ready        (soft_ready),
+      .m_rd_data         (soft_data),
+      .m_rd_last         (soft_last),
+      .m_seq_valid       (seq_valid),
+      .m_seq_ready       (seq_ready),
+      .m_seq_code        (seq_code),
+      .m_seq_payload     (seq_payload),
+      .m_seq_tag         (seq_tag),
+      .m_len_valid       (len_valid),
+      .m_len_ready       (len_ready),
+      .m_len_tag         (len_tag)
   );
 
   assign s_axis_soft_tready = axis_soft_tready_int && port_enable;
@@ -328,12 +340,13 @@ module nrv_ldpc_inline_top #(
       .rst_n          (rst_n),
       .s_seq_valid    (seq_valid),
       .s_seq_ready    (seq_ready),
-      .s_seq_error    (seq_error),
+      .s_seq_code     (seq_code),
       .s_seq_payload  (seq_payload),
       .s_seq_tag      (seq_tag),
       .s_len_valid    (len_valid),
       .s_len_ready    (len_ready),
       .s_len_tag      (len_tag),
+      .ctrl_abort     (cmd_abort),
       .s_wr_req_valid (out_req_valid),
       .s_wr_req_ready (out_req_ready),
       .s_wr_req_len   (out_req_len),
@@ -439,7 +452,7 @@ module nrv_ldpc_inline_top #(
       .s_job_desc          (dec_job_desc),
       .s_job_ring          (3'd0),
       .s_job_index         (dec_job_index),
-      .abort_valid         (1'b0),
+      .abort_valid         (cmd_abort),
       .abort_ring          (3'd0),
       .soft_skip           (soft_skip),
       .m_soft_rd_req_valid (soft_req_valid),

@@ -109,6 +109,8 @@ module nrv_ldpc_lookaside_top #(
   wire                   stat_job_err;
   wire [          511:0] cmd_desc_unused;
   wire                   cmd_push_unused;
+  wire                   cmd_abort_unused;
+  wire                   cmd_flush_unused;
 
   // DMA client vectors
   wire [            3:0] rd_req_valid;
@@ -221,6 +223,8 @@ module nrv_ldpc_lookaside_top #(
       .irq            (irq),
       .cmd_desc       (cmd_desc_unused),
       .cmd_push       (cmd_push_unused),
+      .cmd_abort      (cmd_abort_unused),
+      .cmd_flush      (cmd_flush_unused),
       .cmd_status     (32'd0)
   );
 

@@ -73,6 +73,8 @@ module nrv_regfile #(
     // Inline command registers
     output wire [511:0] cmd_desc,
     output reg          cmd_push,
+    output reg          cmd_abort,
+    output reg          cmd_flush,
     input  wire [ 31:0] cmd_status
 );
 
@@ -296,12 +298,19 @@ module nrv_regfile #(
   // Inline command words
   reg [31:0] cmd_word_reg[0:15];
 
+  wire ctrl_write = do_write && (INLINE != 0) && (aw_addr_reg == `NRV_REG_CMD_CTRL) && w_strb_reg[0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (r = 0; r < 16; r = r + 1) cmd_word_reg[r] <= 32'd0;
-      cmd_push <= 1'b0;
+      cmd_push  <= 1'b0;
+      cmd_abort <= 1'b0;
+      cmd_flush <= 1'b0;
     end else begin
-      cmd_push <= do_write && (INLINE != 0) && (aw_addr_reg == `NRV_REG_CMD_PUSH);
+      cmd_push  <= do_write && (INLINE != 0) && (aw_addr_reg == `NRV_REG_CMD_PUSH);
+      // Abort wins when both bits are written
+      cmd_abort <= ctrl_write && w_data_reg[0];
+      cmd_flush <= ctrl_write && !w_data_reg[0] && w_data_reg[1];
       if (do_write && wr_cmd_hit)
         cmd_word_reg[aw_addr_reg[5:2]] <= merge(
             cmd_word_reg[aw_addr_reg[5:2]], w_data_reg, w_strb_reg

@@ -188,6 +188,8 @@ module nrv_job_queue_tb (
       .irq            (irq),
       .cmd_desc       (),
       .cmd_push       (),
+      .cmd_abort      (),
+      .cmd_flush      (),
       .cmd_status     (32'd0)
   );
 
