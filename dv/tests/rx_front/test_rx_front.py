@@ -164,23 +164,44 @@ async def harq_transmissions(dut):
 
 @cocotb.test()
 async def harq_errors(dut):
-    """A fetch error, then a good code block; a write-back error."""
+    """Fetch and write-back errors with their response codes, and good code blocks around them."""
     env = await start(dut, 15, name="harq_errors")
     rng = np.random.default_rng(15)
     first = descriptor(1000, 3600, 2, bg2=0, new_data=1, harq_en=1)
     await run_tbs(env, [(first, soft_bits(rng, 3600), {"job": 1, "harq_base": 0x1000}),
                         (first, soft_bits(rng, 3600), {"job": 2, "harq_base": 0x2000})])
     env.check()
-    env.rd_error_addrs = {0x1000}
-    env.wr_error_addrs = {0x3000}
+    # DECERR on the fetch and SLVERR on the write-back of one buffer, SLVERR on the write-back of another
+    env.rd_error_addrs = {0x1000: 3}
+    env.wr_error_addrs = {0x1000: 2, 0x3000: 2}
     again = descriptor(1000, 3600, 2, bg2=0, rv=2, new_data=0, harq_en=1)
     await run_tbs(env, [(again, soft_bits(rng, 3600), {"job": 3, "harq_base": 0x1000}),
                         (again, soft_bits(rng, 3600), {"job": 4, "harq_base": 0x2000}),
                         (first, soft_bits(rng, 3600), {"job": 5, "harq_base": 0x3000}),
                         (first, soft_bits(rng, 3600), {"job": 6, "harq_base": 0x4000})])
-    statuses = [(tag, err, phase) for tag, err, phase, _ in env.statuses]
+    statuses = [(tag, resp, phase) for tag, resp, phase, _ in env.statuses]
     dut._log.info("statuses: %s", statuses)
     env.check()
+
+
+@cocotb.test()
+async def harq_stored_minus_128(dut):
+    """Fetched buffers that software wrote, with -128 in them, read as -127 before the add."""
+    env = await start(dut, 22, name="harq_stored_minus_128")
+    rng = np.random.default_rng(22)
+    # BG2, A = 560: Zc 60, Ncb 3000, F 24; three buffers with every byte value, one of them all -128
+    for job, base in enumerate((0x5000, 0x6000, 0x7000)):
+        stored = rng.integers(0, 256, 3000).astype(np.uint8)
+        stored[rng.integers(0, 3000, 300)] = 0x80
+        if job == 2:
+            stored[:] = 0x80
+        env.memory[base:base + 3000] = stored
+        env.expected_memory[base:base + 3000] = stored
+        env.undefined[base:base + 3000] = False
+        desc = descriptor(560, 1800 + 600 * job, 4, bg2=1, rv=2 * job % 4, new_data=0, harq_en=1)
+        dut._log.info("buffer %#x: %d stored bytes of -128", base, int((stored == 0x80).sum()))
+        await run_tbs(env, [(desc, soft_bits(rng, desc["G"]), {"job": job, "harq_base": base})])
+        env.check()
 
 
 @cocotb.test()
