@@ -31,12 +31,32 @@ CODES = [
     {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "sum_product_db": 2.05},
 ]
 
+# ln(1 + exp(-d x step)) / step for the corrected check node, at LLR steps of 1/4 and 1/64
+CORRECTION_4 = np.array([3, 2, 2, 2, 1, 1, 1, 1, 1])
+CORRECTION_64 = np.round(np.log1p(np.exp(-np.arange(384) / 64)) * 64).astype(np.int64)
+
 # Recommended LLR shift and min-sum offset per code, chosen by --tune on the tuning seeds
 SETTINGS = {
     "BG1 R=1/3": {"shift": 1, "offset": 2},
     "BG1 R=2/3": {"shift": 1, "offset": 2},
     "BG2 R=1/5": {"shift": 1, "offset": 2},
     "BG2 R=1/2": {"shift": 2, "offset": 1},
+}
+
+# Check-node and format changes compared by --variants with the model's setting. An unquantized variant runs at
+# 1/64 LLR steps with no saturation, so its offset of 32 is 0.5. The correction table of the last two entries is
+# ln(1 + exp(-d/4)) in quarter LLR steps, added to the offset of every message that carries min1, where d is
+# min2 - min1.
+UNBOUNDED = {"mag_max": 2 ** 30, "post_max": 2 ** 30}
+VARIANTS = {
+    "6-bit magnitude, step 1/8": {"shift": 0, "offset": 4, "variant": {"mag_max": 63}},
+    "half-step offset, 6-bit magnitude": {"shift": 1, "offset": 5, "variant": {"fraction_bits": 1, "mag_max": 63}},
+    "unquantized offset min-sum": {"shift": 0, "offset": 32, "scale": 64.0, "unquantized": True,
+                                   "variant": UNBOUNDED},
+    "unquantized, corrected min1": {"shift": 0, "offset": 16, "scale": 64.0, "unquantized": True,
+                                    "variant": dict(UNBOUNDED, correction=CORRECTION_64)},
+    "corrected min1": {"shift": 1, "offset": 1, "variant": {"correction": CORRECTION_4}},
+    "corrected min1, offset 2": {"shift": 1, "offset": 2, "variant": {"correction": CORRECTION_4}},
 }
 
 # Candidate settings for --tune
@@ -100,13 +120,14 @@ def soft_bits(llr, filler, scale=DEMAPPER_SCALE):
 
 
 def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.MAG_MAX, post_max=decoder.POST_MAX,
-                 fraction_bits=0):
+                 fraction_bits=0, correction=None):
     """Layered offset min-sum of decoder.decode_batch over frames in the last axis.
 
     With the defaults this is the model's decoder, checked bit-exact by the short FER test. fraction_bits adds
     fractional bits to the messages and posteriors (channel LLRs are scaled up to them), mag_max and post_max
     are in the resulting units, and offset is then in units of the finer LSB. offset may also be a sequence
-    indexed by base-graph row.
+    indexed by base-graph row. correction, a table indexed by min2 - min1, adds to the offset of the messages
+    that carry min1.
     """
     channel = np.asarray(channel, dtype=np.int16)
     frames = channel.shape[0]
@@ -144,6 +165,8 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
                 np.minimum(min1, magnitude[position], out=min1)
             is_min = magnitude == min1
             layer_offset = offset[layer] if np.ndim(offset) else offset
+            if correction is not None:
+                layer_offset = layer_offset + correction[np.minimum(min2 - min1, len(correction) - 1)]
             min1 = np.clip(min1 - layer_offset, 0, None)
             min2 = np.clip(min2 - layer_offset, 0, None)
             new_message = min1 + is_min * (min2 - min1)
@@ -179,9 +202,16 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
     return posterior_all.T, iterations, converged
 
 
-def decode_model(code, llr, filler, shift, offset, scale=DEMAPPER_SCALE, variant=None):
-    """Hard decisions of the fixed-point decoder on 8-bit soft bits, as a core loads them."""
-    channel = decoder.quantize(soft_bits(llr, filler, scale), filler[None, :], shift)
+def decode_model(code, llr, filler, shift, offset, scale=DEMAPPER_SCALE, variant=None, unquantized=False):
+    """Hard decisions of the fixed-point decoder on 8-bit soft bits, as a core loads them.
+
+    unquantized feeds round(llr * scale) without saturation, for offset min-sum with fine, unbounded values.
+    """
+    if unquantized:
+        channel = np.round(llr * scale).astype(np.int32)
+        channel[:, filler] = round(FILLER_FLOAT_LLR * scale)
+    else:
+        channel = decoder.quantize(soft_bits(llr, filler, scale), filler[None, :], shift)
     posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, **(variant or {}))
     return (posterior < 0).astype(np.uint8)
 
@@ -453,6 +483,20 @@ def tune(args, log):
             log(f"tune: {code['name']} best {best}")
 
 
+def compare_variants(args, log):
+    """FER of the model and of each variant at the tuning point of every code, on the same tuning frames."""
+    with Pool(args.workers) as pool:
+        for code in [code_by_name(name) for name in args.codes]:
+            snr_db = code["sum_product_db"] + args.tune_offset_db
+            chunks = args.tune_frames // CHUNK
+            candidates = {"model": SETTINGS[code["name"]]}
+            candidates.update(VARIANTS)
+            for name, setting in candidates.items():
+                jobs = [(code, "model", setting, "tune", snr_db, chunk, CHUNK) for chunk in range(chunks)]
+                errors = sum(len(e) for e in pool.map(run_chunk, jobs))
+                log(f"  variant {code['name']}: Es/N0 {snr_db:.2f} dB {name}: FER {errors}/{chunks * CHUNK}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--workers", type=int, default=2)
@@ -465,6 +509,7 @@ def main():
     parser.add_argument("--codes", nargs="+", default=[code["name"] for code in CODES], metavar="NAME",
                         help="codes to run, by name (\"BG1 R=1/3\")")
     parser.add_argument("--tune", action="store_true", help="rank the candidate settings on the tuning seeds")
+    parser.add_argument("--variants", action="store_true", help="compare check-node and format variants")
     parser.add_argument("--tune-frames", type=int, default=3000)
     parser.add_argument("--tune-offset-db", type=float, default=0.25)
     args = parser.parse_args()
@@ -476,6 +521,9 @@ def main():
 
     if args.tune:
         tune(args, log)
+        return 0
+    if args.variants:
+        compare_variants(args, log)
         return 0
     log(f"fer: {MAX_ITER} iterations, model layer order, {args.errors} errors per bracket point, "
         f"{args.step} dB steps, {args.workers} workers")
