@@ -31,8 +31,7 @@ CODES = [
     {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "sum_product_db": 2.05},
 ]
 
-# ln(1 + exp(-d x step)) / step for the corrected check node, at LLR steps of 1/4 and 1/64
-CORRECTION_4 = np.array([3, 2, 2, 2, 1, 1, 1, 1, 1])
+# ln(1 + exp(-d / 64)) * 64 for the corrected check node at 1/64 LLR steps
 CORRECTION_64 = np.round(np.log1p(np.exp(-np.arange(384) / 64)) * 64).astype(np.int64)
 
 # Recommended LLR shift and min-sum offset per code, chosen by --tune on the tuning seeds
@@ -43,20 +42,19 @@ SETTINGS = {
     "BG2 R=1/2": {"shift": 2, "offset": 1},
 }
 
-# Check-node and format changes compared by --variants with the model's setting. An unquantized variant runs at
-# 1/64 LLR steps with no saturation, so its offset of 32 is 0.5. The correction table of the last two entries is
-# ln(1 + exp(-d/4)) in quarter LLR steps, added to the offset of every message that carries min1, where d is
-# min2 - min1.
+# Check-node and format changes compared by --variants, each at the listed offsets. An unquantized variant runs
+# at 1/64 LLR steps with no saturation, so its offset of 32 is 0.5. A correction table, indexed by min2 - min1,
+# adds to the offset of every message that carries min1 and approximates ln(1 + exp(-(min2 - min1))).
 UNBOUNDED = {"mag_max": 2 ** 30, "post_max": 2 ** 30}
 VARIANTS = {
-    "6-bit magnitude, step 1/8": {"shift": 0, "offset": 4, "variant": {"mag_max": 63}},
-    "half-step offset, 6-bit magnitude": {"shift": 1, "offset": 5, "variant": {"fraction_bits": 1, "mag_max": 63}},
-    "unquantized offset min-sum": {"shift": 0, "offset": 32, "scale": 64.0, "unquantized": True,
+    "6-bit magnitude, step 1/8": {"shift": 0, "offsets": (4, 5), "variant": {"mag_max": 63}},
+    "half-step offset, 6-bit magnitude": {"shift": 1, "offsets": (4, 5),
+                                          "variant": {"fraction_bits": 1, "mag_max": 63}},
+    "corrected min1": {"shift": 1, "offsets": (1,), "variant": {"correction": np.array([2, 1, 1, 1])}},
+    "unquantized offset min-sum": {"shift": 0, "offsets": (32, 36), "scale": 64.0, "unquantized": True,
                                    "variant": UNBOUNDED},
-    "unquantized, corrected min1": {"shift": 0, "offset": 16, "scale": 64.0, "unquantized": True,
+    "unquantized, corrected min1": {"shift": 0, "offsets": (8, 16), "scale": 64.0, "unquantized": True,
                                     "variant": dict(UNBOUNDED, correction=CORRECTION_64)},
-    "corrected min1": {"shift": 1, "offset": 1, "variant": {"correction": CORRECTION_4}},
-    "corrected min1, offset 2": {"shift": 1, "offset": 2, "variant": {"correction": CORRECTION_4}},
 }
 
 # Candidate settings for --tune
@@ -489,9 +487,12 @@ def compare_variants(args, log):
         for code in [code_by_name(name) for name in args.codes]:
             snr_db = code["sum_product_db"] + args.tune_offset_db
             chunks = args.tune_frames // CHUNK
-            candidates = {"model": SETTINGS[code["name"]]}
-            candidates.update(VARIANTS)
-            for name, setting in candidates.items():
+            candidates = [("model", SETTINGS[code["name"]])]
+            for name, variant in VARIANTS.items():
+                for offset in variant["offsets"]:
+                    setting = {key: value for key, value in variant.items() if key != "offsets"}
+                    candidates.append((f"{name}, offset {offset}", dict(setting, offset=offset)))
+            for name, setting in candidates:
                 jobs = [(code, "model", setting, "tune", snr_db, chunk, CHUNK) for chunk in range(chunks)]
                 errors = sum(len(e) for e in pool.map(run_chunk, jobs))
                 log(f"  variant {code['name']}: Es/N0 {snr_db:.2f} dB {name}: FER {errors}/{chunks * CHUNK}")
