@@ -53,6 +53,9 @@ VARIANTS = {
     "corrected min1": {"shift": 1, "offsets": (1,), "variant": {"correction": np.array([2, 1, 1, 1])}},
     "unquantized offset min-sum": {"shift": 0, "offsets": (32, 36), "scale": 64.0, "unquantized": True,
                                    "variant": UNBOUNDED},
+    "unquantized, offset 24 in rows of degree 4 or less": {"shift": 0, "offsets": (32,), "scale": 64.0,
+                                                           "unquantized": True, "low_degree_offset": 24,
+                                                           "variant": UNBOUNDED},
     "unquantized, corrected min1": {"shift": 0, "offsets": (8, 16), "scale": 64.0, "unquantized": True,
                                     "variant": dict(UNBOUNDED, correction=CORRECTION_64)},
 }
@@ -200,11 +203,16 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
     return posterior_all.T, iterations, converged
 
 
-def decode_model(code, llr, filler, shift, offset, scale=DEMAPPER_SCALE, variant=None, unquantized=False):
+def decode_model(code, llr, filler, shift, offset, scale=DEMAPPER_SCALE, variant=None, unquantized=False,
+                 low_degree_offset=None):
     """Hard decisions of the fixed-point decoder on 8-bit soft bits, as a core loads them.
 
     unquantized feeds round(llr * scale) without saturation, for offset min-sum with fine, unbounded values.
+    low_degree_offset replaces the offset in rows of degree 4 or less.
     """
+    if low_degree_offset is not None:
+        degrees = np.array([len(edges) for edges, _, _ in graph.row_edges(code["bg"], ZC)])
+        offset = np.where(degrees <= 4, low_degree_offset, offset)
     if unquantized:
         channel = np.round(llr * scale).astype(np.int32)
         channel[:, filler] = round(FILLER_FLOAT_LLR * scale)
