@@ -444,9 +444,11 @@ def evaluate(args, log):
                 result[f"{name} snr"] = crossing(point_rates(curves[name], brackets[name], ones), *brackets[name])[0]
                 result[f"{name} errors"] = min(len(errors) for errors, _ in points)
             rows.append(result)
-            gap, low, high = result["sum-product"]
-            log(f"fer: {code['name']}: model {result['model snr']:.3f} dB, sum-product "
-                f"{result['sum-product snr']:.3f} dB, gap {gap:.3f} dB (95 % {low:.3f} to {high:.3f})")
+            for name in ("sum-product", "py3gpp"):
+                gap, low, high = result[name]
+                log(f"fer: {code['name']}: model {result['model snr']:.3f} dB, {name} {result[f'{name} snr']:.3f} dB, "
+                    f"gap {gap:.3f} dB (95 % {low:.3f} to {high:.3f}), at least {result[f'{name} errors']} and "
+                    f"{result['model errors']} errors per bracket point")
     return rows
 
 
