@@ -63,13 +63,13 @@ LLR shift and offset
 --------------------
 
 A core turns each combined soft bit x into a 6-bit channel LLR
-``sat(x >>> shift)`` in the range -31 to 31, and every check node hands out
-``max(m - offset, 0)`` as the magnitude of a message whose minimum is m.
-Both act on the quantized LLR, so the best values depend on the scale that
+``sat(x >>> shift)`` in the range -31 to 31. Every check node gives each of
+its messages the magnitude ``max(m - offset, 0)``, where m is the smallest of
+the other input magnitudes, limited to 31. Both act on the quantized LLR, so the best values depend on the scale that
 the demapper gives the soft bits as well as on the code. You program them
 per job.
 
-The settings below give the lowest frame error rate near FER 1e-2 with QPSK
+The settings below gave the lowest frame error rate near FER 1e-2 with QPSK
 on AWGN, 8 iterations and Zc 64, when the soft bits carry the channel LLR
 times 8, rounded and saturated to -127..127. They were chosen from shifts 0
 to 3 and offsets 0 to 6 on one set of frames and measured on another. The
