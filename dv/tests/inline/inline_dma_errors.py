@@ -64,13 +64,13 @@ async def client_errors(dut, is_write, seed):
         bad = command(tag, 1000, 2400, Qm=4, harq_en=1, new_data=int(is_write), rv=2, harq_addr=address)
         low, high = harq_limits(bad)
         _, soft = transmit(bad, rng)
-        held = {0: env.harq_buffer(low, high - low)}
+        held = {0: env.harq_buffer(low, derive(bad)["NCB"])}
         expected.append(expect_dma_error(bad, soft, phase, resp, None if is_write else held))
         env.memory.add_error(low, high, resp, reads=not is_write, writes=is_write, count=1)
         after = command(tag + 1, 560, 1800, bg2=1, Qm=2, harq_en=1, new_data=0, harq_addr=high)
         _, after_soft = transmit(after, rng)
         start, stop = harq_limits(after)
-        want = expect_decode(after, after_soft, harq={0: env.harq_buffer(start, stop - start)})
+        want = expect_decode(after, after_soft, harq={0: env.harq_buffer(start, derive(after)["NCB"])})
         expected.append(want)
         checks.append((start, want["harq"][0], f"tag {after['tag']}"))
         plain = command(tag + 2, 800, 2400, Qm=6)
@@ -121,6 +121,7 @@ async def random_harq_errors(dut):
     # A process holds its size and buffer, FRESH before its first command, or None once a failure left it undefined
     state = {address: FRESH for address in processes}
     last = {}
+    pending = {}
     expected = []
     armed = 0
     tag = 0x0700
@@ -145,6 +146,10 @@ async def random_harq_errors(dut):
         # Arm one error on a random beat of the fetch or the write-back
         error = None
         if desc["harq_en"] and rng.random() < 0.4:
+            # Let earlier commands on this process finish, so that only this command meets the error
+            if desc["harq_addr"] in pending:
+                await env.sink.wait_for(pending[desc["harq_addr"]] + 1, 200_000)
+                await env.quiesce(50)
             is_write = bool(desc["new_data"]) or rng.random() < 0.5
             low = desc["harq_addr"] + int(rng.integers(derive(desc)["NCB"]))
             resp = int(rng.choice((SLVERR, DECERR)))
@@ -161,6 +166,8 @@ async def random_harq_errors(dut):
             state[desc["harq_addr"]] = None
             last.pop(desc["harq_addr"], None)
         expected.append(want)
+        if desc["harq_en"]:
+            pending[desc["harq_addr"]] = len(expected) - 1
         await env.push(command_word(desc))
         env.source.send(desc["tag"], soft)
         dut._log.info("tag %d: BG%d A %d G %d, HARQ %s%s", desc["tag"], 2 if bg2 else 1, a, g,
