@@ -12,9 +12,6 @@ from tb.inline_stim import (LANES, command, command_word, compare, derive, expec
 
 RESPONSES = {SLVERR: "SLVERR", DECERR: "DECERR"}
 
-# Every test here fails until the RTL reports the AXI response code of a job's first DMA error (sideband resp)
-# and reads a fetched HARQ byte of -128 as -127. Set this to False when both have landed.
-PENDING_RTL = True
 HARQ_BASE = 0x40000
 FRESH = "fresh"
 
@@ -91,19 +88,19 @@ async def client_errors(dut, is_write, seed):
     assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
 
 
-@cocotb.test(expect_fail=PENDING_RTL)
+@cocotb.test()
 async def harq_fetch_responses(dut):
     """SLVERR and DECERR on a HARQ fetch end that command with its response; the next commands run normally."""
     await client_errors(dut, False, 41)
 
 
-@cocotb.test(expect_fail=PENDING_RTL)
+@cocotb.test()
 async def harq_write_responses(dut):
     """SLVERR and DECERR on a HARQ write-back end that command with its response; the next commands run normally."""
     await client_errors(dut, True, 42)
 
 
-@cocotb.test(expect_fail=PENDING_RTL)
+@cocotb.test()
 async def random_harq_errors(dut):
     """SLVERR and DECERR on random beats of random HARQ fetches and write-backs, over chains of HARQ processes."""
     seed = 43

@@ -183,9 +183,7 @@ async def statistics_after_errors(dut):
     dut._log.info("statistics match the model after %d commands", len(expected))
 
 
-# The command queue has no abort or flush yet (CMD_CTRL is not decoded), so this test is expected to fail
-# until the register is added.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def command_flush(dut):
     """A flush ends every command whose TB has not started with status flushed, and later TBs of those tags are
     dropped."""
@@ -221,9 +219,7 @@ async def command_flush(dut):
     dut._log.info("flush ended three commands, their late TBs were dropped")
 
 
-# The command queue has no abort or flush yet (CMD_CTRL is not decoded), so this test is expected to fail
-# until the register is added.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def command_abort(dut):
     """An abort ends every command not yet ended with status aborted, including one whose TB is half received."""
     env = InlineEnv(dut, seed=64)

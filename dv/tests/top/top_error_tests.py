@@ -18,9 +18,6 @@ from top_base import TopTest
 DECODE_RING, SECOND_RING, ENCODE_RING = 0, 1, 4
 RESPONSES = {SLVERR: "SLVERR", DECERR: "DECERR"}
 
-# Every test here fails until the RTL reports the AXI response code of a job's first DMA error (record resp, ERR_INFO)
-# and reads a fetched HARQ byte of -128 as -127. Set this to False when both have landed.
-PENDING_RTL = True
 CAUSE_DESC_FETCH, CAUSE_CPL_WRITE = 1, 2
 
 # Transfer of each client: the descriptor buffer it touches, the direction and the phase it reports
@@ -108,35 +105,35 @@ class ClientErrorTest(ErrorTest):
         await env.scoreboard.check_counters()
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class SoftReadError(ClientErrorTest):
     """A soft-bit read fails."""
 
     client = "soft-bit read"
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class HarqFetchErrorResponse(ClientErrorTest):
     """A HARQ fetch fails."""
 
     client = "HARQ fetch"
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class HarqWriteBackError(ClientErrorTest):
     """A HARQ write-back fails."""
 
     client = "HARQ write-back"
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class TbReadError(ClientErrorTest):
     """The TB read of an encode job fails."""
 
     client = "TB read"
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class OutputWriteError(ClientErrorTest):
     """The decoded-TB write of a decode job fails, then the coded-bit write of an encode job."""
 
@@ -157,7 +154,7 @@ class OutputWriteError(ClientErrorTest):
             self.expect_failure(target, self.client, resp)
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class DescriptorFetchError(ErrorTest):
     """A descriptor fetch fails: error state, ERR_SLOT and ERR_INFO, then the ring restarts at that descriptor."""
 
@@ -204,7 +201,7 @@ class DescriptorFetchError(ErrorTest):
         self.logger.info("error state: cause %d, ERR_SLOT %d, ERR_INFO %d", *seen)
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class CompletionWriteErrorResponse(DescriptorFetchError):
     """A record write fails with the next job in flight; the held records land in order after re-enable."""
 
@@ -227,7 +224,7 @@ class CompletionWriteErrorResponse(DescriptorFetchError):
         await env.scoreboard.check_counters()
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class HarqFetchErrorLastBurst(ErrorTest):
     """The last burst of a HARQ fetch fails while the next jobs of the ring share and adjoin its buffers.
 
@@ -280,7 +277,7 @@ class HarqFetchErrorLastBurst(ErrorTest):
                                                  name="again") for address in (before, failing, after)])
 
 
-@pyuvm.test(expect_fail=PENDING_RTL)
+@pyuvm.test()
 class RandomDmaErrors(ErrorTest):
     """SLVERR and DECERR on random beats of every client, with jobs of the same and other rings in flight."""
 

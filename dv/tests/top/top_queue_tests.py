@@ -138,9 +138,7 @@ class FlushRing(QueueTest):
         await self.run_and_wait([self.short_job(0, "good")])
 
 
-# Known issue: the flush also takes descriptors posted after its CTRL write, which the specification keeps
-# posted. The test stays in and is expected to fail until it is fixed.
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class FlushPostRace(QueueTest):
     """Descriptors posted right behind a flush stay posted and run once the ring is enabled."""
 

@@ -233,9 +233,9 @@ class CompletionWriteError(TopTest):
         err_info = await env.registers.read(ring_register(DECODE_RING, RING_ERR_INFO))
         if err_slot & 0xFFFF != first.index:
             env.scoreboard.fail(f"ERR_SLOT reads {err_slot:#x}, expected {first.index}")
-        # The interface reports any error response as 2 in ERR_INFO
-        if err_info & 3 != 2:
-            env.scoreboard.fail(f"ERR_INFO reads {err_info & 3} after a DECERR on the record write, expected 2")
+        # ERR_INFO gives the response of the failed record write
+        if err_info & 3 != 3:
+            env.scoreboard.fail(f"ERR_INFO reads {err_info & 3} after a DECERR on the record write, expected 3")
         third = self.decode_job(DECODE_RING, 1, 256, 600, name="third")
         await env.run_jobs([third])
         await ClockCycles(self.clk, 6000)
