@@ -18,7 +18,7 @@ TIMING = BUILD / "timing.tsv"
 
 # Every test build counts coverage unless NRV_COVERAGE=0, so that make coverage only merges
 COVERAGE = os.environ.get("NRV_COVERAGE", "1") == "1"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt")]
 
 # Compile the evaluation code at -O1 and the constructors at -O0, because build time outweighs run time
 CXX_OPT = os.environ.get("NRV_CXX_OPT", "-O1")

@@ -77,7 +77,10 @@ def read_exclusions():
             errors.append(f"{EXCLUSIONS.name} line {number}: no file {name}")
             continue
         try:
-            excluded[name] |= parse_ranges(lines)
+            if lines == "all":
+                excluded[name] |= set(range(1, len((ROOT / name).read_text().splitlines()) + 1))
+            else:
+                excluded[name] |= parse_ranges(lines)
         except ValueError:
             errors.append(f"{EXCLUSIONS.name} line {number}: bad line range {lines}")
     return excluded, errors
@@ -209,7 +212,9 @@ def main():
     for name in shipped_sources():
         if name not in figures:
             text = (ROOT / name).read_text()
-            if re.search(r"\balways\b", text):
+            if set(range(1, len(text.splitlines()) + 1)) <= excluded.get(name, set()):
+                print(f"{name:44} {'excluded':>42}")
+            elif re.search(r"\balways\b", text):
                 failures.append(f"{name}: not measured by any test build")
                 print(f"{name:44} {'not measured':>42}")
             else:
