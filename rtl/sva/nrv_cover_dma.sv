@@ -5,12 +5,6 @@
 module nrv_cover_dma (
     input logic                     clk,
     input logic                     rst_n,
-    input logic [              3:0] rd_valid,
-    input logic [              3:0] rd_ready,
-    input logic [              3:0] rd_err,
-    input logic [              3:0] wr_resp_valid,
-    input logic [              3:0] wr_resp_ready,
-    input logic [              3:0] wr_resp_err,
     input logic [`NRV_AXI_ID_W-1:0] m_axi_arid,
     input logic                     m_axi_arvalid,
     input logic                     m_axi_arready,
@@ -18,12 +12,14 @@ module nrv_cover_dma (
     input logic                     m_axi_rvalid,
     input logic                     m_axi_rready,
     input logic                     m_axi_rlast,
+    input logic                     m_axi_rerr,
     input logic [`NRV_AXI_ID_W-1:0] m_axi_awid,
     input logic                     m_axi_awvalid,
     input logic                     m_axi_awready,
     input logic [`NRV_AXI_ID_W-1:0] m_axi_bid,
     input logic                     m_axi_bvalid,
-    input logic                     m_axi_bready
+    input logic                     m_axi_bready,
+    input logic                     m_axi_berr
 );
 
   localparam CLIENTS = 4;
@@ -64,35 +60,37 @@ module nrv_cover_dma (
   cover_wr3_16_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) wr_count[3] == 5'd16);
 
-  // Error response to each client
+  // SLVERR or DECERR on a burst of each client
   cover_rd0_error :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_valid[0] && rd_ready[0] && rd_err[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_rid == `NRV_AXI_ID_W'(0) && m_axi_rerr);
   cover_rd1_error :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_valid[1] && rd_ready[1] && rd_err[1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_rid == `NRV_AXI_ID_W'(1) && m_axi_rerr);
   cover_rd2_error :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_valid[2] && rd_ready[2] && rd_err[2]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_rid == `NRV_AXI_ID_W'(2) && m_axi_rerr);
   cover_rd3_error :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_valid[3] && rd_ready[3] && rd_err[3]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_rid == `NRV_AXI_ID_W'(3) && m_axi_rerr);
   cover_wr0_error :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[0] && wr_resp_ready[0] && wr_resp_err[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready && m_axi_bid == `NRV_AXI_ID_W'(0) && m_axi_berr);
   cover_wr1_error :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[1] && wr_resp_ready[1] && wr_resp_err[1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready && m_axi_bid == `NRV_AXI_ID_W'(1) && m_axi_berr);
   cover_wr2_error :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[2] && wr_resp_ready[2] && wr_resp_err[2]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready && m_axi_bid == `NRV_AXI_ID_W'(2) && m_axi_berr);
   cover_wr3_error :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_resp_valid[3] && wr_resp_ready[3] && wr_resp_err[3]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready && m_axi_bid == `NRV_AXI_ID_W'(3) && m_axi_berr);
 
 endmodule
 
 bind nrv_dma nrv_cover_dma u_cover_dma (
     .clk          (clk),
     .rst_n        (rst_n),
-    .rd_valid     (rd_valid),
-    .rd_ready     (rd_ready),
-    .rd_err       (rd_err),
-    .wr_resp_valid(wr_resp_valid),
-    .wr_resp_ready(wr_resp_ready),
-    .wr_resp_err  (wr_resp_err),
     .m_axi_arid   (m_axi_arid),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
@@ -100,10 +98,12 @@ bind nrv_dma nrv_cover_dma u_cover_dma (
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready),
     .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rerr   (m_axi_rresp[1]),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
     .m_axi_bid    (m_axi_bid),
     .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready)
+    .m_axi_bready (m_axi_bready),
+    .m_axi_berr   (m_axi_bresp[1])
 );
