@@ -19,14 +19,14 @@ BUILDS = {
     "inline/test_inline.py": "inline",
 }
 
-# Minutes of build and run of each build on two cores, so that the longest start first
+# Processor minutes of build and run of each build, measured with make test, so that the longest start first
 MINUTES = {
-    "dec_core_384": 30,
-    "top384": 30,
-    "inline_lanes384": 25,
-    "top64": 10,
-    "inline": 10,
-    "dec_core_64": 8,
+    "top384": 17,
+    "inline_lanes384": 17,
+    "top64": 9,
+    "dec_core_384": 7,
+    "inline": 6,
+    "dec_core_64": 2,
 }
 DEFAULT_MINUTES = 2
 
