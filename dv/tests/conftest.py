@@ -22,7 +22,7 @@ BUILDS = {
 # Processor minutes of build and run of each build, measured with make test, so that the longest start first
 MINUTES = {
     "top384": 17,
-    "inline_lanes384": 17,
+    "inline_lanes384": 17,  # not measured yet, taken as the lookaside figure
     "top64": 9,
     "dec_core_384": 7,
     "inline": 6,
