@@ -15,15 +15,20 @@ not installed in `/opt/orfs/flow`.
 
 | Command | Run | Output in `build/syn/` |
 | --- | --- | --- |
-| `make synth` | every unit of the lookaside top at 384 lanes, synthesized and timed at the slow corner | `synth/<unit>_384_synth.rpt` |
+| `make synth` | every unit and every level above the units of both tops at 384 lanes, synthesized and timed at the slow corner | `synth/summary.rpt`, `synth/<run>_384_synth.rpt` |
+| `make synth UNITS="nrv_job_queue" GLUE=` | one unit again | `synth/nrv_job_queue_384_synth.rpt` |
 | `make pnr` | the decoder core (`nrv_dec_core`) at 16 lanes through the full flow, timed at both corners | `pnr/nrv_dec_core_16_final.rpt` |
 | `make pnr LANES_PNR=32` | the same core at 32 lanes | `pnr/nrv_dec_core_32_final.rpt` |
 | `make -C syn pnr-report STAGE=synth` | the timing report of the layout netlist before placement | `pnr/nrv_dec_core_16_synth.rpt` |
 
-Each report begins with the cell count, the area and one line per corner and
-check, which gives the worst slack, the total negative slack and the start,
-end and logic depth of the worst path. The 40 worst endpoints and the five
-worst paths in full follow. Flow logs and layouts are in `synth/logs`,
+Each report begins with the cell count, the area, the number of untimed
+endpoints, the timing models it read, and one line per corner and check,
+which gives the worst slack, the total negative slack and the start, end and
+logic depth of the worst path. The 40 worst endpoints, the five worst paths in
+full, the slew and capacitance violators and the nets with more than 256 loads
+follow. `make synth` ends with `summary.rpt`, one line per run. It fails when
+a report is missing, when a header line does not parse, and when any endpoint
+of any run is untimed. Flow logs and layouts are in `synth/logs`,
 `pnr/logs` and `pnr/results`.
 
 A layout run takes more than an hour on a shared machine, so you should start
@@ -59,16 +64,37 @@ paths. After layout every path is timed.
 
 A flat synthesis of the whole lookaside top (about two million cells) was
 still in its first optimization passes after 20 minutes on a shared eight-core
-machine and was stopped. `make synth` therefore synthesizes these units one at a time from the same configuration:
-`nrv_dec_core`, `nrv_rx_front`, `nrv_dispatch`, `nrv_iter_pool`,
-`nrv_reassembly`, `nrv_enc_path`, `nrv_dma`, `nrv_job_queue` and
-`nrv_regfile`. Only the glue logic of `nrv_ldpc_lookaside_top` and
-`nrv_dec_path` is left out.
+machine and was stopped. `make synth` therefore builds each top from the
+bottom up, from the same configuration.
 
-The check-node lane (`nrv_dec_cnu`) is synthesized once and left as a black box
-inside the decoder core. The timing run reads both netlists, so each of the 384
-lanes is timed as a full copy of the lane, and paths through a lane are timed
-end to end. The lane is not optimized across its boundary.
+1. Each unit is synthesized on its own at 384 lanes and timed with the port
+   budgets of `constraint.sdc`. The units are `nrv_dec_cnu` (one check-node
+   lane), `nrv_dec_core`, `nrv_rx_front`, `nrv_dispatch`, `nrv_iter_pool`,
+   `nrv_reassembly`, `nrv_enc_path`, `nrv_dma`, `nrv_job_queue`,
+   `nrv_regfile` in both builds (`nrv_regfile_inline` has `ENCODER` 0 and
+   `INLINE` 1), `nrv_cmd_fifo`, `nrv_inline_in` and `nrv_inline_out`.
+2. OpenSTA writes a Liberty timing model of every run (`write_timing_model`,
+   in `synth/models`). It holds the setup arcs from each input, the delays
+   from the clock to each output and the combinational arcs from inputs to
+   outputs, each as a function of load.
+3. The levels above the units, `nrv_dec_path`, `nrv_ldpc_lookaside_top` and
+   `nrv_ldpc_inline_top`, are synthesized with their units as black boxes
+   and timed with the units' models in their place. A path that leaves one
+   unit, passes the glue and enters another is therefore timed end to end
+   with the delays of both units. The decoder core reads the model of its
+   check-node lane in the same way, once per lane.
+
+Every register of both builds is timed in exactly one run, and every unit
+boundary is timed in the run of the level above it. A unit is not optimized
+across its boundary.
+
+A unit can be left out of a run with `BUDGET` (for example
+`make synth BUDGET="nrv_dec_core"`). Its model is then written from its port
+list alone: outputs valid 30 % of the period after the clock and inputs
+needed 30 % of the period before the next one, the same budget that a unit
+gets at its ports. Every report above such a unit names it as a port budget,
+and `summary.rpt` lists it, because its boundary is then timed only against
+that budget.
 
 Yosys infers the two-column assembly register of `nrv_dec_input` as a memory
 of 2 x 2304 bits at 384 lanes. It maps to flip-flops, and `config.mk` raises
@@ -86,20 +112,51 @@ macros on a 196 um square die.
 ## Results
 
 The tables below give the figures of the last runs. Slack is in ps at the WC
-corner, and the worst path is the one with the least setup slack.
+corner before placement, and the worst path is the one with the least setup
+slack.
+
+The units below were synthesized and timed from this version of the tree with
+`make synth`. Each row is one run, and its report is
+`build/syn/synth/<run>_384_synth.rpt`.
+
+| Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
+| --- | --- | --- | --- | --- | --- |
+| `nrv_job_queue` | 42,095 | 8 | 7,393 | 199 | `s_enc_cpl_valid` to `rec_err_reg`, 18 levels |
+| `nrv_regfile` | 12,593 | 0 | 1,564 | 986 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
+| `nrv_regfile_inline` | 15,656 | 0 | 1,981 | 1,029 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
+| `nrv_cmd_fifo` | 10,748 | 12 | 2,484 | 815 | `push` to `drop`, 2 levels |
+| `nrv_inline_in` | 2,004 | 0 | 196 | 305 | `s_cmd_data` to `s_axis_tready`, 13 levels |
+| `nrv_inline_out` | 5,052 | 0 | 699 | 530 | `s_cpl_record` to `m_axis_tuser`, 9 levels |
+| `nrv_dispatch` | 27,273 | 0 | 3,668 | 466 | `abort_ring` to `pool_job_valid`, 11 levels |
+| `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
+| `nrv_reassembly` | 11,065 | 0 | 1,471 | 274 | `s_order_data` to `s_order_ready`, 14 levels |
+
+The glue levels were timed with the models of the units above and with port
+budget models (`BUDGET="nrv_dec_core nrv_rx_front nrv_enc_path nrv_dma"`)
+for the four large units, which were not synthesized again in this version.
+Their boundaries are therefore timed against the port budget only, and the
+summary says so.
+
+| Glue level | Cells | Unit instances | Worst setup slack | Worst path |
+| --- | --- | --- | --- | --- |
+| `nrv_dec_path` | 23 | 6 | 124 | core clock through `nrv_iter_pool` (`pool_req_tag` to `pool_req_ready`) back into the same core |
+| `nrv_ldpc_lookaside_top` | 24 | 5 | 199 | `u_enc_path` output into `u_job_queue/s_enc_cpl_valid` |
+| `nrv_ldpc_inline_top` | 29 | 6 | 288 | `s_axis_soft_tuser` through `u_inline_in` to `s_axis_soft_tready` |
+
+No endpoint of any of these runs is untimed. The glue of both tops holds
+only the port gating register and its gates, and `nrv_dec_path` holds no
+register at all.
+
+These figures come from an earlier version and were not repeated here,
+because the four runs take several hours on a shared machine.
 
 | Unit at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
 | `nrv_dec_core` | 628,172 | 198 | 162,388 | -9,830 (unbuffered) | `u_sched.rslot_reg` through `r5_offset` to `min2_off_reg` of a lane, 12 levels |
 | `nrv_dec_cnu` (one lane) | 822 | 0 | 112 | 733 | `min_fin_sel` to `min_word`, 4 levels |
 | `nrv_rx_front` | 163,477 | 48 | 34,418 | 363 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
-| `nrv_dispatch` | 26,786 | 0 | 3,591 | 309 | `abort_ring` to `pool_job_valid`, 13 levels |
-| `nrv_iter_pool` | 3,221 | 0 | 397 | 185 | `pool0_req_tag` to `pool0_req_ready`, 16 levels |
-| `nrv_reassembly` | 11,065 | 0 | 1,471 | 274 | `s_order_data` to `s_order_ready`, 14 levels |
 | `nrv_enc_path` | 131,552 | 17 | 19,505 | 611 | `out_tbp_reg` to `m_out_wr_req_len`, 18 levels |
 | `nrv_dma` | 239,125 | 72 | 45,922 | 587 | `rd_req_len` to a read command FIFO entry, 16 levels |
-| `nrv_job_queue` | 40,824 | 8 | 7,192 | -196 | `ring_cpl_tail` to `pre_cnt_reg`, 34 levels |
-| `nrv_regfile` | 12,593 | 0 | 1,564 | 986 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
 
 Two decoder cores and the other units add up to about 1.9 million cells and
 0.44 mm2 of cell and macro area.
@@ -114,11 +171,9 @@ first stage of the 384-lane shifter passes with 1,429 ps, and the input and
 output stages pass with more than 900 ps. Inside one lane the deepest path
 has 16 levels and 1,359 ps of slack.
 
-`nrv_job_queue` fails the unit budget by 196 ps. The path starts at
-`ring_cpl_tail`, which is a register output of `nrv_regfile`, so at the top
-level the path starts about 570 ps earlier than the unit budget assumes and
-passes. It is listed as a case to fix all the same, because 34 levels leave
-no margin for wires.
+The job queue registers its per-ring eligibility from the next ring state and
+its record order check from the next ring index, which took its worst path
+from 34 logic levels and -196 ps to 18 levels and +199 ps.
 
 | Layout of `nrv_dec_core` at 16 lanes | Value |
 | --- | --- |
