@@ -147,8 +147,8 @@ No endpoint of any of these runs is untimed. The glue of both tops holds
 only the port gating register and its gates, and `nrv_dec_path` holds no
 register at all.
 
-These figures come from an earlier version and were not repeated here,
-because the four runs take several hours on a shared machine.
+These figures come from an earlier version of the tree and were not
+repeated with this one.
 
 | Unit at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
