@@ -130,24 +130,24 @@ The units below were synthesized and timed from this version of the tree with
 | `nrv_dispatch` | 27,273 | 0 | 3,668 | 466 | `abort_ring` to `pool_job_valid`, 11 levels |
 | `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
 | `nrv_reassembly` | 11,065 | 0 | 1,471 | 274 | `s_order_data` to `s_order_ready`, 14 levels |
+| `nrv_enc_path` | 142,903 | 14 | 21,354 | 505 | `abort_ring` to `u_encoder.in_buf_reg`, 25 levels |
 
 The glue levels were timed with the models of the units above and with port
-budget models (`BUDGET="nrv_dec_core nrv_rx_front nrv_enc_path nrv_dma"`)
-for the four large units, which were not synthesized again in this version.
-Their boundaries are therefore timed against the port budget only, and the
-summary says so.
+budget models for the three large units that were not synthesized again in
+this version (`BUDGET="nrv_dec_core nrv_rx_front nrv_dma"`). Their boundaries
+are therefore timed against the port budget only, and each report says so.
 
 | Glue level | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
 | `nrv_dec_path` | 23 | 6 | 124 | core clock through `nrv_iter_pool` (`pool_req_tag` to `pool_req_ready`) back into the same core |
-| `nrv_ldpc_lookaside_top` | 24 | 5 | 199 | `u_enc_path` output into `u_job_queue/s_enc_cpl_valid` |
+| `nrv_ldpc_lookaside_top` | 24 | 5 | 378 | `u_dma` output (port budget) into `u_job_queue/s_desc_valid` |
 | `nrv_ldpc_inline_top` | 29 | 6 | 288 | `s_axis_soft_tuser` through `u_inline_in` to `s_axis_soft_tready` |
 
 No endpoint of any of these runs is untimed. The glue of both tops holds
 only the port gating register and its gates, and `nrv_dec_path` holds no
 register at all.
 
-These figures come from an earlier version of the tree and were not
+The figures below come from an earlier version of the tree and were not
 repeated with this one.
 
 | Unit at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
@@ -155,7 +155,6 @@ repeated with this one.
 | `nrv_dec_core` | 628,172 | 198 | 162,388 | -9,830 (unbuffered) | `u_sched.rslot_reg` through `r5_offset` to `min2_off_reg` of a lane, 12 levels |
 | `nrv_dec_cnu` (one lane) | 822 | 0 | 112 | 733 | `min_fin_sel` to `min_word`, 4 levels |
 | `nrv_rx_front` | 163,477 | 48 | 34,418 | 363 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
-| `nrv_enc_path` | 131,552 | 17 | 19,505 | 611 | `out_tbp_reg` to `m_out_wr_req_len`, 18 levels |
 | `nrv_dma` | 239,125 | 72 | 45,922 | 587 | `rd_req_len` to a read command FIFO entry, 16 levels |
 
 Two decoder cores and the other units add up to about 1.9 million cells and
@@ -170,6 +169,11 @@ next failing paths are of the same kind, the old-state load enable (an AND of
 first stage of the 384-lane shifter passes with 1,429 ps, and the input and
 output stages pass with more than 900 ps. Inside one lane the deepest path
 has 16 levels and 1,359 ps of slack.
+
+The transmit path has no data net with more than 256 loads at 384 lanes. In
+`nrv_enc_path` the only such nets are the clock and two constant nets that
+tie the write masks of its RAM macros (896 and 413 loads), so the encoder,
+rate matcher, packer and parameter unit need no replicated control registers.
 
 The job queue registers its per-ring eligibility from the next ring state and
 its record order check from the next ring index, which took its worst path
