@@ -61,7 +61,7 @@ sta_report = NRV_STAGE=$(1) NRV_RESULTS=$(2)/results/asap7/$(3)_$(4)/base NRV_TO
 # corner and collect the figures in one summary
 synth: $(SYNTH_WORK)/summary.rpt
 
-$(SYNTH_WORK)/summary.rpt: $(foreach run,$(UNITS) $(GLUE),$(SYNTH_WORK)/$(run)_384_synth.rpt)
+$(SYNTH_WORK)/summary.rpt: $(foreach run,$(filter-out $(BUDGET),$(UNITS)) $(GLUE),$(SYNTH_WORK)/$(run)_384_synth.rpt)
 	@NRV_STAGE=summary NRV_REPORT=$@ NRV_REPORTS="$^" sta -no_splash -exit sta_report.tcl
 	@cat $@
 
