@@ -76,7 +76,7 @@ bottom up, from the same configuration.
 2. OpenSTA writes a Liberty timing model of every run (`write_timing_model`,
    in `synth/models`). It holds the setup arcs from each input, the delays
    from the clock to each output and the combinational arcs from inputs to
-   outputs, each as a function of load.
+   outputs, with output delays as a function of load.
 3. The levels above the units, `nrv_dec_path`, `nrv_ldpc_lookaside_top` and
    `nrv_ldpc_inline_top`, are synthesized with their units as black boxes
    and timed with the units' models in their place. A path that leaves one
