@@ -17,7 +17,7 @@ SVA_inline := rtl/sva_inline.f
 export TMPDIR := /tmp
 export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 
-.PHONY: all ci lint test elab fer synth pnr gate formal mutants coverage clean gen
+.PHONY: all ci lint test test-long elab fer synth pnr gate formal mutants coverage clean gen
 
 all: lint test elab
 
@@ -45,9 +45,13 @@ lint-%:
 test:
 	@mkdir -p build/sim
 	rm -f build/sim/*/coverage_*.dat build/sim/timing.tsv
-	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup -rfE --durations=15 dv/tests
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup -rfE --durations=15 -m "not long" dv/tests
 	@echo "test: model, step, wall seconds, processor seconds"
 	@sort -t$$'\t' -k4,4 -rn build/sim/timing.tsv
+
+# Tests too long for every landing (the 16-bit ring index wrap)
+test-long:
+	$(PYTHON) -m pytest -p no:cacheprovider -rfE -m long dv/tests
 
 # Yosys reads each build and rejects latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(BUILDS))

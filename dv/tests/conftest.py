@@ -37,6 +37,10 @@ def build_of(item):
     return BUILDS.get(name) or BUILDS.get(name.split("::")[0]) or item.nodeid
 
 
+def pytest_configure(config):
+    config.addinivalue_line("markers", "long: runs for close to an hour, so only make test-long runs it")
+
+
 @pytest.hookimpl(tryfirst=True)
 def pytest_collection_modifyitems(items):
     """Group the tests of each shared build and put the longest builds first."""

@@ -47,5 +47,4 @@ def test_inline_multi_block():
 
 
 def test_inline_queue():
-    run("inline_queue", "nrv_ldpc_inline_top", "inline_queue_tests", filelists=["rtl/inline.f", "rtl/sva_inline.f"],
-        parameters={"LANES": 64}, defines={"NRV_LANES": 64}, test_dir=HERE)
+    run_inline("inline_queue_tests")

@@ -2,6 +2,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from nrv_sim import run  # noqa: E402
 
@@ -28,13 +30,14 @@ def test_top_lanes384():
 
 
 def test_top_queue_lanes64():
-    build("top64_queue", 64, "top_queue_tests")
+    build("top64", 64, "top_queue_tests")
 
 
 def test_top_queue_abort_lanes64():
-    build("top64_queue", 64, "top_queue_abort_tests")
+    build("top64", 64, "top_queue_abort_tests")
 
 
-# Two flushes of 32,760 descriptors take close to a million cycles, so the wrap runs on its own
+# Two flushes of 32,760 descriptors take close to a million cycles, so the wrap runs in make test-long only
+@pytest.mark.long
 def test_top_queue_wrap_lanes64():
-    build("top64_queue", 64, "top_queue_wrap_tests")
+    build("top64", 64, "top_queue_wrap_tests")
