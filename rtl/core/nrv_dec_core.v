@@ -188,6 +188,7 @@ module nrv_dec_core #(
       .LANES(LANES)
   ) u_datapath (
       .clk           (clk),
+      .rst_n         (rst_n),
       .p_rd_en       (p_rd_en),
       .p_rd_col      (p_rd_col),
       .sign_rd_en    (sign_rd_en),

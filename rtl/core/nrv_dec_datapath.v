@@ -8,6 +8,7 @@ module nrv_dec_datapath #(
     parameter GROUP_LANES = 16
 ) (
     input  wire                       clk,
+    input  wire                       rst_n,
     // Read issue
     input  wire                       p_rd_en,
     input  wire [                6:0] p_rd_col,
@@ -184,26 +185,47 @@ module nrv_dec_datapath #(
       reg [     4:0] w_pos_reg;
       reg            w_fin_sel_reg;
 
+      // Register the control copies
       (* keep *)
       always @(posedge clk) begin
-        r1_from_ib_reg  <= r0_from_ib;
-        r1_fwd_new_reg  <= r0_fwd_new;
-        r1_fwd_old_reg  <= r0_fwd_old;
-        r1_zc_reg       <= r0_zc;
-        r1_shift_reg    <= r0_shift;
-        r1_old_load_reg <= r0_old_load;
-        r1_old_zero_reg <= r0_old_zero;
-        r2_pos_reg      <= r1_pos;
-        r5_valid_reg    <= r4_valid;
-        r5_first_reg    <= r4_first;
-        r5_last_reg     <= r4_last;
-        r5_pos_reg      <= r4_pos;
-        r5_offset_reg   <= r4_offset;
-        r5_fin_sel_reg  <= r4_fin_sel;
-        min_fin_sel_reg <= min_fin_next;
-        w_bypass_reg    <= qbuf_bypass_next;
-        w_pos_reg       <= wm1_pos;
-        w_fin_sel_reg   <= wm1_fin;
+        if (!rst_n) begin
+          r1_from_ib_reg  <= 1'b0;
+          r1_fwd_new_reg  <= 1'b0;
+          r1_fwd_old_reg  <= 1'b0;
+          r1_old_load_reg <= 1'b0;
+          r1_old_zero_reg <= 1'b0;
+          r5_valid_reg    <= 1'b0;
+          r5_first_reg    <= 1'b0;
+          r5_last_reg     <= 1'b0;
+          r5_fin_sel_reg  <= 1'b0;
+          min_fin_sel_reg <= 1'b0;
+          w_bypass_reg    <= 1'b0;
+          w_fin_sel_reg   <= 1'b0;
+        end else begin
+          r1_from_ib_reg  <= r0_from_ib;
+          r1_fwd_new_reg  <= r0_fwd_new;
+          r1_fwd_old_reg  <= r0_fwd_old;
+          r1_old_load_reg <= r0_old_load;
+          r1_old_zero_reg <= r0_old_zero;
+          r5_valid_reg    <= r4_valid;
+          r5_first_reg    <= r4_first;
+          r5_last_reg     <= r4_last;
+          r5_fin_sel_reg  <= r4_fin_sel;
+          min_fin_sel_reg <= min_fin_next;
+          w_bypass_reg    <= qbuf_bypass_next;
+          w_fin_sel_reg   <= wm1_fin;
+        end
+      end
+
+      // Register the field copies
+      (* keep *)
+      always @(posedge clk) begin
+        r1_zc_reg     <= r0_zc;
+        r1_shift_reg  <= r0_shift;
+        r2_pos_reg    <= r1_pos;
+        r5_pos_reg    <= r4_pos;
+        r5_offset_reg <= r4_offset;
+        w_pos_reg     <= wm1_pos;
       end
 
       assign shift_zc[group*ZC_W+:ZC_W] = r1_zc_reg;
