@@ -99,6 +99,7 @@ def draw(count, seed):
         lines = [(unit, path, number, text, test) for path in files for number, text in candidates(path)]
         pools[unit] = shuf(lines, f"{seed}-{unit}")
     added, want_control = [], count // 2
+    last_id = max((int(row["id"][1:]) for row in rows), default=0)
     names = list(units)
     index = 0
     while len(added) < count and any(pools.values()):
@@ -115,7 +116,7 @@ def draw(count, seed):
             if new is None:
                 continue
             pools[unit].pop(position)
-            row = {"id": f"M{len(rows) + len(added) + 1:02d}", "unit": unit_name, "kind": kind, "file": path,
+            row = {"id": f"M{last_id + len(added) + 1:02d}", "unit": unit_name, "kind": kind, "file": path,
                    "line": str(number), "old": text.strip(), "new": new.strip(), "test": test}
             added.append(row)
             taken.add((path, str(number)))
