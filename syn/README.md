@@ -145,18 +145,21 @@ no margin for wires.
 
 | Layout of `nrv_dec_core` at 16 lanes | Value |
 | --- | --- |
-| Cells after synthesis | 67,109 (12 macros), 13,014 um2 |
-| Die | 195.6 um x 195.6 um, 35 % utilization |
-| Worst setup slack after detailed placement (WC) | 388 ps |
-| Clock insertion delay after CTS (WC) | 485 ps to 540 ps |
-| Worst setup slack after CTS (WC) | 9 ps, `u_input.ib_params` to `s_load_ready` |
-| Worst hold slack after CTS (WC and BC) | 0 ps, after 3,623 hold buffers on 1,194 endpoints |
-| Routing | not finished in this run |
+| Cells after synthesis | 67,112 (12 macros), 12,998 um2 |
+| Die | 195.4 um x 195.4 um, 35 % utilization |
+| Worst setup slack after detailed placement (WC) | 426 ps |
+| Cells after CTS | 74,081 (12 macros), 13,721 um2, with 4,340 hold buffers |
+| Worst setup slack after CTS (WC and BC) | 4.7 ps and 676 ps |
+| Worst hold slack after CTS (WC and BC) | 37 ps and -5.4 ps |
+| Routing | global routing not finished when this was written, about 95 minutes into the run |
 
-The CTS figures come from a run that reused the placement of the previous run
-after the minimum input delay was raised to 25 % of the period. With 20 ps,
-2,426 input endpoints failed hold by up to 503 ps after CTS.
+The figures come from the last `make pnr` run, started on a copy of the tree on
+a machine shared with other jobs (load average near 40). The synthesis,
+placement and cell counts are the flow's own metrics. The slacks after CTS
+were measured with OpenSTA on the CTS database with placement parasitics,
+because the flow reports hold at the WC corner only at that stage. Hold
+repair in CTS left the BC corner 5.4 ps short, and the repair after global
+routing had not run yet.
 
 The output budget does not include the insertion delay of the capturing
-register, so after CTS the core output `s_load_ready` has 9 ps left. It is
-driven by logic behind `u_input.ib_params`.
+register, so after CTS a core output has only a few ps of setup slack left.
