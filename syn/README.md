@@ -160,6 +160,3 @@ were measured with OpenSTA on the CTS database with placement parasitics,
 because the flow reports hold at the WC corner only at that stage. Hold
 repair in CTS left the BC corner 5.4 ps short, and the repair after global
 routing had not run yet.
-
-The output budget does not include the insertion delay of the capturing
-register, so after CTS a core output has only a few ps of setup slack left.
