@@ -48,7 +48,12 @@ module nrv_scoreboard_props (
 
   // Pool grants only answer a request, as the iteration pool does
   wire pool_req_valid;
-  reg  pool_open_reg;
+  wire r0_from_ib;
+  wire r0_fwd_new;
+  wire r0_fwd_old;
+  wire wb_valid;
+  wire [6:0] wb_col;
+  reg pool_open_reg;
 
   always @(posedge clk) begin
     if (!rst_n) pool_open_reg <= 1'b0;
@@ -105,29 +110,30 @@ module nrv_scoreboard_props (
       .min_en          (),
       .min_wr_en       (),
       .min_addr        (),
-      .min_fin_sel     (),
-      .r1_from_ib      (),
-      .r1_fwd_new      (),
-      .r1_fwd_old      (),
-      .r1_zc           (),
-      .r1_shift        (),
-      .r1_old_load     (),
-      .r1_old_zero     (),
-      .r2_pos          (),
+      .min_fin_next    (),
+      .r0_from_ib      (r0_from_ib),
+      .r0_fwd_new      (r0_fwd_new),
+      .r0_fwd_old      (r0_fwd_old),
+      .r0_zc           (),
+      .r0_shift        (),
+      .r0_old_load     (),
+      .r0_old_zero     (),
+      .r1_pos          (),
+      .r4_valid        (),
+      .r4_first        (),
+      .r4_last         (),
+      .r4_pos          (),
+      .r4_offset       (),
+      .r4_fin_sel      (),
       .r5_valid        (),
-      .r5_first        (),
-      .r5_last         (),
-      .r5_pos          (),
-      .r5_offset       (),
-      .r5_fin_sel      (),
       .r5_qslot        (),
       .r6_parity_any   (r6_parity_any),
       .q_rd_en         (),
       .q_rd_slot       (),
-      .w_pos           (),
-      .w_fin_sel       (),
-      .wb_valid        (),
-      .wb_col          (),
+      .wm1_pos         (),
+      .wm1_fin         (),
+      .wb_valid        (wb_valid),
+      .wb_col          (wb_col),
       .wb_edge         (),
       .wb_changed_any  (wb_changed_any)
   );
@@ -135,21 +141,34 @@ module nrv_scoreboard_props (
 
   // Scheduler internals
   wire read_fire = u_sched.r0_fire;
-  wire read_from_ib = u_sched.from_ib;
-  wire read_slot = u_sched.cur_slot_reg;
-  wire [6:0] read_col = u_sched.r0_col;
-  wire write_formed = u_sched.w_valid_reg;
-  wire write_slot = u_sched.w_slot_reg;
-  wire [6:0] write_col = u_sched.w_col_reg;
-  wire block_start = u_sched.start_ok;
-  wire start_slot = u_sched.next_slot_reg;
+  wire read_from_ib = u_sched.u_issue.from_ib;
+  wire read_slot = u_sched.cur_slot;
+  wire [6:0] read_col = u_sched.u_issue.r0_col;
+  wire read_stall = u_sched.u_issue.sb_stall;
+  wire write_formed = u_sched.w_valid;
+  wire write_slot = u_sched.w_slot;
+  wire [6:0] write_col = u_sched.w_col;
+  wire wb_slot = u_sched.wb_slot;
+  wire block_start = u_sched.block_start;
+  wire start_slot = u_sched.start_slot;
   wire block_finish = u_sched.finish;
-  wire [COLS-1:0] pending_0 = u_sched.pending_reg[0];
-  wire [COLS-1:0] pending_1 = u_sched.pending_reg[1];
+  wire [COLS-1:0] pending_0 = u_sched.u_issue.pending_reg[0];
+  wire [COLS-1:0] pending_1 = u_sched.u_issue.pending_reg[1];
   wire [COLS-1:0] pending_watch = watch_slot ? pending_1 : pending_0;
   wire [COLS-1:0] pending_start = start_slot ? pending_1 : pending_0;
   wire [COLS-1:0] pending_other = read_slot ? pending_0 : pending_1;
   wire [COLS-1:0] pending_older = start_slot ? pending_0 : pending_1;
+
+  // Forwarding selects one cycle after issue, as the datapath registers them per lane group
+  reg r1_from_ib_reg;
+  reg r1_fwd_new_reg;
+  reg r1_fwd_old_reg;
+
+  always @(posedge clk) begin
+    r1_from_ib_reg <= r0_from_ib;
+    r1_fwd_new_reg <= r0_fwd_new;
+    r1_fwd_old_reg <= r0_fwd_old;
+  end
 
   // Own count of watched reads not yet written. The flush at a block finish drops them.
   wire read_hit = read_fire && (read_slot == watch_slot) && (read_col == watch_col);
@@ -189,10 +208,10 @@ module nrv_scoreboard_props (
       mark_past_reg      <= pending_watch[watch_col];
       write_hit_past_reg <= write_hit;
       flush_hit_past_reg <= flush_hit;
-      wb_past_valid_reg  <= u_sched.wb_valid_reg;
+      wb_past_valid_reg  <= wb_valid;
     end
-    wb_past_slot_reg <= u_sched.wb_slot_reg;
-    wb_past_col_reg  <= u_sched.wb_col_reg;
+    wb_past_slot_reg <= wb_slot;
+    wb_past_col_reg  <= wb_col;
   end
 
   // Read one cycle after issue, when it picks its shifter input
@@ -209,8 +228,7 @@ module nrv_scoreboard_props (
     read1_col_reg     <= read_col;
   end
 
-  wire wb_now_match = u_sched.wb_valid_reg && (u_sched.wb_slot_reg == read1_slot_reg) &&
-      (u_sched.wb_col_reg == read1_col_reg);
+  wire wb_now_match = wb_valid && (wb_slot == read1_slot_reg) && (wb_col == read1_col_reg);
   wire wb_past_match = wb_past_valid_reg && (wb_past_slot_reg == read1_slot_reg) &&
       (wb_past_col_reg == read1_col_reg);
   wire read1_posterior = read1_valid_reg && !read1_from_ib_reg;
@@ -232,16 +250,16 @@ module nrv_scoreboard_props (
 
       // Slot isolation at a block boundary
       if (block_start) assert (pending_start == {COLS{1'b0}});
-      if (u_sched.r0_valid && u_sched.sb_stall && (read_slot == watch_slot) && (read_col == watch_col)) begin
+      if (u_sched.r0_valid && read_stall && (read_slot == watch_slot) && (read_col == watch_col)) begin
         assert (outstanding_reg == 2'd1);
       end
 
       // Forwarded posterior of the read's own slot and column
-      if (read1_valid_reg && read1_from_ib_reg) assert (u_sched.r1_from_ib);
-      if (read1_posterior && u_sched.r1_fwd_new) assert (wb_now_match);
-      if (read1_posterior && u_sched.r1_fwd_old && !u_sched.r1_fwd_new) assert (wb_past_match);
-      if (read1_posterior && wb_now_match) assert (u_sched.r1_fwd_new);
-      if (read1_posterior && wb_past_match && !wb_now_match) assert (u_sched.r1_fwd_old);
+      if (read1_valid_reg && read1_from_ib_reg) assert (r1_from_ib_reg);
+      if (read1_posterior && r1_fwd_new_reg) assert (wb_now_match);
+      if (read1_posterior && r1_fwd_old_reg && !r1_fwd_new_reg) assert (wb_past_match);
+      if (read1_posterior && wb_now_match) assert (r1_fwd_new_reg);
+      if (read1_posterior && wb_past_match && !wb_now_match) assert (r1_fwd_old_reg);
     end
   end
 
@@ -250,11 +268,11 @@ module nrv_scoreboard_props (
     if (!init_reg && rst_n) begin
       cover (block_start && (pending_older != {COLS{1'b0}}));
       cover (read_fire && (pending_other != {COLS{1'b0}}));
-      cover (u_sched.sb_stall && u_sched.r0_valid);
-      cover (u_sched.sb_stall && u_sched.r0_valid && write_formed && (write_slot != read_slot) &&
+      cover (read_stall && u_sched.r0_valid);
+      cover (read_stall && u_sched.r0_valid && write_formed && (write_slot != read_slot) &&
           (write_col == read_col));
-      cover (read1_posterior && u_sched.r1_fwd_new);
-      cover (read1_posterior && u_sched.r1_fwd_old && !u_sched.r1_fwd_new);
+      cover (read1_posterior && r1_fwd_new_reg);
+      cover (read1_posterior && r1_fwd_old_reg && !r1_fwd_new_reg);
     end
   end
 

@@ -10,7 +10,7 @@ depth 46
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I. nrv_sched_rom_small.v nrv_bg_rom.v nrv_dec_shift_calc.v nrv_layer_sched.v nrv_scoreboard_props.sv --top nrv_scoreboard_props
+read_slang -D FORMAL -I. nrv_sched_rom_small.v nrv_bg_rom.v nrv_dec_shift_calc.v nrv_sched_block.v nrv_sched_issue.v nrv_sched_write.v nrv_layer_sched.v nrv_scoreboard_props.sv --top nrv_scoreboard_props
 prep -top nrv_scoreboard_props
 memory_map
 opt -fast
@@ -20,5 +20,8 @@ rtl/common/nrv_defs.vh
 formal/nrv_sched_rom_small.v
 rtl/core/nrv_bg_rom.v
 rtl/core/nrv_dec_shift_calc.v
+rtl/core/nrv_sched_block.v
+rtl/core/nrv_sched_issue.v
+rtl/core/nrv_sched_write.v
 rtl/core/nrv_layer_sched.v
 formal/nrv_scoreboard_props.sv

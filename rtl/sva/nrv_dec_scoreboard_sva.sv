@@ -195,3 +195,213 @@ bind nrv_dec_core nrv_dec_scoreboard_sva u_dec_scoreboard_sva (
     .pending_0   (u_sched.u_issue.pending_reg[0]),
     .pending_1   (u_sched.u_issue.pending_reg[1])
 );
+
+// Read issue invariants of the unbounded scoreboard proof. They sit in this file with the
+// scoreboard checker they support, so the file name matches only the first module.
+
+/* verilator lint_off DECLFILENAME */
+module nrv_dec_issue_sva #(
+    parameter [8:0] EDGES_BG1 = 9'd316,
+    parameter [8:0] EDGES_BG2 = 9'd197
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 2:0] state,
+    input logic [ 4:0] allowed,
+    input logic [ 4:0] cap,
+    input logic        cur_bg2,
+    input logic        cur_slot,
+    input logic        block_start,
+    input logic        start_slot,
+    input logic        fire,
+    input logic        first_read,
+    input logic [ 6:0] read_col,
+    input logic [ 4:0] rd_iter,
+    input logic [ 8:0] pf_index,
+    input logic        pf_run,
+    input logic [ 3:0] pf_count,
+    input logic [ 5:0] pipe_valid,
+    input logic [ 2:0] queue_wr,
+    input logic [ 2:0] queue_rd,
+    input logic [ 3:0] queue_used,
+    input logic        r0_valid,
+    input logic [ 8:0] r0_index,
+    input logic [ 6:0] r0_col,
+    input logic        r0_first_read,
+    input logic [ 8:0] queue_index  [0:7],
+    input logic [ 8:0] pipe_index   [0:5],
+    input logic [67:0] pending_0,
+    input logic [67:0] pending_1
+);
+
+  localparam COLS = 68;
+  localparam ST_IDLE = 3'd0;
+  localparam ST_POOL_REQ = 3'd3;
+  localparam ST_POOL_WAIT = 3'd4;
+  localparam ST_DRAIN = 3'd5;
+
+  wire [8:0] edges = cur_bg2 ? EDGES_BG2 : EDGES_BG1;
+  wire reading = (state != ST_IDLE) && (state != ST_DRAIN);
+
+  // Reduce a value below twice the edge count
+  function automatic logic [8:0] wrap(input logic [9:0] value, input logic [8:0] limit);
+    if (value >= {limit, 1'b0}) return 9'(value - {limit, 1'b0});
+    if (value >= {1'b0, limit}) return 9'(value - {1'b0, limit});
+    return value[8:0];
+  endfunction
+
+  // Next index to issue
+  wire [8:0] next_index = wrap({1'b0, pf_index} + {edges, 1'b0} - {6'd0, pf_count}, edges);
+  wire first_iteration = (rd_iter == 5'd0) || ((rd_iter == 5'd1) && (next_index != 9'd0));
+
+  // Columns read in the running block, per slot
+  logic [COLS-1:0] read_in_block[0:1];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_in_block[0] <= '0;
+      read_in_block[1] <= '0;
+    end else begin
+      if (fire) read_in_block[cur_slot][read_col] <= 1'b1;
+      if (block_start) read_in_block[start_slot] <= '0;
+    end
+  end
+
+  // Edges in flight, oldest first, at consecutive schedule indices
+  logic flight_ok;
+  logic [4:0] flight_count;
+  always_comb begin
+    logic [3:0] offset;
+    flight_ok = 1'b1;
+    flight_count = {4'd0, r0_valid};
+    offset = {3'd0, r0_valid};
+    if (r0_valid && (r0_index != next_index)) flight_ok = 1'b0;
+    for (int item = 0; item < 8; item++) begin
+      if (item < queue_used) begin
+        if (queue_index[3'(queue_rd+item)] != wrap({1'b0, next_index} + 10'(offset), edges))
+          flight_ok = 1'b0;
+        offset = offset + 4'd1;
+        flight_count = flight_count + 5'd1;
+      end
+    end
+    for (int stage = 5; stage >= 0; stage--) begin
+      if (pipe_valid[stage]) begin
+        if (pipe_index[stage] != wrap({1'b0, next_index} + 10'(offset), edges)) flight_ok = 1'b0;
+        offset = offset + 4'd1;
+        flight_count = flight_count + 5'd1;
+      end
+    end
+  end
+
+  // Schedule table entry of the issue stage
+  logic [6:0] table_col;
+  logic table_first_read;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  nrv_sched_rom u_table (
+      .rd_bg2       (cur_bg2),
+      .rd_index     (r0_index),
+      .rd_edge      (),
+      .rd_col       (table_col),
+      .rd_row       (),
+      .rd_pos       (),
+      .rd_first     (),
+      .rd_last      (),
+      .rd_first_read(table_first_read),
+      .rd_prev_edge (),
+      .wr_bg2       (1'b0),
+      .wr_index     (9'd0),
+      .wr_pos       (),
+      .wr_last      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  a_issue_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r0_valid |-> (r0_col == table_col) && (r0_first_read == table_first_read) && (r0_index < edges));
+  a_issue_queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_used <= 4'd8) && (queue_wr == 3'(queue_rd + queue_used)));
+  a_issue_flight_count :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_count == {1'b0, pf_count});
+  a_issue_flight_order :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_ok);
+  a_issue_prefetch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !pf_run |-> pf_count == 4'd0);
+  a_issue_queue_behind_r0 :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_used != 4'd0) |-> r0_valid);
+  a_issue_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_index < edges);
+  a_issue_iteration_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_iter <= allowed);
+  a_issue_pool_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == ST_POOL_REQ) || (state == ST_POOL_WAIT) |-> allowed < cap);
+  a_issue_nothing_before_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading && (rd_iter == 5'd0) |-> next_index == 9'd0);
+
+  // A column is marked only after a read in its block, and in iteration 1 the first-read flag of
+  // an edge is set exactly when its column has not been read yet
+  a_issue_mark_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((pending_0 & ~read_in_block[0]) == '0) && ((pending_1 & ~read_in_block[1]) == '0));
+  a_issue_first_read_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && reading && first_iteration |-> first_read == !read_in_block[cur_slot][read_col]);
+
+endmodule
+
+bind nrv_layer_sched nrv_dec_issue_sva #(
+    .EDGES_BG1(EDGES_BG1),
+    .EDGES_BG2(EDGES_BG2)
+) u_dec_issue_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(u_block.state_reg),
+    .allowed(u_block.allowed_reg),
+    .cap(u_block.cur_cap_reg),
+    .cur_bg2(u_block.cur_bg2),
+    .cur_slot(u_block.cur_slot),
+    .block_start(u_block.block_start),
+    .start_slot(u_block.start_slot),
+    .fire(u_issue.fire),
+    .first_read(u_issue.r0_first_read),
+    .read_col(u_issue.r0_col),
+    .rd_iter(u_issue.rd_iter_reg),
+    .pf_index(u_issue.pf_index_reg),
+    .pf_run(u_issue.pf_run_reg),
+    .pf_count(u_issue.pf_count_reg),
+    .pipe_valid(u_issue.pipe_valid_reg),
+    .queue_wr(u_issue.queue_wr_reg),
+    .queue_rd(u_issue.queue_rd_reg),
+    .queue_used(u_issue.queue_used_reg),
+    .r0_valid(u_issue.r0_valid_reg),
+    .r0_index(u_issue.r0_index),
+    .r0_col(u_issue.r0_col),
+    .r0_first_read(u_issue.r0_first_read),
+    .queue_index(
+    '{
+        u_issue.queue_reg[0][56:48],
+        u_issue.queue_reg[1][56:48],
+        u_issue.queue_reg[2][56:48],
+        u_issue.queue_reg[3][56:48],
+        u_issue.queue_reg[4][56:48],
+        u_issue.queue_reg[5][56:48],
+        u_issue.queue_reg[6][56:48],
+        u_issue.queue_reg[7][56:48]
+    }
+    ),
+    .pipe_index(
+    '{
+        u_issue.pipe_item_reg[0][38:30],
+        u_issue.pipe_item_reg[1][38:30],
+        u_issue.pipe_item_reg[2][38:30],
+        u_issue.pipe_item_reg[3][38:30],
+        u_issue.pipe_item_reg[4][38:30],
+        u_issue.pipe_item_reg[5][38:30]
+    }
+    ),
+    .pending_0(u_issue.pending_reg[0]),
+    .pending_1(u_issue.pending_reg[1])
+);
+/* verilator lint_on DECLFILENAME */
