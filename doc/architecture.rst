@@ -546,11 +546,11 @@ high, because the open-request limit leaves room for the responses.
 ======================  ============  =======================================
 Memory                  Size          Contents
 ======================  ============  =======================================
-Read landing buffer     64 x 513      per read client, beats and error flag
+Read landing buffer     64 x 514      per read client, beats and response code
 Write buffer            64 x 576      per write client, beats and strobes
 Request FIFO            4 entries     per client, realigner commands
 Write order FIFO        16 x 7        client and length of each AW burst
-Write response FIFO     8 x 1         per write client
+Write response FIFO     8 x 2         per write client, response code
 ======================  ============  =======================================
 
 Register file
@@ -863,8 +863,10 @@ input buffer is free and to core 1 otherwise, and writes an order entry naming
 the core. The code blocks of an aborted job go to a sink that drops them. Once
 the head job has issued its commands, received all combiner statuses and
 finished its read, a job marker is written and the head moves on. The marker
-status is aborted when the ring was aborted, and otherwise the first error seen
-(parameter error, soft-bit read error or a combiner error). Commands issued
+status is aborted when the ring was aborted, and otherwise the error of the
+job (parameter error, soft-bit read error or a combiner error). A soft-bit read
+error replaces a combiner error reported earlier for the same job, so the
+record follows the order of the specification whatever the memory latency. Commands issued
 after the job has been aborted or has failed carry the drop flag.
 
 The order FIFO (16 entries) and the job-information FIFO (8 entries) carry

@@ -400,8 +400,11 @@ Memory ordering
 * A read or write that returns SLVERR or DECERR marks its job failed. Its
   remaining work is dropped, bursts already issued still complete, and the job
   completes with the DMA error status, the phase and the response (resp) of
-  the first transfer of the job that failed. Later error responses of the
-  same job change neither. The next job on the ring runs normally.
+  one failed transfer. A decode job reports a failed soft-bit read ahead of
+  any other, then the first failed HARQ transfer (code blocks in order, the
+  fetch of a code block ahead of its write-back), then the output write. An
+  encode job reports a failed TB read ahead of the output write. The next job
+  on the ring runs normally.
 * Bursts are at most 16 beats long, and no burst crosses a 4 KB boundary.
   At most 16 read bursts and 16 write bursts are outstanding. Reads are issued only when their data can
   be accepted, so RREADY is held high by every client.
@@ -414,7 +417,9 @@ Where requests meet
 * An interrupt event in the same cycle as a write-1-to-clear of its
   IRQ_STATUS bit leaves the bit set.
 * A HEAD write that races with a descriptor fetch is safe, because the block
-  samples HEAD once per decision.
+  samples HEAD once per decision. The pick sees a HEAD write two cycles after
+  the write is accepted, so the order among rings whose HEAD was written in
+  those two cycles is free.
 * An abort that meets a job whose record has already been raised leaves that
   job's status unchanged. Every later job of the ring completes as aborted,
   including a job that was being handed to its path in the cycle of the
@@ -427,8 +432,15 @@ Where requests meet
 * A flush covers the descriptors posted before its CTRL write. A HEAD write
   that follows the flush write adds descriptors that stay posted until the
   ring is enabled or flushed again.
+* A CTRL write that sets enable or abort while a flush is still running
+  cancels the rest of the flush. The descriptors it had not reached stay
+  posted, and run when the ring is enabled.
+* Flushed records count against the limit of eight records per ring, as jobs
+  do. A flush of a ring in the error state therefore makes no progress while
+  the ring holds eight records, and enabling the ring cancels it.
 * A CMD_CTRL write ends only the commands pushed before it. A command whose
-  TLAST beat was sent before the write keeps its status.
+  TLAST beat was presented (TVALID high) before the write keeps its status,
+  because a presented beat does not change.
 * Jobs of different rings complete in the order their paths finish them.
   There is no order between the decode and encode paths.
 

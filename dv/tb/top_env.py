@@ -11,8 +11,8 @@ from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_se
 from nrv_model import job as model_job
 from nrv_model import params as model_params
 from tb.axi_mem import BEAT, OKAY, AxiMemoryAgent, AxiMemoryConfig
-from tb.top_jobs import (DMA_ERRORS, IDENTITY_FIELDS, OP_DECODE, ST_ABORTED, ST_OK, ST_PARAM_ERR, HarqPredictor,
-                         error_phase, failed_records, parity_problems, predict_encode)
+from tb.top_jobs import (DMA_ERRORS, IDENTITY_FIELDS, OP_DECODE, PH_SOFT_RD, ST_ABORTED, ST_OK, ST_PARAM_ERR,
+                         HarqPredictor, error_phase, failed_records, parity_problems, predict_encode)
 
 # Register map
 REG_ID = 0x000
@@ -361,8 +361,11 @@ class Scoreboard(uvm_subscriber):
         if not errors:
             self.fail(f"{item}: status {status} (phase {fields['phase']}) but no transfer of the job failed")
             return
-        first = min(cycle for cycle, _, _ in errors)
-        candidates = sorted({(phase, resp) for cycle, phase, resp in errors if cycle <= first + ERROR_WINDOW})
+        # A soft-bit read error takes precedence, then HARQ and output errors in the order they happen
+        reads = [error for error in errors if error[1] == PH_SOFT_RD]
+        ranked = reads or errors
+        first = min(cycle for cycle, _, _ in ranked)
+        candidates = sorted({(phase, resp) for cycle, phase, resp in ranked if cycle <= first + ERROR_WINDOW})
         if status not in DMA_ERRORS:
             self.fail(f"{item}: status {status} after an error response, expected phase and resp {candidates}")
             return

@@ -565,10 +565,13 @@ module nrv_dispatch #(
         end
       end
 
-      // Soft-read end, with its error
+      // Soft-read end, with its error. A read error takes precedence over a HARQ error of the
+      // same job that was reported earlier, so the record does not depend on memory latency.
       if (soft_rd_err_valid && rdq_m_valid) begin
         tab_read_wait_reg[rdq_idx] <= 1'b0;
-        if (soft_rd_resp[1] && (tab_status_reg[rdq_idx] == `NRV_ST_OK)) begin
+        if (soft_rd_resp[1] && ((tab_status_reg[rdq_idx] == `NRV_ST_OK) ||
+                                (tab_phase_reg[rdq_idx] == `NRV_PH_HARQ_RD) ||
+                                (tab_phase_reg[rdq_idx] == `NRV_PH_HARQ_WR))) begin
           tab_status_reg[rdq_idx] <= `NRV_ST_DMA_RD_ERR;
           tab_phase_reg[rdq_idx]  <= `NRV_PH_SOFT_RD;
           tab_resp_reg[rdq_idx]   <= soft_rd_resp;
