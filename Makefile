@@ -68,10 +68,20 @@ fer:
 	$(PYTHON) dv/fer.py
 
 # SymbiYosys proofs at small sizes
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+# Run the proofs side by side, longest first, each in its own folder
 formal:
-	@set -e; mkdir -p build/formal; for job in formal/*.sby; do \
-	  echo "formal: $$job"; sby -f -d build/formal/$$(basename $$job .sby) $$job; done
+	@$(MAKE) --no-print-directory -j $(CORES) $(addprefix formal-,scoreboard scoreboard_cover \
+	  $(filter-out scoreboard scoreboard_cover,$(FORMAL_JOBS)))
 	@echo "formal: passed"
+
+formal-%:
+	@mkdir -p build/formal
+	@echo "formal: $* started"
+	@sby -f -d build/formal/$* formal/$*.sby > build/formal/$*.log 2>&1 || \
+	  { tail -n 30 build/formal/$*.log; echo "formal: $* failed"; exit 1; }
+	@grep -h "DONE" build/formal/$*.log | tail -n 1
 
 # Line, branch and cover-point coverage from the data that make test left
 coverage:

@@ -13,33 +13,118 @@ data corruption or hang.
    * - Issue
      - Reason
    * - Frame error rate against sum-product
-     - ``make fer`` puts the fixed-point model 0.35 dB behind a floating-point
-       layered sum-product decoder at FER 1e-2 on BG2 rate 1/5 (target 0.3
-       dB), and 0.26 dB behind on BG1 rate 1/3. Two runs differed by about 0.1
-       dB. Against py3gpp's decoder, the peer that the acceptance text names,
-       the model is 0.6 to 1.3 dB better on all four codes, because that
-       decoder is plain min-sum without correction.
-   * - CI time
-     - ``make ci`` aims at ten minutes for lint, test and elab and thirty with
-       formal and mutants. It takes longer, because each 384-lane Verilator
-       build (core, top and inline) compiles for 10 to 25 minutes.
-   * - Unit test wall time
-     - Most unit tests take two to five minutes, over the two-minute aim,
-       almost all of it Verilator build time.
+     - ``make fer`` puts the fixed-point model 0.352 dB (95 % interval 0.321
+       to 0.376) behind a floating-point layered sum-product decoder at FER
+       1e-2 on BG2 rate 1/5 with the recommended shift and offset, over the
+       0.3 dB target. BG1 rate 1/3 is at 0.294 dB (0.281 to 0.306), so its
+       interval also reaches past the target. Offset min-sum without any
+       quantization is itself about 0.30 dB behind on BG2 rate 1/5, and the
+       format changes tried (6-bit magnitudes, half-step offsets, a min1
+       correction table) gain at most 0.05 dB (``dv/fer.py --variants``). A
+       second offset for rows of degree 4 or less would bring BG2 rate 1/5 to
+       about 0.30 dB but needs a descriptor field and a core change. This is
+       the best figure after two attempts.
+   * - Frame error rate run time
+     - ``make fer`` took about 75 minutes on two workers on a heavily loaded
+       machine, over the 30-minute aim. It has not been timed on an idle
+       machine.
+   * - Decoder core timing at 450 MHz, full size
+     - Every lane-wide control of the core now leaves a register copy per
+       group of 16 lanes. The 64-lane core meets 2,222 ps before placement
+       with +569 ps (``make synth`` flow at 64 lanes). The 384-lane figure is
+       in the synthesis table of ``syn/README.md``. Nets that still grow with
+       the lane count are the enables and addresses of the memory macros
+       (register-driven), the parity and changed-sign reductions (fan-in
+       trees without a stage of their own) and the input and output stages.
+   * - Layout
+     - ``make pnr`` on the 16-lane core was not routed in this round. The run
+       reached global routing, with +4.7 ps setup at WC and -5.4 ps hold at BC
+       after clock-tree synthesis (4,340 hold buffers), and was still removing
+       routing overflow when the session ended. A hold margin in the flow
+       configuration is the next step. No routed wire length, router DRC
+       count or routed slack exists yet.
+   * - Netlist checks
+     - ``make gate`` runs the core tests on the synthesized netlist of the
+       layout run (``1_2_yosys.v``), because no final netlist exists yet. The
+       macro models start with random contents instead of X, because the core
+       reads never-written sign words in iteration 1 with a zero magnitude,
+       which X propagation turns into unknown outputs.
    * - Scoreboard proof depth
-     - ``formal/scoreboard.sby`` is a bounded proof at depth 46 on a reduced
-       schedule, which covers one BG1 iteration and the start of the next
-       code block. An unbounded attempt with PDR did not close in five
-       minutes. The full schedules are checked only by the same properties as
-       SVA in simulation. The proof takes about 13 minutes on a loaded
-       machine, over the five-minute aim.
-   * - Reassembly proof scope
+     - ``formal/scoreboard_issue.sby`` proves the read-issue scoreboard
+       unbounded by k-induction, with the write pipeline cut away and its
+       answer assumed. That assumption and the write-side properties are
+       proved only to depth 46 by ``formal/scoreboard.sby``, which takes over
+       ten minutes, over the five-minute aim.
+   * - Reassembly proof depth
      - ``formal/reassembly.sby`` proves record order, marker count and
-       progress bounded at 20 cycles, and ``nrv_seg_rx`` is replaced by a
-       stand-in, so payload correctness rests on simulation.
-   * - ERR_INFO
-     - ERR_INFO reads 2 for both SLVERR and DECERR, because each DMA client
-       port carries a single error bit.
+       progress bounded at depth 20, with the real receive segmentation.
+       ``formal/reassembly_retire.sby`` proves the retire order unbounded.
+   * - Inline command queue races
+     - A CMD_CTRL flush performed in the cycle the input adapter pops a
+       command can also end a command pushed after the write, and an abort
+       written after a flush over the same commands ends them as flushed
+       instead of aborted. The cancel counts of ``nrv_cmd_fifo`` must be
+       loaded with the commands held after the pop, and an abort must take
+       precedence. ``nrv_cmd_fifo`` also has no bound checker yet.
+   * - Untested plan rules
+     - Four rules settled in the last review have no test yet: an enable or
+       abort that cancels a running flush, a flush of a ring in the error
+       state that holds eight records, a CMD_CTRL abort while a finished
+       command's TLAST beat is presented and stalled, and a HEAD write in the
+       two cycles before a pick.
+   * - IRQ_STATUS clear while records are unconsumed
+     - The top-level test ``top_queue_tests.InterruptClearRace`` fails and is
+       marked as expected to fail: a write of 1 to a completion bit of
+       IRQ_STATUS does not clear it while the ring's records are not yet
+       consumed, and the bit falls only when CPL_TAIL is advanced. The
+       specification defines the bit as an event, so an interrupt routine
+       that clears the status before it consumes the records sees the
+       interrupt again. The cause is not found yet.
+   * - Ring index wrap run time
+     - ``top_queue_wrap_tests.IndexWrap`` wraps HEAD, TAIL and CPL_HEAD
+       through 0xFFFF with two flushes of 32,760 descriptors, about 0.9
+       million cycles, and took an hour on a loaded machine. It runs in
+       ``make test-long`` only, not in ``make test``.
+   * - Abort of one TB on both cores
+     - The 64-lane top-level builds cannot decode a TB of two or more code
+       blocks (Zc of 192 or more), so ``top_queue_abort_tests.AbortPhases``
+       aborts two single-block jobs of one ring, one on each core. A
+       multi-block TB aborted while on both cores is covered only by the
+       384-lane ``top`` case AbortWhileDecoding.
+   * - Inline HARQ buffer checks
+     - The inline tests compare a HARQ buffer only after the last command
+       that uses it, because the specification gives no order between a
+       command's TLAST beat and its HARQ write response. Earlier states are
+       checked through the later combines.
+   * - CI time
+     - ``make ci`` and ``.ci/run`` are measured in the README. The ring index
+       wrap test is left out of ``make test`` for its run time.
+   * - Coverage
+     - ``make coverage`` reports lines and branches from the data that
+       ``make test`` writes (99.7 % of lines and 99.1 % of branches on the
+       last full measurement), but cover points that no test reaches yet make
+       it fail: each DMA client at 16 bursts in flight, a full completion
+       ring, abort in the parameter stage, in rate recovery and after it. It
+       is therefore not part of ``make ci``. The core's cover points were
+       added after that measurement and have not been counted in a full run.
+   * - Dropped 384-lane unit builds
+     - The 384-lane unit builds of ``nrv_dec_input`` and ``nrv_dec_output``
+       are left out of ``make test``, because the 384-lane core build runs
+       both stages at Zc 384 and Zc 2. The 9-bit cyclic shift runs at 64
+       lanes, and the 1-bit one keeps 384 lanes.
+   * - Surviving mutants
+     - M30 is proved equivalent by eqy (``dv/mutants/M30.eqy``). M03 and M05
+       are waived with their reasons in ``dv/mutants/survivors.tsv``, because
+       M03 is equivalent only from reset, which eqy's partition proofs cannot
+       assume, and the observation wrapper tried for M05 did not close by
+       induction. M01 and M15 left the table because the core rework rewrote
+       their lines, and M31 and M32 were drawn in their place.
+   * - Shared shell of the two tops
+     - The two tops repeat their register-file and DMA wiring. A shared shell
+       module would remove the repetition.
+   * - Module size
+     - ``nrv_job_queue.v`` holds about 650 lines of logic, above the 600-line
+       guide. Its record path could become a module of its own.
    * - Hard-decision output rate
      - For Zc below 64 the output stage of a core sends Zc bits a cycle, and
        it idles about nine cycles between code blocks. Neither limits the
@@ -49,54 +134,7 @@ data corruption or hang.
        those sizes are checked against the parity-check matrix and py3gpp's
        inner encoder with the right set. ``nrRateMatchLDPC`` has no limited
        buffer and no layers, so those cases are checked against the model's
-       own second formulation of TS 38.212 clause 5.4.2.
-   * - Top-level test gaps
-     - The top-level tests do not exercise flush, ring priorities,
-       IRQ_ENABLE masking, the 16-bit index wrap or all statistics counters.
-       The job-queue unit test covers flush, priorities and the counters it
-       drives.
-   * - Decoder core timing at 450 MHz
-     - ``make synth`` (unit by unit, WC corner, before placement) gives the
-       384-lane core a worst setup slack of -9,830 ps. The failing nets are
-       lane-wide controls of the layer scheduler (the offset selected by the
-       read slot, the old-state load enable and the finalize select), each
-       with 1,500 to 2,700 loads behind logic. They need a registered copy per
-       group of lanes. No timing fix has been attempted yet, so the target
-       stays open. The shifter, input and output stages pass with more than
-       900 ps to spare.
-   * - Job queue timing
-     - ``make synth`` gives ``nrv_job_queue`` -196 ps on the path from the
-       completion tail through the per-ring checks and the priority pick (34
-       logic levels). Registering the per-ring checks one stage ahead is the
-       planned fix, not yet made.
-   * - Layout
-     - ``make pnr`` on the 16-lane core reached clock-tree synthesis with +9.3
-       ps setup at WC and no hold violation after repair, and was stopped in
-       global routing. No routed result, router DRC count or BC timing exists
-       yet.
-   * - Full-size synthesis
-     - A flat synthesis of the whole lookaside top did not finish in 20
-       minutes, so ``make synth`` runs unit by unit and leaves out the glue
-       logic of the two tops and ``nrv_dec_path``.
-   * - Coverage
-     - ``make coverage`` has not completed a full run. On the 21 test builds
-       that finished it measured 99.9 % of lines and 98.9 % of branches of the
-       files they reach, but ``nrv_rate_recover``, ``nrv_harq_combine``, the
-       inline adapters, the command FIFO, ``nrv_dec_path`` and both tops were
-       not measured, the 384-lane builds are left out for their build time,
-       and Verilator counts procedural code only. The checkers hold no cover
-       points yet, so the test plan's cover points are not measured. Coverage
-       is therefore not part of ``make ci``.
-   * - Surviving mutants
-     - Three of the 30 mutants survive their tests (``make mutants``). M03
-       and M05 are waived as equivalent by reasoning, each with its reason in
-       ``dv/mutants/survivors.tsv``. M30 (``nrv_dec_input``) also looks
-       equivalent, but with two waivers used it stays open until an eqy proof
-       or a test settles it. No survivor has an eqy or mcy proof yet.
-   * - HARQ buffer after a fetch error (data corruption)
-     - The inline test ``harq.harq_fetch_error`` fails: after a command whose
-       HARQ fetch returns SLVERR, the next command's combined HARQ buffer
-       differs from the model's saturated sum by one at one position
-       (position 408, 155 against 156). The cause is not found yet. The test
-       is kept and marked as expected to fail, so it does not fail CI. A
-       release needs this fixed.
+       own second formulation of TS 38.212 clause 5.4.2. ``nrLDPCDecode``
+       drops the messages of edges whose shift equals Zc + 1 (BG1 row 15,
+       column 10 at Zc 64), and the FER run's vectorized copy of it keeps
+       that behaviour to match.
