@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who saw only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
-added the inline and restart cases at the end of the table. Each row gives
+added the inline and restart cases (rows 10 to 12). A third reading covered
+the later changes to the plan: the response code of DMA errors, the inline
+command-queue abort and flush, the flush end, the registered ring pick and the
+lane-group control registers of the decoder core (rows 13 to 19). Each row gives
 the failing case, its severity, the fix made in the plan and the test or run
 that covers it.
 
@@ -40,7 +43,7 @@ that covers it.
      - high
      - Scoreboard marks, forwarded values, layer-written flags and
        convergence state carry the hard-decision slot of their code block.
-     - ``dec_core`` case back_to_back, ``dec_core_perf`` case stress_mixed, ``make formal`` (scoreboard.sby, bounded at depth 46, and scoreboard_cover.sby)
+     - ``dec_core`` case back_to_back, ``dec_core_perf`` case stress_mixed, ``make formal`` (scoreboard_issue.sby, unbounded on the read issue, scoreboard.sby, bounded at depth 46, and scoreboard_cover.sby)
    * - 4
      - A job with a parameter error, or with a DMA error before its first code
        block, completes long before the job ahead of it on its ring. An
@@ -107,3 +110,63 @@ that covers it.
      - Every command ends with exactly one TLAST beat carrying its tag and
        status, with TKEEP all zero when there is no payload.
      - ``inline`` cases errors.parameter_error, errors.tag_mismatch and order.random_mix (one TLAST beat per command)
+   * - 13
+     - A ring running with a flush pending (flush written with enable 0) is
+       enabled again before the flush ends. The ring takes descriptors past
+       the latched flush end, and a later stop would flush around the 16-bit
+       wrap.
+     - high
+     - A CTRL write that sets enable or abort cancels the rest of a running
+       flush, and the descriptors it had not reached stay posted.
+     - No test yet (listed in the known issues)
+   * - 14
+     - A ring in the error state holds eight records and is flushed. Flushed
+       records could fill the shared record FIFO behind records that cannot
+       be written before re-enable, and block every ring.
+     - high
+     - Flushed records count against the eight-record limit of their ring, as
+       jobs do, so such a flush makes no progress, and enabling cancels it.
+     - No test yet (listed in the known issues)
+   * - 15
+     - Inline: a CMD_CTRL flush in the cycle a command is popped, or an abort
+       written after a flush over the same commands, can end a later command
+       or give flushed instead of aborted.
+     - medium
+     - Not fixed. The cancel counts of the command FIFO must be loaded with
+       the commands held after the pop, and an abort must take precedence.
+     - ``inline`` cases command_flush and command_abort cover the plain cases
+       only (listed in the known issues)
+   * - 16
+     - Inline: an abort arrives while a finished command's TLAST beat is
+       presented and stalled. Changing its status would change a presented
+       beat.
+     - medium
+     - A command whose TLAST beat is presented before the CMD_CTRL write keeps
+       its status.
+     - No test yet (listed in the known issues)
+   * - 17
+     - A job with a soft-bit read error on a late burst and a HARQ fetch error
+       on code block 0 reports whichever reached the dispatcher first, which
+       depends on memory latency and C.
+     - medium
+     - The specification fixes a precedence (soft-bit read, then HARQ
+       transfers in code-block order, then the output write), and the
+       dispatcher lets a read error replace an earlier HARQ error.
+     - ``top`` case RandomDmaErrors (the scoreboard applies the precedence)
+   * - 18
+     - The DMA tables of the architecture stored one error bit per beat and
+       per write response, so DECERR could not be told from SLVERR.
+     - medium
+     - The landing buffer and the write response FIFO carry the two-bit
+       response code.
+     - ``dma`` case dma_errors, ``top`` error cases per client with SLVERR
+       and DECERR
+   * - 19
+     - A HEAD write accepted one cycle before a pick is not yet seen by the
+       registered eligibility, so the pick order differs from a model that
+       sees it.
+     - medium
+     - The pick sees a HEAD write two cycles after it is accepted, and the
+       order among rings written in those two cycles is free.
+     - ``top`` case PickOrder (descriptors posted before the rings are
+       enabled)

@@ -61,10 +61,9 @@ module nrv_cmd_fifo (
   end
 
   // Commands ended by a CMD_CTRL write are the first abort_left or flush_left ones held.
-  // abort_first tells which of the two ranges starts at the head when both are open.
+  // Both counts start at the head, and an abort wins where they overlap.
   reg [ADDR_W:0] abort_left_reg;
   reg [ADDR_W:0] flush_left_reg;
-  reg abort_first_reg;
 
   wire [ADDR_W:0] held_now = count_reg - {{ADDR_W{1'b0}}, pop};
   wire [ADDR_W:0] abort_after = (abort_left_reg != {(ADDR_W + 1) {1'b0}}) ?
@@ -75,18 +74,15 @@ module nrv_cmd_fifo (
   wire flush_open = (flush_left_reg != {(ADDR_W + 1) {1'b0}});
 
   assign m_cancel       = m_valid && (abort_open || flush_open);
-  assign m_cancel_abort = abort_open && (!flush_open || abort_first_reg);
+  assign m_cancel_abort = abort_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      abort_left_reg  <= {(ADDR_W + 1) {1'b0}};
-      flush_left_reg  <= {(ADDR_W + 1) {1'b0}};
-      abort_first_reg <= 1'b0;
+      abort_left_reg <= {(ADDR_W + 1) {1'b0}};
+      flush_left_reg <= {(ADDR_W + 1) {1'b0}};
     end else begin
       abort_left_reg <= ctrl_abort ? held_now : abort_after;
       flush_left_reg <= ctrl_flush ? held_now : flush_after;
-      if (ctrl_abort && (flush_after == {(ADDR_W + 1) {1'b0}})) abort_first_reg <= 1'b1;
-      if (ctrl_flush && (abort_after == {(ADDR_W + 1) {1'b0}})) abort_first_reg <= 1'b0;
     end
   end
 

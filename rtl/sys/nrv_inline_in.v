@@ -10,6 +10,7 @@ module nrv_inline_in (
     input  wire [    `NRV_DESC_W-1:0] s_cmd_data,
     input  wire                       s_cmd_cancel,
     input  wire                       s_cmd_cancel_abort,
+    input  wire                       s_abort,
     input  wire                       s_axis_tvalid,
     output wire                       s_axis_tready,
     input  wire [`NRV_AXI_DATA_W-1:0] s_axis_tdata,
@@ -59,6 +60,7 @@ module nrv_inline_in (
   reg [TAG_W-1:0] job_tag_reg;
   reg [15:0] job_index_reg;
   reg [5:0] last_byte_reg;
+  reg abort_job_reg;
 
   // Compare the stream tag with the oldest command
   wire [TAG_W-1:0] head_tag = s_cmd_data[`NRV_D_TAG];
@@ -67,8 +69,9 @@ module nrv_inline_in (
   wire tag_older = !tag_match && !tag_age[TAG_W-1];
   wire at_head = (state_reg == ST_HEAD) && s_axis_tvalid && s_cmd_valid && !s_cmd_cancel;
 
-  // End a command that a CMD_CTRL write covered, without looking at the stream
-  wire cancel = (state_reg == ST_HEAD) && s_cmd_valid && s_cmd_cancel;
+  // End a command that a CMD_CTRL write covered, without looking at the stream. This also
+  // goes on while the rest of an aborted TB is dropped, so an abort never waits for TLAST.
+  wire cancel = ((state_reg == ST_HEAD) || (state_reg == ST_DROP_OLD)) && s_cmd_valid && s_cmd_cancel;
 
   // Hand a matching command to the dispatcher, or fail it when its TB was skipped
   wire issue = at_head && tag_match;
@@ -97,9 +100,9 @@ module nrv_inline_in (
     end
   endgenerate
 
-  // Serve the dispatcher's soft-bit read from the stream
-  wire serving = (state_reg == ST_SERVE);
-  wire padding = (state_reg == ST_PAD);
+  // Serve the dispatcher's soft-bit read from the stream, or with zeros once the job is aborted
+  wire serving = (state_reg == ST_SERVE) && !abort_job_reg;
+  wire padding = (state_reg == ST_PAD) || ((state_reg == ST_SERVE) && abort_job_reg);
   wire final_beat = (beats_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
 
   assign s_rd_req_ready = (state_reg == ST_WAIT_REQ);
@@ -120,6 +123,13 @@ module nrv_inline_in (
   wire [5:0] request_last = s_rd_req_len[5:0] - 1'b1;
   wire short_final = !s_axis_tkeep[last_byte_reg];
   wire [BEATS_W-1:0] request_beats = s_rd_req_len[BEATS_W+5:6] + {{(BEATS_W - 1) {1'b0}}, |s_rd_req_len[5:0]};
+
+  // Mark the job in flight when a CMD_CTRL abort covers it, including one issued in that cycle
+  always @(posedge clk) begin
+    if (!rst_n) abort_job_reg <= 1'b0;
+    else if (state_reg == ST_HEAD) abort_job_reg <= s_abort && m_job_valid && m_job_ready;
+    else if (s_abort) abort_job_reg <= 1'b1;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -153,7 +163,12 @@ module nrv_inline_in (
         end
 
         ST_SERVE: begin
-          if (s_axis_tvalid && m_rd_ready) begin
+          if (abort_job_reg) begin
+            if (m_rd_ready) begin
+              beats_left_reg <= beats_left_reg - 1'b1;
+              if (final_beat) state_reg <= ST_DROP_OLD;
+            end
+          end else if (s_axis_tvalid && m_rd_ready) begin
             beats_left_reg <= beats_left_reg - 1'b1;
             if (final_beat && s_axis_tlast && short_final) state_reg <= ST_REPORT;
             else if (final_beat && s_axis_tlast) state_reg <= ST_HEAD;
@@ -165,12 +180,12 @@ module nrv_inline_in (
         ST_PAD: begin
           if (m_rd_ready) begin
             beats_left_reg <= beats_left_reg - 1'b1;
-            if (final_beat) state_reg <= ST_REPORT;
+            if (final_beat) state_reg <= abort_job_reg ? ST_HEAD : ST_REPORT;
           end
         end
 
         ST_DROP_EXTRA: begin
-          if (s_axis_tvalid && s_axis_tlast) state_reg <= ST_REPORT;
+          if (s_axis_tvalid && s_axis_tlast) state_reg <= abort_job_reg ? ST_HEAD : ST_REPORT;
         end
 
         ST_DROP_OLD: begin

@@ -304,6 +304,7 @@ module nrv_ldpc_inline_top #(
       .s_cmd_data        (cmd_data),
       .s_cmd_cancel      (cmd_cancel),
       .s_cmd_cancel_abort(cmd_cancel_abort),
+      .s_abort           (cmd_abort),
       .s_axis_tvalid     (s_axis_soft_tvalid && port_enable),
       .s_axis_tready     (axis_soft_tready_int),
       .s_axis_tdata      (s_axis_soft_tdata),
