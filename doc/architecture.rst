@@ -651,11 +651,15 @@ raises ``drop`` for the interrupt status.
 
 A CMD_CTRL write marks the commands held at that moment as cancelled. The FIFO
 keeps two counts, one for an abort and one for a flush, each loaded with the
-number of commands held and lowered at every pop, and a flag that tells which
-of the two ranges starts at the head. The head leaves with ``m_cancel`` and
-``m_cancel_abort``, and ``nrv_inline_in`` ends it at once, without waiting for
-the stream. An abort also goes to the decode path as an abort of ring 0, which
-ends the jobs already taken as it does on a lookaside ring, and to
+number of commands held after the pop of that cycle and lowered at every pop.
+Both ranges start at the head, so an abort written after a flush covers every
+command of the flush, and an open abort count makes the head aborted. The head
+leaves with ``m_cancel`` and ``m_cancel_abort``, and ``nrv_inline_in`` ends it
+at once, without waiting for the stream, also while it drops the rest of an
+aborted TB. An abort also goes to the decode path as an abort of ring 0, which
+ends the jobs already taken as it does on a lookaside ring, to
+``nrv_inline_in``, which completes the soft-bit read of the job in flight with
+zero LLRs and then drops the rest of its TB up to TLAST, and to
 ``nrv_inline_out``, which ends every command still in its sequence stream with
 status aborted.
 

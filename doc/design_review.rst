@@ -132,10 +132,12 @@ that covers it.
        written after a flush over the same commands, can end a later command
        or give flushed instead of aborted.
      - medium
-     - Not fixed. The cancel counts of the command FIFO must be loaded with
-       the commands held after the pop, and an abort must take precedence.
-     - ``inline`` cases command_flush and command_abort cover the plain cases
-       only (listed in the known issues)
+     - The cancel counts of the command FIFO are loaded with the commands
+       held after the pop of that cycle, and an open abort count wins over a
+       flush. An abort also completes the soft-bit read of the job in flight
+       with zeros, so it never waits for the rest of the stream.
+     - ``inline`` cases command_flush and command_abort (the pop-cycle and
+       flush-then-abort races are not tested yet)
    * - 16
      - Inline: an abort arrives while a finished command's TLAST beat is
        presented and stalled. Changing its status would change a presented

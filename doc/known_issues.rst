@@ -59,13 +59,10 @@ data corruption or hang.
      - ``formal/reassembly.sby`` proves record order, marker count and
        progress bounded at depth 20, with the real receive segmentation.
        ``formal/reassembly_retire.sby`` proves the retire order unbounded.
-   * - Inline command queue races
-     - A CMD_CTRL flush performed in the cycle the input adapter pops a
-       command can also end a command pushed after the write, and an abort
-       written after a flush over the same commands ends them as flushed
-       instead of aborted. The cancel counts of ``nrv_cmd_fifo`` must be
-       loaded with the commands held after the pop, and an abort must take
-       precedence. ``nrv_cmd_fifo`` also has no bound checker yet.
+   * - Command FIFO checker
+     - ``nrv_cmd_fifo`` has no bound checker with assertions yet, and the
+       races of a CMD_CTRL write with a pop, and of an abort written after a
+       flush, are not tested.
    * - Untested plan rules
      - Four rules settled in the last review have no test yet: an enable or
        abort that cancels a running flush, a flush of a ring in the error

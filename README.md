@@ -36,6 +36,10 @@ The status of each unit is listed under Results, and every gap is in
 
 - Lookaside top `nrv_ldpc_lookaside_top`: eight descriptor rings with
   completion rings, priorities, abort and flush, and an interrupt line.
+- Inline top `nrv_ldpc_inline_top`: soft bits on a 512-bit AXI4-Stream,
+  decoded TBs on a 256-bit AXI4-Stream with a status sideband, and a
+  command FIFO with abort and flush written over AXI4-Lite.
+- Every DMA error is reported per job with its phase and AXI response code.
 - Both base graphs and all 51 lifting sizes, segmentation with CRC24A, CRC16
   and CRC24B, fillers, limited-buffer rate matching, every redundancy version
   and Qm of 1, 2, 4, 6 and 8.
@@ -62,46 +66,56 @@ make ci
 ```
 
 It runs lint, test, elab, formal and mutants. It needs Verilator, slang,
-Yosys and SymbiYosys on the path and the Python packages of
-`dv/requirements.txt`, which `.ci/run` installs before it runs the command.
+Yosys, SymbiYosys and eqy on the path and the Python packages of
+`dv/requirements.txt`, which `.ci/run` installs (with make and ccache) before
+it runs the command. Test builds that share a top and a lane count are built
+once, and their C++ is compiled at `-O1` through ccache.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make ci` | lint, test, elab, formal and mutants |
-| `make test` | every unit and top-level cocotb test and the model checks, on fixed seeds |
+| `make test` | every unit and top-level cocotb test and the model checks, on fixed seeds, writing coverage data |
+| `make test-long` | the 16-bit ring index wrap (about a million cycles), left out of `make test` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
-| `make fer` | frame error rate of the fixed-point model against py3gpp's decoder |
-| `make formal` | SymbiYosys proofs |
-| `make coverage` | line and branch coverage of the RTL over the tests |
-| `make mutants` | one-line RTL mutants against the tests that should catch them |
-| `make synth` | synthesis of the full-size design |
+| `make formal` | SymbiYosys proofs, side by side |
+| `make mutants` | one-line RTL mutants (deliberate test bugs on copies) against the tests that should catch them |
+| `make coverage` | line, branch and cover-point coverage from the data that `make test` wrote |
+| `make fer` | frame error rate of the fixed-point model against layered sum-product and py3gpp's decoder |
+| `make synth` | synthesis of every unit and of the glue of both tops at 384 lanes, timed at the slow corner |
 | `make pnr` | the OpenROAD flow on the decoder core at a reduced lane count (`LANES_PNR`, 16 by default) |
+| `make gate` | the core tests on the netlist of the last layout run, in Icarus, including a reset from X |
 
 ## Results
 
-Each figure was measured by the test named next to it, which `make test`
-runs. Targets are those of the requirements.
+Each figure was measured by the test or target named next to it. Targets are
+those of the requirements.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Core, BG1 Zc 384, cycles per iteration | 336 (94.0 % check-node use) | at most 371 (85 %) | `dec_core_perf` perf_bg1 |
-| Core, BG2 Zc 384, cycles per iteration | 226 (87.2 %) | at most 231 (85 %) | `dec_core_perf` perf_bg2 |
-| Core, BG1 Zc 384, 8 iterations, back to back | 2,696 cycles per 8,448-bit block, 1.41 Gb/s at 450 MHz | at most 3,800 cycles, 1.0 Gb/s | `dec_core_perf` perf_bg1 |
-| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations | 5.20 bits per cycle over the run, 5.59 in steady state (2.52 Gb/s) | at least 4.0 (1.8 Gb/s) | `top` Throughput |
+| Core, BG1 Zc 384, cycles per iteration | 336 (94.0 % check-node use) | at most 371 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg1 |
+| Core, BG2 Zc 384, cycles per iteration | 226 (87.2 %) | at most 231 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg2 |
+| Core, BG1 Zc 384, 8 iterations, back to back | 2,696 cycles per 8,448-bit block, 1.41 Gb/s at 450 MHz | at most 3,800 cycles, 1.0 Gb/s | `dec_core` test_dec_core_lanes384, perf_bg1 |
+| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations | 5.20 bits per cycle over the run, 5.59 in steady state (2.52 Gb/s) | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, Throughput |
 | Rate recovery and combine, BG1 Zc 384, E = Ncb, HARQ on | 818 cycles per code block | about (E + N)/64 plus two latencies (832) | `rx_front` throughput_bg1_zc384 |
 | Encoder, BG1 Zc 384 | 322 cycles per code block | one circulant a cycle | `encoder` |
 | Rate matcher, E = 25,344, Qm 2 | 411 cycles per code block | | `rate_match` |
 | DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
-| Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK | BG1 R 1/3: 0.26 dB, BG1 R 2/3: 0.14 dB, BG2 R 1/5: 0.35 dB, BG2 R 1/2: 0.10 dB | at most 0.3 dB | `make fer` |
+| Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift and offset (95 % interval) | BG1 R 1/3: 0.29 dB (0.28 to 0.31), BG1 R 2/3: 0.15 dB (0.14 to 0.17), BG2 R 1/5: 0.35 dB (0.32 to 0.38), BG2 R 1/2: 0.19 dB (0.16 to 0.21) | at most 0.3 dB | `make fer` |
+| Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.6 to 1.3 dB better on all four codes | | `make fer` |
+| Slowest unit or glue level before placement, slow corner | see [syn/README.md](syn/README.md) | 2,222 ps | `make synth` |
+| Job queue before placement, slow corner | +199 ps slack (18 levels) | 2,222 ps | `make synth` |
+| Decoder core at 64 lanes before placement, slow corner | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
+| CI on two cores | CI_TWO_CORES | 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
-`make pnr` runs the OpenROAD flow on the decoder core at a reduced lane
-count (16 lanes by default) from the same configuration as the full design,
-because the full 384-lane core is far beyond what the flow routes in an hour.
-`make synth` synthesizes the full-size design unit by unit, because a flat
-run of the whole top does not finish in reasonable time. At the slow corner
-before placement, every unit except the decoder core and the job queue meets
-the 2,222 ps clock, and the two exceptions are listed in
-[doc/known_issues.rst](doc/known_issues.rst) with the figures. The 16-lane
-core layout reached clock-tree synthesis with positive setup and hold slack
-but has not been routed yet. See [syn/README.md](syn/README.md).
+`make pnr` runs the decoder core at a reduced lane count (16 lanes by
+default) from the same configuration and constraints as the full design,
+because the 384-lane core is far beyond what the flow routes in an hour. Its
+last run reached global routing with +4.7 ps setup at the slow corner and
+-5.4 ps hold at the fast corner after clock-tree synthesis, and has not been
+routed. `make synth` synthesizes each unit at 384 lanes and then the glue of
+`nrv_dec_path` and both tops with the units as timing models, because a flat
+run of a whole top does not finish in reasonable time. The frame-error-rate
+gap on BG2 rate 1/5, the layout and the other open points are listed in
+[doc/known_issues.rst](doc/known_issues.rst). See [syn/README.md](syn/README.md)
+for the synthesis and layout figures.
