@@ -234,8 +234,8 @@ class InterruptMasking(QueueTest):
         driver.start_service()
 
 
-# Known issue: a completion bit cannot be cleared while the ring's records are not yet consumed, so a W1C never
-# clears it. The test stays in and is expected to fail until it is fixed.
+# Known issue: every W1C of the sweep leaves the bit set, so the sweep never sees the clear land after the set.
+# The test stays in and is expected to fail until the cause is found.
 @pyuvm.test(expect_fail=True)
 class InterruptClearRace(QueueTest):
     """A W1C clears a completion bit whose record is not yet consumed, and a W1C in the cycle a record sets its
