@@ -1,50 +1,25 @@
 // Simulation model of the fakeram7_256x256 macro
 
 module fakeram7_256x256 (
-    input  wire         clk,
-    input  wire         ce_in,
-    input  wire         we_in,
-    input  wire [  7:0] addr_in,
-    input  wire [255:0] wd_in,
-    output reg  [255:0] rd_out
+    input wire clk,
+    input wire ce_in,
+    input wire we_in,
+    input wire [7:0] addr_in,
+    input wire [255:0] wd_in,
+    output wire [255:0] rd_out
 );
 
-  localparam DEPTH = 256;
-
-  integer word;
-  integer chunk;
-  integer seed;
-
-  reg [255:0] mem[0:DEPTH-1];
-  reg [255:0] fill;
-
-  // Fill every word with random bits, as an SRAM powers up. The core reads message signs of
-  // layers not yet written in this block, and only their zero magnitude decides the result, so
-  // unknown contents would spread as X where silicon holds a definite value.
-  task scramble;
-    begin
-      for (word = 0; word < DEPTH; word = word + 1) begin
-        for (chunk = 0; chunk < 8; chunk = chunk + 1) fill[chunk*32+:32] = $random(seed);
-        mem[word] = fill[255:0];
-      end
-    end
-  endtask
-
-  initial begin
-    seed = 1;
-    scramble;
-  end
-
-  // Write the whole word or read it, and scramble every word on an unknown enable or address.
-  // A write leaves rd_out unchanged, as nrv_ram_1rw expects of the macro.
-  always @(posedge clk) begin
-    if (ce_in === 1'bx || (ce_in && ^{we_in, addr_in} === 1'bx)) begin
-      scramble;
-      rd_out <= mem[0];
-    end else if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      else rd_out <= mem[addr_in];
-    end
-  end
+  nrv_gate_ram #(
+      .DEPTH (256),
+      .WIDTH (256),
+      .ADDR_W(8)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

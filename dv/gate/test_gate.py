@@ -28,7 +28,7 @@ def test_core_netlist():
     assert netlist.is_file(), f"no netlist at '{netlist}': run make pnr first or set NRV_NETLIST"
     cells = sorted(CELL_MODELS.glob("*RVT*.v"))
     assert cells, f"no ASAP7 RVT cell models in {CELL_MODELS}"
-    macros = sorted(HERE.glob("fake*.v"))
+    macros = sorted([*HERE.glob("nrv_gate_*.v"), *HERE.glob("fake*.v")])
     print(f"gate: netlist {netlist}, {len(cells)} cell libraries, {len(macros)} macro models", flush=True)
 
     build_dir = ROOT / "build" / "gate" / netlist.stem
