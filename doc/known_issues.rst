@@ -37,12 +37,15 @@ data corruption or hang.
        (register-driven), the parity and changed-sign reductions (fan-in
        trees without a stage of their own) and the input and output stages.
    * - Layout
-     - ``make pnr`` on the 16-lane core was not routed in this round. The run
-       reached global routing, with +4.7 ps setup at WC and -5.4 ps hold at BC
-       after clock-tree synthesis (4,340 hold buffers), and was still removing
-       routing overflow when the session ended. A hold margin in the flow
-       configuration is the next step. No routed wire length, router DRC
-       count or routed slack exists yet.
+     - ``make pnr`` on the 16-lane core has not finished routing. The last
+       run passed global routing with no overflow, 635,006 um of wire, +79.1
+       ps setup and +0.01 ps hold in the flow's report after timing repair,
+       and no antenna violation. Detailed routing reached 20 % with no
+       violation, and was stopped when the router held 16 GB of the
+       machine's 24 GB while the CI checks ran beside it. No router DRC
+       count, routed wire length or routed slack at both corners exists yet.
+       This is the best figure after two attempts. The fast corner was last
+       timed after clock-tree synthesis, with -5.4 ps hold.
    * - Netlist checks
      - ``make gate`` runs the core tests on the synthesized netlist of the
        layout run (``1_2_yosys.v``), because no final netlist exists yet. The

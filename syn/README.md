@@ -210,7 +210,8 @@ from 34 logic levels and -196 ps to 18 levels and +199 ps.
 | Cells after CTS | 74,081 (12 macros), 13,721 um2, with 4,340 hold buffers |
 | Worst setup slack after CTS (WC and BC) | 4.7 ps and 676 ps |
 | Worst hold slack after CTS (WC and BC) | 37 ps and -5.4 ps |
-| Routing | global routing not finished when this was written, about 95 minutes into the run |
+| After global routing (flow metrics, with timing repair) | no overflow on any layer, 635,006 um of wire, setup +79.1 ps, hold +0.01 ps, no antenna violation |
+| Detailed routing | stopped at 20 % (no violation so far) after 12.5 minutes, when the router held 16 GB of the machine's 24 GB |
 
 The figures come from the last `make pnr` run, started on a copy of the tree on
 a machine shared with other jobs (load average near 40). The synthesis,
