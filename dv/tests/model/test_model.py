@@ -141,10 +141,15 @@ def test_tbp_packing():
     assert (desc_word >> 32) & 0xFFFFF == 1000
     assert (desc_word >> 20) & 1 == 1
     assert job.unpack_descriptor(desc_word) == desc
-    record = dict(tag=5, opcode=1, ring=3, status=0, tb_crc_ok=1, phase=0, C=4, fail_count=1, fail_map=4,
+    record = dict(tag=5, opcode=1, ring=3, status=0, tb_crc_ok=1, resp=0, phase=0, C=4, fail_count=1, fail_map=4,
                   iter_sum=20, iter_min=3, iter_max=8, desc_index=9, cookie=77)
     assert job.unpack_record(job.pack_record(record)) == record
     assert (job.pack_record(record) >> 24) & 0xFF == 0
+
+    # Put the response code of a DECERR in word 1 bits 3:2
+    failed = dict(record, status=2, tb_crc_ok=0, resp=3, phase=3)
+    assert job.unpack_record(job.pack_record(failed)) == failed
+    assert (job.pack_record(failed) >> 34) & 3 == 3
     log.info("packing: TBP, descriptor and record round trip")
 
 
