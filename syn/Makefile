@@ -97,8 +97,10 @@ $(SYNTH_WORK)/%_384_synth.rpt: FORCE
 	$(ORFS) WORK_HOME=$(SYNTH_WORK) TOP=$(call module,$*) NICKNAME=$* FILELIST=$(call filelist,$*) \
 	  TOP_PARAMS="$(params_$*)" BLACKBOXES="$(blackboxes_$*)" LANES=384 $(call netlist,$*)
 	@mkdir -p $(MODELS)
-	perl -0pe 's/^  (\w+) #\(\n.*?^  \) /  $$1 /gms;$(foreach box,$(blackboxes_$*),s/^  $(box) /  $(call model_name,$*,$(box)) /gm;)' \
-	  $(call netlist,$*) > $(SYNTH_WORK)/results/asap7/$*_384/base/1_2_yosys_sta.v
+	awk '/^  [A-Za-z0-9_$$]+ #\($$/ {name = $$1; skip = 1; next} \
+	  skip && /^  \) / {sub(/^  \) /, "  " name " "); skip = 0} !skip {print}' $(call netlist,$*) \
+	  $(foreach box,$(blackboxes_$*),| sed 's/^  $(box) /  $(call model_name,$*,$(box)) /') \
+	  > $(SYNTH_WORK)/results/asap7/$*_384/base/1_2_yosys_sta.v
 	NRV_MODELS="$(foreach box,$(blackboxes_$*),$(MODELS)/$(call model_name,$*,$(box)).lib)" \
 	  NRV_BUDGET="$(BUDGET)" NRV_MODEL_OUT=$(MODELS)/$*.lib NRV_MODEL_NAME=$* $(call sta_report,synth,$(SYNTH_WORK),$*,384)
 
