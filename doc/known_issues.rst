@@ -29,13 +29,15 @@ data corruption or hang.
        machine, over the 30-minute aim. It has not been timed on an idle
        machine.
    * - Decoder core timing at 450 MHz, full size
-     - Every lane-wide control of the core now leaves a register copy per
-       group of 16 lanes. The 64-lane core meets 2,222 ps before placement
-       with +569 ps (``make synth`` flow at 64 lanes). The 384-lane figure is
-       in the synthesis table of ``syn/README.md``. Nets that still grow with
-       the lane count are the enables and addresses of the memory macros
-       (register-driven), the parity and changed-sign reductions (fan-in
-       trees without a stage of their own) and the input and output stages.
+     - ``make synth`` gives the 384-lane core a worst setup slack of -400.8 ps
+       (total -60,140 ps) at the slow corner before placement, down from
+       -9,830 ps before the lane-wide controls were registered per group of
+       16 lanes. The failing paths run from the issue stage of the scheduler
+       (``u_sched.u_issue.r0_item_reg``) through 16 levels of address logic
+       into the address pins of the 23 minimum-memory macros, which are not
+       yet driven from a register of their own. The 64-lane core passes with
+       +569 ps. Other nets that still grow with the lane count are the parity
+       and changed-sign reductions and the input and output stages.
    * - Layout
      - ``make pnr`` on the 16-lane core has not finished routing. The last
        run passed global routing with no overflow, 635,006 um of wire, +79.1

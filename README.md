@@ -105,6 +105,7 @@ those of the requirements.
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.6 to 1.3 dB better on all four codes | | `make fer` |
 | Slowest unit or glue level before placement, slow corner | see [syn/README.md](syn/README.md) | 2,222 ps | `make synth` |
 | Job queue before placement, slow corner | +199 ps slack (18 levels) | 2,222 ps | `make synth` |
+| Decoder core at 384 lanes before placement, slow corner | -401 ps slack (was -9,830 ps), on the address of the minimum-memory macros | 2,222 ps | `make synth` |
 | Decoder core at 64 lanes before placement, slow corner | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
 | CI on two cores | CI_TWO_CORES | 60 minutes | `taskset -c 0,1 bash .ci/run` |
 

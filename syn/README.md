@@ -154,6 +154,8 @@ The units below were synthesized and timed from this version of the tree with
 | `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
 | `nrv_reassembly` | 11,065 | 0 | 1,471 | 274 | `s_order_data` to `s_order_ready`, 14 levels |
 | `nrv_enc_path` | 142,903 | 14 | 21,354 | 505 | `abort_ring` to `u_encoder.in_buf_reg`, 25 levels |
+| `nrv_dec_core` (lanes as 384 instances of the lane run) | 312,677 | 198 | 119,987 | -401 | `u_sched.u_issue.r0_item_reg` to the address pins of the minimum-memory macros, 16 levels |
+| `nrv_dec_cnu` (one lane) | 822 | 0 | 112 | 733 | `min_fin_sel` to `min_word`, 4 levels |
 
 The glue levels were timed with the models of the units above and with port
 budget models for the three large units that were not synthesized again in
@@ -175,8 +177,6 @@ repeated with this one.
 
 | Unit at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_core` | 628,172 | 198 | 162,388 | -9,830 (unbuffered) | `u_sched.rslot_reg` through `r5_offset` to `min2_off_reg` of a lane, 12 levels |
-| `nrv_dec_cnu` (one lane) | 822 | 0 | 112 | 733 | `min_fin_sel` to `min_word`, 4 levels |
 | `nrv_rx_front` | 163,477 | 48 | 34,418 | 363 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
 | `nrv_dma` | 239,125 | 72 | 45,922 | 587 | `rd_req_len` to a read command FIFO entry, 16 levels |
 
