@@ -183,15 +183,12 @@ repeated with this one.
 Two decoder cores and the other units add up to about 1.9 million cells and
 0.44 mm2 of cell and macro area.
 
-Before placement the decoder core shows a worst slack near -9.8 ns. The
-offset `r5_offset`, which is selected from `u_sched.ctx_offset_reg` by
-`u_sched.rslot_reg` in logic, drives 1,536 lane inputs without a buffer tree,
-so the figure measures a missing buffer tree more than logic depth. The
-next failing paths are of the same kind, the old-state load enable (an AND of
-`u_sched.rv_reg`, 2,688 loads) and `u_sched.min_fin_sel` (2,689 loads). The
-first stage of the 384-lane shifter passes with 1,429 ps, and the input and
-output stages pass with more than 900 ps. Inside one lane the deepest path
-has 16 levels and 1,359 ps of slack.
+Every lane-wide control of the decoder core leaves a register copy per group
+of 16 lanes, which took the core from -9,830 ps to -401 ps. The remaining
+failing paths end on the address pins of the 23 minimum-memory macros, which
+the issue stage still drives through 16 levels of logic without a register
+of their own. Inside one lane the deepest path has 4 levels and 733 ps of
+slack.
 
 The transmit path has no data net with more than 256 loads at 384 lanes. In
 `nrv_enc_path` the only such nets are the clock and two constant nets that
