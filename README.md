@@ -103,7 +103,7 @@ those of the requirements.
 | DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift and offset (95 % interval) | BG1 R 1/3: 0.29 dB (0.28 to 0.31), BG1 R 2/3: 0.15 dB (0.14 to 0.17), BG2 R 1/5: 0.35 dB (0.32 to 0.38), BG2 R 1/2: 0.19 dB (0.16 to 0.21) | at most 0.3 dB | `make fer` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.6 to 1.3 dB better on all four codes | | `make fer` |
-| Slowest unit or glue level before placement, slow corner | see [syn/README.md](syn/README.md) | 2,222 ps | `make synth` |
+| Every other unit and the glue of `nrv_dec_path` and both tops, before placement, slow corner | positive slack, +124 ps to +1,029 ps (`nrv_rx_front` and `nrv_dma` from an earlier version of the tree) | 2,222 ps | `make synth` |
 | Job queue before placement, slow corner | +199 ps slack (18 levels) | 2,222 ps | `make synth` |
 | Decoder core at 384 lanes before placement, slow corner | -401 ps slack (was -9,830 ps), on the address of the minimum-memory macros | 2,222 ps | `make synth` |
 | Decoder core at 64 lanes before placement, slow corner | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
@@ -114,8 +114,8 @@ default) from the same configuration and constraints as the full design,
 because the 384-lane core is far beyond what the flow routes in an hour. Its
 last run passed global routing with no overflow, +79.1 ps setup and +0.01 ps
 hold, and was stopped in detailed routing (20 % done, no violation) for lack
-of memory beside other jobs, so no routed result exists yet. `make synth` synthesizes each unit at 384 lanes and then the glue of
-`nrv_dec_path` and both tops with the units as timing models, because a flat
+of memory beside other jobs, so no routed result exists yet. `make synth` synthesizes each unit at 384
+lanes and then the glue of `nrv_dec_path` and both tops with the units as timing models, because a flat
 run of a whole top does not finish in reasonable time. The frame-error-rate
 gap on BG2 rate 1/5, the layout and the other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst). See [syn/README.md](syn/README.md)
