@@ -100,8 +100,14 @@ data corruption or hang.
        command's TLAST beat and its HARQ write response. Earlier states are
        checked through the later combines.
    * - CI time
-     - ``make ci`` and ``.ci/run`` are measured in the README. The ring index
-       wrap test is left out of ``make test`` for its run time.
+     - ``.ci/run`` restricted to two cores takes well over the 60-minute aim:
+       3 minutes to install and lint, 39 for ``make test``, 6 for elab and 23
+       for the proofs, before the mutants (11 minutes on six cores). The
+       longest single items are the 384-lane builds of the two tops (about 17
+       processor minutes each) and the bounded scoreboard proof (about 20
+       minutes on one core). On six cores shared with other jobs the whole
+       run took about 70 minutes. The ring index wrap test is left out of
+       ``make test`` for its run time.
    * - Coverage
      - ``make coverage`` reports lines and branches from the data that
        ``make test`` writes (99.7 % of lines and 99.1 % of branches on the

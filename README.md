@@ -107,7 +107,8 @@ those of the requirements.
 | Job queue before placement, slow corner | +199 ps slack (18 levels) | 2,222 ps | `make synth` |
 | Decoder core at 384 lanes before placement, slow corner | -401 ps slack (was -9,830 ps), on the address of the minimum-memory macros | 2,222 ps | `make synth` |
 | Decoder core at 64 lanes before placement, slow corner | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
-| CI on two cores | CI_TWO_CORES | 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores | install and lint 3 min, test 39 min, elab 6 min, formal 23 min, mutants not finished when this was written (11 min on six cores), so over an hour | 60 minutes | `taskset -c 0,1 bash .ci/run` (elab, formal and mutants with `taskset -c 0,1 make elab formal mutants`) |
+| CI on six cores | install, lint and test 31 min, elab, formal and mutants 38 min, beside other jobs | | `taskset -c 2-7 bash .ci/run` |
 
 `make pnr` runs the decoder core at a reduced lane count (16 lanes by
 default) from the same configuration and constraints as the full design,
