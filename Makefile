@@ -21,8 +21,23 @@ export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 
 all: lint test elab
 
-# Everything the per-landing CI runs
-ci: lint test elab formal mutants
+# Everything the per-landing CI runs. The proofs start first and run beside the other targets,
+# because the scoreboard proof alone keeps one core busy for about 20 minutes. Each step reports its
+# processor time, which stays meaningful on a shared machine.
+CI_STEPS := lint test elab mutants
+CI_TIME = TIMEFORMAT="ci: $(1) took %0R s of wall time, %0U s user and %0S s system processor time"
+
+ci:
+	@mkdir -p build
+	@echo "ci: formal started beside $(CI_STEPS)"
+	@$(call CI_TIME,formal); { time $(MAKE) --no-print-directory formal > build/formal.log 2>&1; } \
+	  2> build/formal.time & formal=$$!; \
+	  status=0; \
+	  for step in $(CI_STEPS); do \
+	    $(call CI_TIME,$$step); time $(MAKE) --no-print-directory $$step || { status=1; break; }; \
+	  done; \
+	  echo "ci: waiting for formal"; wait $$formal || status=1; \
+	  cat build/formal.log build/formal.time; exit $$status
 
 # Generated constant tables
 gen:
@@ -53,8 +68,9 @@ test:
 test-long:
 	$(PYTHON) -m pytest -p no:cacheprovider -rfE -m long dv/tests
 
-# Yosys reads each build and rejects latches, loops, undriven and multiply driven nets
-elab: $(addprefix elab-,$(BUILDS))
+# Yosys reads each build and rejects latches, loops, undriven and multiply driven nets, builds side by side
+elab:
+	@$(MAKE) --no-print-directory -j 2 $(addprefix elab-,$(BUILDS))
 	@echo "elab: passed"
 
 elab-%:

@@ -16,12 +16,13 @@ RTL_ROOT = Path(os.environ.get("NRV_RTL_ROOT", ROOT))
 BUILD = Path(os.environ.get("NRV_BUILD_ROOT", ROOT / "build" / "sim"))
 TIMING = BUILD / "timing.tsv"
 
-# Every test build counts coverage unless NRV_COVERAGE=0, so that make coverage only merges
+# Test builds count coverage unless NRV_COVERAGE=0 or the build opts out, so that make coverage only merges
 COVERAGE = os.environ.get("NRV_COVERAGE", "1") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt")]
 
-# Compile the evaluation code at -O1 and the constructors at -O0, because build time outweighs run time
-CXX_OPT = os.environ.get("NRV_CXX_OPT", "-O1")
+# Compile the evaluation code at -O1 and the constructors at -O0, because build time outweighs run time.
+# NRV_CXX_OPT overrides the level of every build, as the mutant runs do.
+CXX_OPT = "-O1"
 BUILD_JOBS = int(os.environ.get("NRV_BUILD_JOBS", "2"))
 
 
@@ -64,12 +65,16 @@ def record_time(name, step, seconds, cpu):
         handle.write(f"{name}\t{step}\t{seconds:.1f}\t{cpu:.1f}\n")
 
 
-def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=None, build_args=(), public_depth=None):
+def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=None, build_args=(), public_depth=None,
+          coverage=True, cxx_opt=None):
     """Build toplevel into build/sim/<name> once; later calls with the same inputs reuse it.
 
     public_depth limits the signals that the testbench can reach to that many levels of hierarchy. Every
     signal of a large build made visible costs compile time, so the top-level builds expose their ports only.
+    coverage=False leaves a build uninstrumented, and cxx_opt overrides the C++ level of its evaluation code.
     """
+    coverage = coverage and COVERAGE
+    cxx_opt = os.environ.get("NRV_CXX_OPT", cxx_opt or CXX_OPT)
     srcs, incs = [], [RTL_ROOT / "rtl" / "common"]
     for filelist in filelists:
         more, inc = read_filelist(filelist)
@@ -83,14 +88,14 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
         "-O2", "--output-split", "5000", "--output-split-cfuncs", "2000",
         "-j", str(BUILD_JOBS),
-        *(COVERAGE_ARGS if COVERAGE else []),
+        *(COVERAGE_ARGS if coverage else []),
         *(["--no-public-flat-rw", "--public-depth", str(public_depth), "--public-params"] if public_depth else []),
         *build_args,
     ]
 
     # Set the make job count, which the runner otherwise fixes at four
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    os.environ["MAKEFLAGS"] = f"OPT_FAST={CXX_OPT} OPT_GLOBAL={CXX_OPT} OPT_SLOW=-O0"
+    os.environ["MAKEFLAGS"] = f"OPT_FAST={cxx_opt} OPT_GLOBAL={cxx_opt} OPT_SLOW=-O0"
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     if "OBJCACHE" not in os.environ and any((Path(p) / "ccache").is_file()
                                             for p in os.environ.get("PATH", "").split(os.pathsep)):
@@ -101,7 +106,7 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
     with open(BUILD / f"{name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         started, cpu = time.monotonic(), child_cpu()
-        log(f"building {name} ({toplevel})")
+        log(f"building {name} ({toplevel}, C++ {cxx_opt}, coverage {'on' if coverage else 'off'})")
         runner = get_runner("verilator")
         try:
             runner.build(
@@ -123,10 +128,16 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
 
 
 def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, defines=None,
-        seed=1, test_dir=None, build_args=(), testcase=None, paths=(), public_depth=None):
+        seed=1, test_dir=None, build_args=(), testcase=None, paths=(), public_depth=None, coverage=True,
+        cxx_opt=None):
     """Build toplevel into build/sim/<name>, run one or more test modules, fail on any failed test."""
     modules = [test_module] if isinstance(test_module, str) else list(test_module)
-    runner, build_dir = build(name, toplevel, filelists, sources, parameters, defines, build_args, public_depth)
+
+    # Let a mutant run narrow the modules to the one cocotb test that catches its fault
+    testcase = testcase or os.environ.get("NRV_TESTCASE") or None
+    runner, build_dir = build(name, toplevel, filelists, sources, parameters, defines, build_args, public_depth,
+                              coverage, cxx_opt)
+    coverage = coverage and COVERAGE
     label = "+".join(modules) + (f".{testcase}" if testcase else "")
 
     # Remove an old results file so that a crashed run cannot read as a pass
@@ -135,7 +146,7 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     coverage_file = build_dir / f"coverage_{label}_seed{seed}.dat"
     coverage_file.unlink(missing_ok=True)
-    if COVERAGE:
+    if coverage:
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     test_dir = Path(test_dir or build_dir).resolve()
 
@@ -161,5 +172,5 @@ def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, 
     log(f"{label} on {name}: {total - failed} of {total} cocotb tests passed in {seconds:.0f} s")
     assert total > 0, f"{name}: no cocotb test ran"
     assert failed == 0, f"{name}: {failed} of {total} cocotb tests failed"
-    if COVERAGE:
+    if coverage:
         assert coverage_file.is_file(), f"{name}: the simulation wrote no coverage data"

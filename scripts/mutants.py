@@ -9,6 +9,7 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -34,6 +35,12 @@ OPERATORS = [
     (r"~(?=[A-Za-z_(])", ""),
 ]
 MAX_WAIVERS = 2
+
+# Mutant builds count no coverage and compile at -O0, one make job each, because the runs go side by side
+# and a unit build costs more than its run. NRV_MUTANT_WHOLE=1 runs the whole test module of every row.
+BUILD_JOBS = 1
+CXX_OPT = "-O0"
+WHOLE_TESTS = os.environ.get("NRV_MUTANT_WHOLE", "0") == "1"
 SLOW_TESTS = ("dec_core", "enc_path", "encoder", "rx_front", "dispatch")
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|last|en|enable|start|done|busy|full|empty|stall|grant|req)\b"
                      r"|_valid|_ready|_state|_last|_en\b|_done|_busy|_full|_empty|_stall|_grant|_req")
@@ -184,12 +191,17 @@ def run_one(row):
     if landed != (row["file"], int(row["line"])):
         print(f"mutants: {row['id']} found at {landed[0]}:{landed[1]}, table says {row['file']}:{row['line']}",
               flush=True)
+    node, case = test_of(row)
     env = dict(os.environ, NRV_RTL_ROOT=str(work), NRV_BUILD_ROOT=str(work / "sim"), NRV_COVERAGE="0",
-               NRV_BUILD_JOBS=os.environ.get("NRV_BUILD_JOBS", "2"))
-    print(f"mutants: {row['id']} running {row['test']}", flush=True)
+               NRV_BUILD_JOBS=str(BUILD_JOBS), NRV_CXX_OPT=CXX_OPT)
+    env.pop("NRV_TESTCASE", None)
+    if case and not WHOLE_TESTS:
+        env["NRV_TESTCASE"] = case
+    print(f"mutants: {row['id']} running {node}" + (f" ({env['NRV_TESTCASE']})" if "NRV_TESTCASE" in env else ""),
+          flush=True)
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "--tb=line",
-                                 row["test"]], cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
+                                 node], cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
     except subprocess.TimeoutExpired:
         return row, "timed out", ""
     output = result.stdout + result.stderr
@@ -197,8 +209,41 @@ def run_one(row):
         return row, "build error", output
     if result.returncode not in (0, 1):
         return row, "test error", output
+    failing = failed_cases(work / "sim")
+    cpu = processor_seconds(work / "sim")
     shutil.rmtree(work / "sim", ignore_errors=True)
-    return row, ("killed" if result.returncode != 0 else "survived"), output
+    if result.returncode != 0:
+        return row, "killed" + (f" by {', '.join(failing)}" if failing else "") + cpu, output
+    return row, "survived" + cpu, output
+
+
+def processor_seconds(sim):
+    """Build and run processor time that the test recorded, as text for the outcome line."""
+    timing = sim / "timing.tsv"
+    if not timing.is_file():
+        return ""
+    total = sum(float(line.split("\t")[3]) for line in timing.read_text().splitlines() if line.count("\t") == 3)
+    return f" in {total:.0f} s of processor time"
+
+
+def test_of(row):
+    """Split the test column into the pytest node and the optional cocotb test after it."""
+    node, _, case = row["test"].partition(" ")
+    return node, case.strip()
+
+
+def failed_cases(sim):
+    """Names of the cocotb tests that failed, from the results files of a mutant run."""
+    names = []
+    for results in sorted(sim.glob("*/*.results.xml")):
+        try:
+            tree = ElementTree.parse(results)
+        except ElementTree.ParseError:
+            continue
+        for case in tree.iter("testcase"):
+            if case.find("failure") is not None or case.find("error") is not None:
+                names.append(f"{case.get('name')} ({float(case.get('time', 0)):.0f} s)")
+    return names
 
 
 def run(jobs, only_units):
@@ -215,9 +260,9 @@ def run(jobs, only_units):
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, outcome, output in pool.map(run_one, rows):
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
-            if outcome == "killed":
+            if outcome.startswith("killed"):
                 killed += 1
-            elif outcome == "survived":
+            elif outcome.startswith("survived"):
                 survivors.append(row["id"])
             else:
                 broken += 1
@@ -306,7 +351,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=2026)
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--unit", action="append", default=[])
     sub.add_parser("locate")
     prove_parser = sub.add_parser("prove")

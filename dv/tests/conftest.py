@@ -19,13 +19,13 @@ BUILDS = {
     "inline/test_inline.py": "inline",
 }
 
-# Processor minutes of build and run of each build, measured with make test, so that the longest start first
+# Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first
 MINUTES = {
-    "top384": 17,
-    "inline_lanes384": 17,  # not measured yet, taken as the lookaside figure
-    "top64": 9,
-    "dec_core_384": 7,
-    "inline": 6,
+    "top64": 11,
+    "inline": 9,
+    "top384": 7,
+    "inline_lanes384": 7,
+    "dec_core_384": 5,
     "dec_core_64": 2,
 }
 DEFAULT_MINUTES = 2

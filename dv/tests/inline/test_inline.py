@@ -10,11 +10,13 @@ from nrv_sim import run  # noqa: E402
 HERE = Path(__file__).parent
 
 
+# The 384-lane build counts no coverage and compiles at -O0, as for the lookaside top
 def run_inline(module, lanes=64):
-    name = "inline" if lanes == 64 else f"inline_lanes{lanes}"
+    wide = lanes > 64
+    name = f"inline_lanes{lanes}" if wide else "inline"
     run(name, "nrv_ldpc_inline_top", module, filelists=["rtl/inline.f", "rtl/sva_inline.f"],
         parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE,
-        public_depth=1)
+        public_depth=1, coverage=not wide, cxx_opt="-O0" if wide else None)
 
 
 def test_inline_decode():
