@@ -5,9 +5,10 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -41,6 +42,7 @@ MAX_WAIVERS = 2
 BUILD_JOBS = 1
 CXX_OPT = "-O0"
 WHOLE_TESTS = os.environ.get("NRV_MUTANT_WHOLE", "0") == "1"
+TIMEOUT = 3600
 SLOW_TESTS = ("dec_core", "enc_path", "encoder", "rx_front", "dispatch")
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|last|en|enable|start|done|busy|full|empty|stall|grant|req)\b"
                      r"|_valid|_ready|_state|_last|_en\b|_done|_busy|_full|_empty|_stall|_grant|_req")
@@ -144,6 +146,7 @@ def read_table():
 def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     header = ["# Deliberate test bugs: each row is applied to a copy of the tree, never to the product.",
+              "# A test is a pytest node, followed by the cocotb test that catches the row where one is named.",
               "\t".join(COLUMNS)]
     TABLE.write_text("\n".join(header + ["\t".join(row[column] for column in COLUMNS) for row in rows]) + "\n")
 
@@ -199,20 +202,26 @@ def run_one(row):
         env["NRV_TESTCASE"] = case
     print(f"mutants: {row['id']} running {node}" + (f" ({env['NRV_TESTCASE']})" if "NRV_TESTCASE" in env else ""),
           flush=True)
+
+    # Run the test in its own session, so that a time-out also ends the simulator below pytest
+    process = subprocess.Popen([sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "--tb=line", node],
+                               cwd=ROOT, env=env, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "--tb=line",
-                                 node], cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
+        stdout, stderr = process.communicate(timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
-        return row, "timed out", ""
-    output = result.stdout + result.stderr
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return row, f"timed out after {TIMEOUT} s", ""
+    output = stdout + stderr
     if re.search(r"NRV_BUILD_FAILED \w+:", output):
         return row, "build error", output
-    if result.returncode not in (0, 1):
+    if process.returncode not in (0, 1):
         return row, "test error", output
     failing = failed_cases(work / "sim")
     cpu = processor_seconds(work / "sim")
     shutil.rmtree(work / "sim", ignore_errors=True)
-    if result.returncode != 0:
+    if process.returncode != 0:
         return row, "killed" + (f" by {', '.join(failing)}" if failing else "") + cpu, output
     return row, "survived" + cpu, output
 
@@ -258,7 +267,8 @@ def run(jobs, only_units):
     rows.sort(key=lambda row: (not any(word in row["test"] for word in SLOW_TESTS), row["id"]))
     print(f"mutants: {len(rows)} rows on {jobs} workers", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome, output in pool.map(run_one, rows):
+        for future in as_completed([pool.submit(run_one, row) for row in rows]):
+            row, outcome, output = future.result()
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
             if outcome.startswith("killed"):
                 killed += 1

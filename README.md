@@ -65,11 +65,23 @@ The test command is:
 make ci
 ```
 
-It runs lint, test, elab, formal and mutants. It needs Verilator, slang,
-Yosys, SymbiYosys and eqy on the path and the Python packages of
-`dv/requirements.txt`, which `.ci/run` installs (with make and ccache) before
-it runs the command. Test builds that share a top and a lane count are built
-once, and their C++ is compiled at `-O1` through ccache.
+It runs lint, test, elab, formal and mutants. The proofs start first and run
+beside the other steps, because the bounded scoreboard proof alone keeps one
+core busy for about 20 minutes. Each step reports its wall and processor time.
+It needs Verilator, slang, Yosys, SymbiYosys and eqy on the path and the Python
+packages of `dv/requirements.txt`, which `.ci/run` installs (with make and
+ccache) before it runs the command. Test builds that share a top and a lane
+count are built once, and their C++ is compiled at `-O1` through ccache.
+
+The 384-lane builds of the two tops count no coverage and are compiled at
+`-O0`, which brings each from about 17 to about 7 processor minutes. Their RTL
+is counted by the 64-lane top builds and by the 384-lane core build. The core
+build keeps its coverage because the decoder input takes a column wider than
+one 64-LLR beat only above 64 lanes. On the data of a full `make test`, the
+line and branch figures without the two top builds equal those with them
+(1,364 of 1,368 lines and 1,631 of 1,646 branches). Mutants are built without
+coverage at `-O0`, one make job each, and run side by side, each against the
+test named in its row of `dv/mutants/mutants.tsv`.
 
 | Target | What it runs |
 | --- | --- |
