@@ -64,7 +64,7 @@ test:
 	@echo "test: model, step, wall seconds, processor seconds"
 	@sort -t$$'\t' -k4,4 -rn build/sim/timing.tsv
 
-# Tests too long for every landing (the 16-bit ring index wrap)
+# Tests too long for every landing (the 16-bit ring index wrap and the 384-lane inline multi-block case)
 test-long:
 	$(PYTHON) -m pytest -p no:cacheprovider -rfE -m long dv/tests
 

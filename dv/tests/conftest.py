@@ -38,7 +38,7 @@ def build_of(item):
 
 
 def pytest_configure(config):
-    config.addinivalue_line("markers", "long: runs for close to an hour, so only make test-long runs it")
+    config.addinivalue_line("markers", "long: too long to build or run for every landing, so only make test-long runs it")
 
 
 @pytest.hookimpl(tryfirst=True)

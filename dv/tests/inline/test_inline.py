@@ -2,6 +2,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 # Put the testbench and the model on sys.path, which the runner hands to the simulator
 DV = Path(__file__).resolve().parents[2]
 sys.path[:0] = [str(DV), str(DV / "model")]
@@ -43,7 +45,9 @@ def test_inline_order():
     run_inline("inline_order")
 
 
-# Several code blocks need Zc of 208 or more, which only a full-width build decodes
+# Several code blocks need Zc of 208 or more, which only a full-width build decodes. That build costs
+# about 7 processor minutes for a run of seconds, so the test runs in make test-long.
+@pytest.mark.long
 def test_inline_multi_block():
     run_inline("inline_multi", lanes=384)
 

@@ -88,7 +88,7 @@ test named in its row of `dv/mutants/mutants.tsv`.
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make ci` | lint, test, elab, formal and mutants |
 | `make test` | every unit and top-level cocotb test and the model checks, on fixed seeds, writing coverage data |
-| `make test-long` | the 16-bit ring index wrap (about a million cycles), left out of `make test` |
+| `make test-long` | the 16-bit ring index wrap (about a million cycles) and the inline top's multi-block case, which needs its own 384-lane build, left out of `make test` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs, side by side |
 | `make mutants` | one-line RTL mutants (deliberate test bugs on copies) against the tests that should catch them |
