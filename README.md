@@ -83,6 +83,15 @@ line and branch figures without the two top builds equal those with them
 coverage at `-O0`, one make job each, and run side by side, each against the
 test named in its row of `dv/mutants/mutants.tsv`.
 
+The two-core figure under Results is the sum of the processor time of the
+steps divided by two, because the machine it was measured on was shared and
+fully loaded, so wall time meant little. Lint, elab and mutants were timed in a
+clean clone with an empty `HOME` and compiler cache. The test figure adds the
+build and run times that the test builds record in `build/sim/timing.tsv` to the
+time of the Python model tests, and
+the formal figure adds the process times that SymbiYosys reports per proof.
+Processor time on a loaded machine runs higher than on an idle one.
+
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
@@ -119,8 +128,7 @@ those of the requirements.
 | Job queue before placement, slow corner | +199 ps slack (18 levels) | 2,222 ps | `make synth` |
 | Decoder core at 384 lanes before placement, slow corner | -401 ps slack (was -9,830 ps), on the address of the minimum-memory macros | 2,222 ps | `make synth` |
 | Decoder core at 64 lanes before placement, slow corner | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
-| CI on two cores | install and lint 3 min, test 39 min, elab 6 min, formal 23 min, mutants not finished when this was written (11 min on six cores), so over an hour | 60 minutes | `taskset -c 0,1 bash .ci/run` (elab, formal and mutants with `taskset -c 0,1 make elab formal mutants`) |
-| CI on six cores | install, lint and test 31 min, elab, formal and mutants 38 min, beside other jobs | | `taskset -c 2-7 bash .ci/run` |
+| CI on two cores | about 61 minutes: 7,306 processor seconds over two cores (lint 208, test about 3,030, elab 527, formal 1,892, mutants 1,649), on a shared machine under full load | half an hour | processor time of each `make ci` step, see Running |
 
 `make pnr` runs the decoder core at a reduced lane count (16 lanes by
 default) from the same configuration and constraints as the full design,
