@@ -83,14 +83,14 @@ line and branch figures without the two top builds equal those with them
 coverage at `-O0`, one make job each, and run side by side, each against the
 test named in its row of `dv/mutants/mutants.tsv`.
 
-The two-core figure under Results is the sum of the processor time of the
-steps divided by two, because the machine it was measured on was shared and
-fully loaded, so wall time meant little. Lint, elab and mutants were timed in a
-clean clone with an empty `HOME` and compiler cache. The test figure adds the
-build and run times that the test builds record in `build/sim/timing.tsv` to the
-time of the Python model tests, and
-the formal figure adds the process times that SymbiYosys reports per proof.
-Processor time on a loaded machine runs higher than on an idle one.
+The two-core figure under Results is the sum of the processor time of the steps
+divided by two, because the machine it was measured on was shared and fully
+loaded, so wall time meant little. Lint, elab and mutants were timed in a clean
+clone with an empty `HOME` and compiler cache. The test figure adds the build
+and run times that the test builds record in `build/sim/timing.tsv` to the time
+of the Python model tests, and the formal figure adds the process times that
+SymbiYosys reports per proof. Processor time on a loaded machine runs higher
+than on an idle one.
 
 | Target | What it runs |
 | --- | --- |
