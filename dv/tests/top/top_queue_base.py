@@ -75,6 +75,8 @@ class QueueTest(TopTest):
         self.tag = 0
         self.write_addresses = []
         self.irq_rises = []
+        self.irq_falls = []
+        self.register_writes = []
 
     async def ctrl(self, ring, value):
         await self.env.registers.write(ring_register(ring, RING_CTRL), value)
@@ -96,17 +98,31 @@ class QueueTest(TopTest):
 
     async def _monitor(self):
         dut = self.dut
-        cycle = 0
         irq = 0
+        addresses = []
+        data = []
         while True:
             await RisingEdge(self.clk)
             await ReadOnly()
             cycle = self.env.memory.model.cycle
             if dut.m_axi_awvalid.value and dut.m_axi_awready.value:
                 self.write_addresses.append((cycle, int(dut.m_axi_awaddr.value)))
-            if int(dut.irq.value) and not irq:
-                self.irq_rises.append(cycle)
+            if int(dut.irq.value) != irq:
+                (self.irq_falls if irq else self.irq_rises).append(cycle)
             irq = int(dut.irq.value)
+
+            # Log each register write in the cycle its later half is accepted
+            if dut.s_axil_awvalid.value and dut.s_axil_awready.value:
+                addresses.append(int(dut.s_axil_awaddr.value))
+            if dut.s_axil_wvalid.value and dut.s_axil_wready.value:
+                data.append(int(dut.s_axil_wdata.value))
+            while addresses and data:
+                self.register_writes.append((cycle, addresses.pop(0), data.pop(0)))
+
+    def register_write_cycle(self, address, after=0):
+        """Cycle in which the first write to address since the given cycle was accepted, or None."""
+        return next((cycle for cycle, target, _ in self.register_writes if cycle > after and target == address),
+                    None)
 
     async def wait_write(self, low, high, after=0, limit=200_000):
         """Wait for a write burst whose address lies in [low, high) and return its cycle."""
