@@ -1040,31 +1040,64 @@ Expected records, outputs and counters come from the reference model, whose
 ``queues.py`` gives the pick order and the counters. Each row is one cocotb
 test.
 
-==================================================  ==============================================================
-Test                                                What it checks
-==================================================  ==============================================================
-``top_queue_tests.PickOrder``                       eight rings at four priorities under memory stalls, descriptor
-                                                    fetch order equal to the model's pick order, records in order
-                                                    per ring
-``top_queue_tests.FlushRing``                       flush of a stopped ring, flush with the write that stops a
-                                                    running ring, flush ignored with enable
-``top_queue_tests.FlushPostRace``                   descriptors posted right behind a flush stay posted and run
-                                                    after enable
-``top_queue_tests.InterruptMasking``                IRQ_ENABLE masking of completion and error bits, a W1C swept
-                                                    over 16 cycles around the set of a record's bit
-``top_queue_tests.CompletionRingFull``              a completion ring left full holds its ring, which resumes when
-                                                    the records are consumed, at most eight jobs taken per ring
-``top_queue_abort_tests.AbortPhases``               abort with a job in descriptor fetch, soft-bit read, rate
-                                                    recovery, on one and both cores, waiting, in output write and
-                                                    in record write, while a second ring keeps decoding
-``top_queue_abort_tests.StatisticsCounters``        every statistics counter after good, weak, parameter-error,
-                                                    DMA-error, aborted, flushed and encode jobs
-``top_queue_wrap_tests.IndexWrap``                  HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes
-                                                    of 32,760 descriptors, then decode jobs run across the wrap
-``inline_queue_tests.command_fifo_full_and_empty``  CMD_STATUS full and empty, a push dropped on a full FIFO with
-                                                    its interrupt
-``inline_queue_tests.statistics_after_errors``      every statistics counter after parameter, length, sequence and
-                                                    HARQ errors and blocks that do not converge
-``inline_queue_tests.command_flush``                CMD_CTRL flush of the commands whose TB has not started
-``inline_queue_tests.command_abort``                CMD_CTRL abort with a TB half received
-==================================================  ==============================================================
+====================================================  ==============================================================
+Test                                                  What it checks
+====================================================  ==============================================================
+``top_queue_tests.PickOrder``                         eight rings at four priorities under memory stalls, descriptor
+                                                      fetch order equal to the model's pick order, records in order
+                                                      per ring
+``top_queue_tests.HeadWriteRace``                     HEAD writes of a second ring, and of the same ring, aimed at
+                                                      each cycle from five before to two after a pick: every
+                                                      descriptor taken once and in order, and a higher-priority ring
+                                                      written three or more cycles before a pick wins it
+``top_queue_tests.FlushRing``                         flush of a stopped ring, flush with the write that stops a
+                                                      running ring, flush ignored with enable
+``top_queue_tests.FlushCancel``                       an enable and an abort written while a flush waits at the
+                                                      record limit, descriptors not reached run after enable, an
+                                                      enable that cancels a flush pending behind running jobs, and a
+                                                      later stop that flushes nothing
+``top_queue_tests.ErrorRingFlush``                    flush of a ring in the error state holding eight records after
+                                                      a completion-write error: no progress, a second ring keeps
+                                                      running, and enable cancels the flush and writes the held
+                                                      records
+``top_queue_tests.FlushPostRace``                     descriptors posted right behind a flush stay posted and run
+                                                      after enable
+``top_queue_tests.InterruptMasking``                  IRQ_ENABLE masking of completion and error bits
+``top_queue_tests.InterruptClearRace``                a W1C of an unconsumed record's bit, and a W1C swept over 12
+                                                      cycles around the set of a record's bit: kept when accepted in
+                                                      the cycle of the set or before, cleared when later, irq raised
+                                                      by every record
+``top_queue_tests.CompletionRingFull``                a completion ring left full holds its ring, which resumes when
+                                                      the records are consumed, at most eight jobs taken per ring
+``top_queue_abort_tests.AbortPhases``                 abort with a job in descriptor fetch, soft-bit read, rate
+                                                      recovery, on one and both cores, waiting, in output write and
+                                                      in record write, while a second ring keeps decoding
+``top_queue_abort_tests.StatisticsCounters``          every statistics counter after good, weak, parameter-error,
+                                                      DMA-error, aborted, flushed and encode jobs
+``top_queue_wrap_tests.IndexWrap``                    HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes
+                                                      of 32,760 descriptors, then decode jobs run across the wrap
+``inline_queue_tests.command_fifo_full_and_empty``    CMD_STATUS full and empty, a push dropped on a full FIFO with
+                                                      its interrupt
+``inline_queue_tests.statistics_after_errors``        every statistics counter after parameter, length, sequence and
+                                                      HARQ errors and blocks that do not converge
+``inline_queue_tests.command_flush``                  CMD_CTRL flush of the commands whose TB has not started
+``inline_queue_tests.command_abort``                  CMD_CTRL abort with a TB half received
+``inline_queue_tests.abort_with_tlast_stalled``       CMD_CTRL abort while a finished command's TLAST beat is
+                                                      presented with TREADY low: that command keeps status ok, the
+                                                      two behind it are aborted (marked as an expected failure,
+                                                      because the block changes the presented beat)
+``inline_queue_tests.abort_with_first_beat_stalled``  CMD_CTRL abort while a command's first output beat, without
+                                                      TLAST, is presented with TREADY low: all A/8 bytes sent with
+                                                      status aborted
+``inline_queue_tests.flush_around_pop``               CMD_CTRL flush swept across the end of one TB and the start of
+                                                      the next: the next command is flushed when written three or
+                                                      more cycles before its first beat is presented and runs when
+                                                      written three or more after that beat is taken, and a command
+                                                      pushed after the flush always runs
+``inline_queue_tests.abort_around_pop``               CMD_CTRL abort swept across the same cycles: the three
+                                                      commands pushed before it are aborted and the one pushed after
+                                                      it runs
+``inline_queue_tests.abort_after_flush``              CMD_CTRL abort written after a flush while the flushed
+                                                      commands wait behind a long decode: every one ends aborted,
+                                                      and the next command runs
+====================================================  ==============================================================

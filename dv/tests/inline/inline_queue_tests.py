@@ -4,6 +4,7 @@ import random
 import numpy as np
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from nrv_model import job
 from nrv_model.queues import Statistics
@@ -253,3 +254,278 @@ async def command_abort(dut):
     statistics = await read_statistics(env)
     assert statistics["errors"] == 3, f"STAT_ERRORS {statistics['errors']} after three aborted commands"
     dut._log.info("abort ended three commands, the rest of the cut TB was dropped")
+
+
+class PortWatch:
+    """Cycle log of the soft-bit beats taken, the output beats presented and the register writes accepted."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycle = 0
+        self.first_beats = {}
+        self.first_offered = {}
+        self.last_beats = {}
+        self.written = []
+        self.presented = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        address = data = None
+        while True:
+            await RisingEdge(self.env.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.s_axis_soft_tvalid.value):
+                self.first_offered.setdefault(int(dut.s_axis_soft_tuser.value), self.cycle)
+            if int(dut.s_axis_soft_tvalid.value) and int(dut.s_axis_soft_tready.value):
+                self.first_beats.setdefault(int(dut.s_axis_soft_tuser.value), self.cycle)
+                if int(dut.s_axis_soft_tlast.value):
+                    self.last_beats[int(dut.s_axis_soft_tuser.value)] = self.cycle
+            if int(dut.m_axis_dec_tvalid.value):
+                self.presented.append((self.cycle, int(dut.m_axis_dec_tlast.value)))
+            # Log CMD_CTRL writes in the cycle their later half was accepted
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                address = (self.cycle, int(dut.s_axil_awaddr.value))
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                data = self.cycle
+            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+                if address and address[1] == REG_CMD_CTRL:
+                    self.written.append(max(address[0], data))
+                address = data = None
+
+    async def wait_presented(self, after, limit=50_000):
+        """Wait for an output beat presented after the given cycle and return its TLAST."""
+        for _ in range(limit):
+            beats = [last for cycle, last in self.presented if cycle > after]
+            if beats:
+                await RisingEdge(self.env.clk)
+                return beats[0]
+            await RisingEdge(self.env.clk)
+        raise AssertionError(f"no output beat presented within {limit} cycles")
+
+    async def wait_last_beat(self, tag, limit=50_000):
+        for _ in range(limit):
+            if tag in self.last_beats:
+                return self.last_beats[tag]
+            await RisingEdge(self.env.clk)
+        raise AssertionError(f"no TLAST beat of tag {tag} taken within {limit} cycles")
+
+
+async def stalled_abort(env, watch, desc, soft, want_last):
+    """Decode one command with the output stalled, abort once its first beat is presented, then release."""
+    env.sink.ready = 0.0
+    mark = watch.cycle
+    await env.push(command_word(desc))
+    env.source.send(desc["tag"], soft)
+    last = await watch.wait_presented(mark)
+    assert last == want_last, f"first output beat of tag {desc['tag']} has TLAST {last}"
+    await env.cycles(20)
+    await env.axil.write(REG_CMD_CTRL, CMD_ABORT)
+    await env.cycles(20)
+    env.sink.ready = 0.7
+
+
+# Known issue: the abort changes the status of the presented TLAST beat from ok to aborted. The test stays in and
+# is expected to fail until the output stream is fixed.
+@cocotb.test(expect_fail=True)
+async def abort_with_tlast_stalled(dut):
+    """An abort leaves the status of a command whose TLAST beat is presented and stalled, and aborts the commands
+    behind it."""
+    env = InlineEnv(dut, seed=65)
+    start_watchdog(env.clk, 200_000, "abort_with_tlast_stalled")
+    rng = np.random.default_rng(65)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x0A00
+
+    # Queue two commands behind a one-beat command, whose TLAST beat stalls
+    finished = command(tag, **SMALL)
+    behind = [command(tag + 1, 1000, 2400, Qm=4), command(tag + 2, 1000, 2400, Qm=4, et_en=0, max_iter=25)]
+    soft = transmit(finished, rng)[1]
+    env.source.send(finished["tag"], soft)
+    for desc in behind:
+        env.source.send(desc["tag"], transmit(desc, rng)[1])
+    env.sink.ready = 0.0
+    await env.push(command_word(finished))
+    for desc in behind:
+        await env.push(command_word(desc))
+    last = await watch.wait_presented(0)
+    assert last, "the first output beat of a one-beat command has no TLAST"
+    await env.cycles(20)
+    await env.axil.write(REG_CMD_CTRL, CMD_ABORT)
+    await env.cycles(20)
+    dut._log.info("TLAST beat of tag %d presented in cycle %d, abort accepted in cycle %d", finished["tag"],
+                  watch.presented[0][0], watch.written[-1])
+    env.sink.ready = 0.7
+    expected = [expect_decode(finished, soft)] + [expect_aborted(desc) for desc in behind]
+    await env.check(expected)
+    dut._log.info("TLAST beat presented before the abort kept status ok, the two commands behind were aborted")
+
+
+@cocotb.test()
+async def abort_with_first_beat_stalled(dut):
+    """An abort of a command whose first output beat, without TLAST, is presented and stalled sends all its
+    bytes with status aborted, and the next command runs normally."""
+    env = InlineEnv(dut, seed=69)
+    start_watchdog(env.clk, 200_000, "abort_with_first_beat_stalled")
+    rng = np.random.default_rng(69)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x0E00
+    started = command(tag, 1000, 2400, Qm=4)
+    await stalled_abort(env, watch, started, transmit(started, rng)[1], False)
+    expected = [expect_failed(started["tag"], ST_ABORTED, started["A"] // 8)]
+    await env.check(expected)
+    dut._log.info("abort with a first beat presented sent all %d bytes of the command", started["A"] // 8)
+
+    # Run the next command normally
+    after = command(tag + 1, **SMALL)
+    soft = transmit(after, rng)[1]
+    await env.push(command_word(after))
+    env.source.send(after["tag"], soft)
+    await env.check(expected + [expect_decode(after, soft)])
+    statistics = await read_statistics(env)
+    assert statistics["errors"] == 1, f"STAT_ERRORS {statistics['errors']} after one aborted command"
+    dut._log.info("command after the abort decoded normally")
+
+
+async def race_round(env, watch, rng, tag, value, offset, delay):
+    """Run one command and queue three behind it, and write CMD_CTRL offset cycles after the end of its TB.
+
+    The second command's TB is presented delay cycles after that end. A fourth command is pushed after the
+    write. Returns the output entries of the four commands and the cycles of the write and of the second
+    command's first beat, presented and taken.
+    """
+    running = command(tag, 1000, 2400, Qm=4)
+    racing, queued, later = (command(tag + n, **SMALL) for n in (1, 2, 3))
+    streams = {desc["tag"]: transmit(desc, rng)[1] for desc in (running, racing, queued, later)}
+    base = len(env.sink.done)
+    for desc in (running, racing, queued):
+        await env.push(command_word(desc))
+    env.source.send(running["tag"], streams[running["tag"]])
+
+    # Present the racing TB some cycles after the running one ends, and write CMD_CTRL around that
+    end = await watch.wait_last_beat(running["tag"])
+    writing = cocotb.start_soon(write_at(env, watch, value, end + offset))
+    if watch.cycle < end + delay:
+        await env.cycles(end + delay - watch.cycle)
+    env.source.send(racing["tag"], streams[racing["tag"]])
+    await writing
+
+    # Push a command after the write, then send the TBs of the queued and the later command
+    await env.push(command_word(later))
+    env.source.send(queued["tag"], streams[queued["tag"]])
+    env.source.send(later["tag"], streams[later["tag"]])
+    if value == CMD_FLUSH:
+        cut = [expect_decode(running, streams[running["tag"]]),
+               either(expect_decode(racing, streams[racing["tag"]]), expect_empty(racing["tag"], ST_FLUSHED, C=0)),
+               expect_empty(queued["tag"], ST_FLUSHED, C=0)]
+    else:
+        cut = [either(expect_decode(running, streams[running["tag"]]), *aborted_outcomes(running)),
+               expect_aborted(racing), expect_aborted(queued)]
+    await env.check(cut + [expect_decode(later, streams[later["tag"]])], base=base)
+    return (env.sink.done[base + 1]["status"], watch.written[-1], watch.first_offered[racing["tag"]],
+            watch.first_beats[racing["tag"]])
+
+
+async def write_at(env, watch, value, cycle):
+    """Issue a CMD_CTRL write so that it is accepted as close to the given cycle as the port allows."""
+    lead = 1
+    if watch.cycle < cycle - lead:
+        await env.cycles(cycle - lead - watch.cycle)
+    await env.axil.write(REG_CMD_CTRL, value)
+
+
+def aborted_outcomes(desc):
+    return expect_empty(desc["tag"], ST_ABORTED), expect_failed(desc["tag"], ST_ABORTED, desc["A"] // 8)
+
+
+@cocotb.test()
+async def flush_around_pop(dut):
+    """A flush written around the cycle the next command is taken ends it when its TB has not been presented, lets
+    it run once its first beat was taken, and never ends a command pushed after the flush."""
+    env = InlineEnv(dut, seed=66, soft_gap=0.0, dec_ready=1.0)
+    start_watchdog(env.clk, 600_000, "flush_around_pop")
+    rng = np.random.default_rng(66)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x0B00
+    delay = 30
+    problems = []
+    outcomes = []
+    late = 0
+    offsets = [0, 10] + list(range(delay - 6, delay + 5)) + [delay + 20, delay + 60, delay + 90]
+    for offset in offsets:
+        status, written, offered, taken = await race_round(env, watch, rng, tag, CMD_FLUSH, offset, delay)
+        tag += 4
+        outcomes.append((written - offered, status))
+        dut._log.info("flush accepted %d cycles from the racing TB's first beat presented, %d from it taken: "
+                      "status %d", written - offered, written - taken, status)
+
+        # Allow either outcome within two cycles of the start, where the register write's own delay decides
+        if written <= offered - 3 and status != ST_FLUSHED:
+            problems.append(f"flush {offered - written} cycles before the TB was presented: status {status}")
+        late += written >= taken + 3
+        if written >= taken + 3 and status != ST_OK:
+            problems.append(f"flush {written - taken} cycles after the first beat was taken: status {status}")
+    for problem in problems:
+        dut._log.error(problem)
+    assert any(status == ST_FLUSHED for _, status in outcomes) and any(status == ST_OK for _, status in outcomes), \
+        f"the sweep did not cross the start of the TB: {outcomes}"
+    assert late, "no flush of the sweep came after the racing TB's first beat was taken"
+    assert not problems, f"{len(problems)} flushes broke the rule, first: {problems[0]}"
+    dut._log.info("flush sweep over %d cycles matches the rule", len(outcomes))
+
+
+@cocotb.test()
+async def abort_around_pop(dut):
+    """An abort written around the cycle the next command is taken ends every command pushed before it and no
+    command pushed after it."""
+    env = InlineEnv(dut, seed=68, soft_gap=0.0, dec_ready=1.0)
+    start_watchdog(env.clk, 300_000, "abort_around_pop")
+    rng = np.random.default_rng(68)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x0D00
+    delay = 30
+    for offset in range(-4, delay + 8, 2):
+        status, written, offered, taken = await race_round(env, watch, rng, tag, CMD_ABORT, offset, delay)
+        tag += 4
+        dut._log.info("abort accepted %d cycles from the racing TB's first beat presented: status %d",
+                      written - offered, status)
+    dut._log.info("abort sweep done, no command pushed after an abort was ended")
+
+
+@cocotb.test()
+async def abort_after_flush(dut):
+    """An abort written after a flush, while the flushed commands wait behind a running one, ends them aborted and
+    leaves a command pushed after it untouched."""
+    env = InlineEnv(dut, seed=67)
+    start_watchdog(env.clk, 150_000, "abort_after_flush")
+    rng = np.random.default_rng(67)
+    await env.start(LANES)
+    tag = 0x0C00
+    running = command(tag, 1000, 2400, Qm=4, et_en=0, max_iter=25)
+    waiting = [command(tag + n, **SMALL) for n in range(1, 4)]
+    soft = transmit(running, rng)[1]
+    for desc in [running] + waiting:
+        await env.push(command_word(desc))
+
+    # Flush the waiting commands behind a long decode, then abort before they end
+    env.source.send(tag, soft)
+    while env.source.pending:
+        await env.cycles(10)
+    await env.cycles(50)
+    await env.axil.write(REG_CMD_CTRL, CMD_FLUSH)
+    await env.cycles(10)
+    await env.axil.write(REG_CMD_CTRL, CMD_ABORT)
+    expected = [expect_aborted(desc) for desc in [running] + waiting]
+
+    # Push and run a command after the abort
+    after = command(tag + 4, **SMALL)
+    after_soft = transmit(after, rng)[1]
+    await env.push(command_word(after))
+    env.source.send(after["tag"], after_soft)
+    await env.check(expected + [expect_decode(after, after_soft)])
+    dut._log.info("abort after a flush ended %d commands aborted, the next command decoded", len(expected))

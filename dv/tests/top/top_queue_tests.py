@@ -8,12 +8,25 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
+from nrv_model import job as model_job
 from nrv_model.queues import pick_order
 from tb.axi_mem import SLVERR
-from tb.top_env import (CTRL_ENABLE, CTRL_FLUSH, REG_IRQ_ENABLE, REG_IRQ_STATUS, RING_CPL_HEAD, RING_TAIL,
-                        STATE_ERROR)
-from tb.top_jobs import ST_FLUSHED, ST_OK
+from tb.top_env import (CTRL_ABORT, CTRL_ENABLE, CTRL_FLUSH, REG_IRQ_ENABLE, REG_IRQ_STATUS, RING_CPL_HEAD,
+                        RING_ERR_SLOT, RING_HEAD, RING_STATUS, RING_TAIL, STATE_ERROR, STATE_RUNNING, ring_register)
+from tb.top_jobs import ST_ABORTED, ST_FLUSHED, ST_OK
 from top_queue_base import STATE_MASK, QueueTest
+
+RECORD_LIMIT = 8
+CAUSE_CPL_WRITE = 2
+
+
+def runs(statuses):
+    """Collapse a list of statuses into its runs, such as [OK, FLUSHED, OK]."""
+    out = []
+    for status in statuses:
+        if not out or out[-1] != status:
+            out.append(status)
+    return out
 
 
 @pyuvm.test()
@@ -79,6 +92,124 @@ class PickOrder(QueueTest):
             env.scoreboard.fail(f"fetch {first} went to ring {seen[first] if first < len(seen) else None}, "
                                 f"model ring {expected[first]}: seen {seen}, model {expected}")
         self.logger.info("%d picks follow the model's order", len(seen))
+
+
+@pyuvm.test()
+class HeadWriteRace(QueueTest):
+    """HEAD writes accepted in the cycles around a pick: every descriptor is taken once and in order, and a HEAD
+    write accepted three or more cycles before a pick takes part in it by priority."""
+
+    seed = 22
+    register_pause = 0.0
+    watchdog_cycles = 300_000
+    LOW, HIGH = 0, 1
+    PRIORITY = {LOW: 0, HIGH: 7}
+    BURST = 3
+    SPAN = range(-5, 3)
+
+    async def scenario(self):
+        env = self.env
+        for ring, priority in self.PRIORITY.items():
+            await env.configure_ring(ring, size_log2=4, priority=priority)
+        self.set_traffic((4, 4), (4, 4), 1.0)
+        self.start_monitors()
+
+        # Measure the delay from an accepted HEAD write to the descriptor read on an idle block
+        item = self.stage(self.job(self.LOW, "calibrate"))
+        mark = env.memory.model.cycle
+        await self.head_write(self.LOW)
+        await env.settle([item])
+        self.read_delay = self.fetch_cycle(item, mark) - self.head_cycle(self.LOW, mark)
+        self.issue_delay = self.head_cycle(self.LOW, mark) - mark
+        self.logger.info("descriptor read %d cycles after its HEAD write, HEAD write accepted %d cycles after its "
+                         "call", self.read_delay, self.issue_delay)
+
+        # Find the picks of a burst of descriptors posted with one HEAD write
+        items = [self.stage(self.job(self.LOW, f"burst{n}")) for n in range(self.BURST)]
+        mark = env.memory.model.cycle
+        await self.head_write(self.LOW)
+        await env.settle(items)
+        written = self.head_cycle(self.LOW, mark)
+        picks = [self.pick_cycle(item, mark) - written for item in items]
+        self.logger.info("picks of a burst at %s cycles after its HEAD write", picks)
+
+        # Aim a second HEAD write at the cycles around each later pick of the burst
+        self.near = set()
+        for second in (self.HIGH, self.LOW):
+            for target in sorted({pick + step for pick in picks[1:] for step in self.SPAN}):
+                await self.race(second, target)
+        missing = {-2, -1} - self.near
+        if missing:
+            env.scoreboard.fail(f"no HEAD write of the other ring landed {sorted(missing)} cycles from a pick")
+        self.logger.info("HEAD writes of the other ring landed %s cycles from a pick", sorted(self.near))
+
+    def job(self, ring, name):
+        """A small decode job with a fixed decode time, so that the picks repeat from burst to burst."""
+        return self.decode_job(ring, 1, 256, 600, et_en=0, max_iter=4, name=name)
+
+    def stage(self, item):
+        """Place a descriptor in its ring and expect it, leaving the HEAD write to the caller."""
+        env = self.env
+        ring = env.rings[item.ring]
+        item.index = ring.head & 0xFFFF
+        ring.items[item.index] = item
+        env.scoreboard.expect(item)
+        env.memory.memory.write(ring.desc_address(item.index),
+                                model_job.to_bytes(model_job.pack_descriptor(item.desc)))
+        ring.head += 1
+        return item
+
+    async def head_write(self, number):
+        ring = self.env.rings[number]
+        await self.env.registers.write(ring_register(number, RING_HEAD), ring.head & 0xFFFF)
+
+    def head_cycle(self, number, after):
+        return self.register_write_cycle(ring_register(number, RING_HEAD), after=after)
+
+    def fetch_cycle(self, item, after):
+        address = self.env.rings[item.ring].desc_address(item.index)
+        return next(cycle for cycle, low, beats, _ in self.env.memory.model.read_log
+                    if cycle > after and low <= address < low + 64 * beats)
+
+    def pick_cycle(self, item, after):
+        """Cycle of the pick of a descriptor, taken as the earliest that the rule allows for a lone HEAD write.
+
+        A later real pick moves every pick by the same amount and only weakens the priority check.
+        """
+        return self.fetch_cycle(item, after) - self.read_delay + 2
+
+    async def race(self, second, target):
+        env = self.env
+        items = [self.stage(self.job(self.LOW, f"burst{n}")) for n in range(self.BURST)]
+        other = self.stage(self.job(second, "other"))
+        mark = env.memory.model.cycle
+
+        # Issue the burst's HEAD write, then the second one to land target cycles later
+        writing = cocotb.start_soon(self.head_write(self.LOW))
+        await ClockCycles(self.clk, max(1, target))
+        await self.head_write(second)
+        await writing
+        await env.settle(items + [other])
+        heads = [cycle for cycle, address, _ in self.register_writes
+                 if cycle > mark and address == ring_register(self.LOW, RING_HEAD)]
+        first_write = heads[0]
+        other_write = heads[1] if second == self.LOW else self.head_cycle(second, mark)
+
+        # Check every pick of the low ring against a visible descriptor of the high ring
+        picks = sorted((self.pick_cycle(item, mark), item.get_name()) for item in items + [other])
+        order = [name for _, name in picks]
+        for pick, name in picks:
+            if second != self.HIGH or name == "other":
+                if name == "other":
+                    self.near.add(other_write - pick)
+                break
+            if pick - other_write >= 3:
+                env.scoreboard.fail(f"pick {pick - first_write} cycles after the burst went to ring {self.LOW} "
+                                    f"although ring {self.HIGH} was written {pick - other_write} cycles before")
+            self.near.add(other_write - pick)
+        self.logger.info("%s HEAD write %d cycles after the burst's, picks at %s: %s",
+                         "high ring" if second == self.HIGH else "same ring", other_write - first_write,
+                         [pick - first_write for pick, _ in picks], order)
 
 
 @pyuvm.test()
@@ -166,6 +297,224 @@ class FlushPostRace(QueueTest):
 
 
 @pyuvm.test()
+class FlushCancel(QueueTest):
+    """An enable or an abort written while a flush runs cancels the rest of it, and a later stop flushes
+    nothing."""
+
+    seed = 20
+    watchdog_cycles = 300_000
+    SLOW_WRITES = (600, 600)
+
+    async def scenario(self):
+        env = self.env
+        await env.configure_ring(0, size_log2=4)
+        await self.enable_during_flush()
+        await self.abort_during_flush()
+        await self.enable_before_pending_flush()
+
+    async def start_slow_flush(self, name, count):
+        """Post count descriptors to the stopped ring and flush them with slow record writes."""
+        env = self.env
+        await self.ctrl(0, 0)
+        await self.wait_stopped(0)
+        items = [self.short_job(0, f"{name}{n}", allowed={ST_OK: 0, ST_FLUSHED: 0, ST_ABORTED: 0})
+                 for n in range(count)]
+        await env.run_jobs(items)
+        start = await self.register(0, RING_TAIL)
+
+        # Slow the record writes, so that the flush stops at the record limit of the ring
+        env.memory.set_traffic((4, 40), self.SLOW_WRITES, 1.0)
+        await self.ctrl(0, CTRL_FLUSH)
+        tail, steady = start, 0
+        for _ in range(400):
+            await ClockCycles(self.clk, 10)
+            now = await self.register(0, RING_TAIL)
+            steady = steady + 1 if now == tail else 0
+            tail = now
+            if tail != start and steady >= 10:
+                break
+        reached = (tail - start) & 0xFFFF
+        assert 0 < reached < count, f"flush of {count} descriptors at {reached} when it was to be cancelled"
+        return items, reached
+
+    async def enable_during_flush(self):
+        env = self.env
+        items, reached = await self.start_slow_flush("flush-enable", 14)
+        await env.enable_ring(0)
+        self.set_traffic(*self.memory_latency, self.memory_ready)
+        await env.settle(items)
+        statuses = [item.result["status"] for item in items]
+        if runs(statuses) != [ST_FLUSHED, ST_OK]:
+            env.scoreboard.fail(f"statuses {statuses} after an enable cut a flush, expected flushed then ok")
+        for item in items:
+            if item.result["status"] == ST_FLUSHED:
+                self.check_empty_record(item)
+        self.logger.info("enable during a flush at %d of %d: %d flushed, the rest ran", reached, len(items),
+                         statuses.count(ST_FLUSHED))
+
+    async def abort_during_flush(self):
+        env = self.env
+        items, reached = await self.start_slow_flush("flush-abort", 14)
+        await self.ctrl(0, CTRL_ABORT)
+        self.set_traffic(*self.memory_latency, self.memory_ready)
+        status = await self.wait_stopped(0)
+        await ClockCycles(self.clk, 200)
+        ended = [item for item in items if item.completed]
+        tail = await self.register(0, RING_TAIL)
+        if status & STATE_MASK == STATE_RUNNING or tail != (items[0].index + len(ended)) & 0xFFFF:
+            env.scoreboard.fail(f"STATUS {status:#x} and TAIL {tail} after the abort with {len(ended)} records, "
+                                f"expected a stopped ring with TAIL just past them")
+        if ended != items[:len(ended)] or not 0 < len(ended) < len(items):
+            env.scoreboard.fail(f"{len(ended)} of {len(items)} descriptors ended after an abort cut the flush")
+
+        # Descriptors read by the flush before the abort may end flushed or aborted
+        statuses = [item.result["status"] for item in ended]
+        if runs(statuses) not in ([ST_FLUSHED], [ST_ABORTED], [ST_FLUSHED, ST_ABORTED]):
+            env.scoreboard.fail(f"statuses {statuses} before the abort took effect")
+        for item in ended:
+            self.check_empty_record(item)
+
+        # Enable, which runs the descriptors that the flush did not reach
+        await env.enable_ring(0)
+        await env.settle(items)
+        late = [item.result["status"] for item in items[len(ended):]]
+        if any(status != ST_OK for status in late):
+            env.scoreboard.fail(f"statuses {late} of the descriptors posted past the cut flush")
+        self.logger.info("abort during a flush at %d of %d: statuses %s, %d ran after enable", reached,
+                         len(items), statuses, len(late))
+
+    async def enable_before_pending_flush(self):
+        """A flush written to a running ring waits behind its jobs, an enable cancels it, and a stop later on must
+        not resume it."""
+        env = self.env
+        await env.enable_ring(0)
+        allowed = {ST_OK: 0, ST_FLUSHED: 0}
+        items = [self.long_job(0, f"pending{n}", max_iter=8, allowed=allowed) for n in range(3)]
+        items += [self.short_job(0, f"behind{n}", allowed=allowed) for n in range(9)]
+        await env.run_jobs(items)
+        await self.wait_read(items[0].desc["in_addr"], items[0].desc["in_addr"] + 64)
+        await self.ctrl(0, CTRL_FLUSH)
+        await ClockCycles(self.clk, 100)
+        await env.enable_ring(0)
+        await env.settle(items)
+        statuses = [item.result["status"] for item in items]
+        if runs(statuses) not in ([ST_OK], [ST_OK, ST_FLUSHED, ST_OK]):
+            env.scoreboard.fail(f"statuses {statuses} after an enable cut a pending flush")
+        self.logger.info("enable cut a pending flush, statuses %s", statuses)
+
+        # Stop the ring with descriptors still posted, which must stay posted
+        later = [self.short_job(0, f"stop{n}") for n in range(12)]
+        await env.run_jobs(later)
+        await self.ctrl(0, 0)
+        await self.wait_stopped(0)
+        await ClockCycles(self.clk, 3000)
+        ended = [item for item in later if item.completed]
+        head = await self.register(0, RING_HEAD)
+        tail = await self.register(0, RING_TAIL)
+        if ended != later[:len(ended)] or tail != (later[0].index + len(ended)) & 0xFFFF:
+            env.scoreboard.fail(f"{len(ended)} jobs ended after a stop, TAIL {tail} HEAD {head}")
+        if len(ended) == len(later):
+            env.scoreboard.fail("every job ran before the stop took effect, so the stop was not tested")
+        await env.enable_ring(0)
+        await env.settle(later)
+        self.logger.info("stop after the cut flush: %d jobs ran, %d stayed posted and ran after enable",
+                         len(ended), len(later) - len(ended))
+
+
+@pyuvm.test()
+class ErrorRingFlush(QueueTest):
+    """A flush of a ring in the error state that holds eight records makes no progress and blocks no other ring,
+    and enabling the ring cancels it."""
+
+    seed = 21
+    watchdog_cycles = 300_000
+    SLOW_WRITES = (2500, 2500)
+
+    async def scenario(self):
+        env = self.env
+        ring = await env.configure_ring(0, size_log2=4)
+        await env.configure_ring(1, size_log2=4)
+
+        # Fail the first record write after the ring has taken eight jobs
+        env.memory.set_traffic((4, 40), self.SLOW_WRITES, 1.0)
+        slot = ring.cpl_address(ring.head)
+        error = env.memory.model.add_error(slot, slot + 64, reads=False, count=1)
+        held = [self.short_job(0, f"held{n}") for n in range(RECORD_LIMIT)]
+        posted = [self.short_job(0, f"posted{n}") for n in range(4)]
+        await env.run_jobs(held + posted)
+        for _ in range(4000):
+            status = await env.ring_status(0)
+            if status & STATE_MASK == STATE_ERROR:
+                break
+            await ClockCycles(self.clk, 20)
+        assert status & STATE_MASK == STATE_ERROR and error.hits == 1, f"ring 0 STATUS {status:#x}"
+        self.set_traffic(*self.memory_latency, self.memory_ready)
+        err_slot = await self.register(0, RING_ERR_SLOT)
+        if (status >> 8 & 0xF, err_slot) != (CAUSE_CPL_WRITE, held[0].index):
+            env.scoreboard.fail(f"STATUS {status:#x} ERR_SLOT {err_slot} after the record write error")
+        await ClockCycles(self.clk, 2000)
+        tail = await self.register(0, RING_TAIL)
+        cpl_head = await self.register(0, RING_CPL_HEAD)
+        assert (tail - cpl_head) & 0xFFFF == RECORD_LIMIT, \
+            f"the ring holds {(tail - cpl_head) & 0xFFFF} records in the error state, the test needs eight"
+        self.logger.info("ring 0 in the error state with %d records held, TAIL %d", RECORD_LIMIT, tail)
+
+        # Flush the ring, and run jobs on a second ring while the flush is stuck
+        mark = env.memory.model.cycle
+        done = [item for item in held + posted if item.completed]
+        await self.ctrl(0, CTRL_FLUSH)
+        others = [self.short_job(1, f"other{n}") for n in range(6)]
+        await self.run_and_wait(others)
+        await ClockCycles(self.clk, 1000)
+        status = await env.ring_status(0)
+        now = await self.register(0, RING_TAIL)
+        fetched = [index for number, index in self.descriptor_fetches(mark) if number == 0]
+        if now != tail or status & STATE_MASK != STATE_ERROR or \
+                any(item.completed for item in held + posted if item not in done):
+            env.scoreboard.fail(f"flush of a full ring in the error state moved: TAIL {tail} to {now}, "
+                                f"STATUS {status:#x}")
+        self.logger.info("flush made no progress while ring 1 ran %d jobs, %d descriptor reads of ring 0",
+                         len(others), len(fetched))
+
+        # Enable, which cancels the flush and writes the failed and held records
+        self.allow_rewrite(0, held[0].index, done)
+        await env.enable_ring(0)
+        await env.settle(held + posted)
+        statuses = [item.result["status"] for item in held + posted]
+        if any(status != ST_OK for status in statuses):
+            env.scoreboard.fail(f"statuses {statuses} after the enable that cancelled the flush")
+        self.logger.info("enable cancelled the flush: %d held records written, %d posted jobs ran", len(held),
+                         len(posted))
+
+    def allow_rewrite(self, ring, failed, written):
+        """Accept a second, identical write of the records that landed behind the failed one.
+
+        Records of a ring are issued without waiting for the B response of the one before, so records behind
+        a failed write can land before the ring enters the error state. They are written again in order after
+        the enable, which software cannot tell apart because CPL_HEAD has not covered them.
+        """
+        scoreboard = self.env.scoreboard
+        record_written = scoreboard.record_written
+        repeated = {(ring, item.index): item for item in written}
+        scoreboard.last_index[ring] = (failed - 1) & 0xFFFF
+        if repeated:
+            self.logger.info("records of index %s landed behind the failed one", sorted(i for _, i in repeated))
+
+        def check(ring_state, slot, word, cycle):
+            fields = model_job.unpack_record(word)
+            item = repeated.pop((ring_state.number, fields["desc_index"]), None)
+            if item is None:
+                record_written(ring_state, slot, word, cycle)
+                return
+            if fields != item.result:
+                scoreboard.fail(f"{item}: record written again after the enable with other fields")
+            scoreboard.last_index[ring_state.number] = fields["desc_index"]
+            self.logger.info("record of %s written again after the enable", item)
+
+        scoreboard.record_written = check
+
+
+@pyuvm.test()
 class InterruptMasking(QueueTest):
     """IRQ_ENABLE masks the line but not the status bits."""
 
@@ -234,23 +583,21 @@ class InterruptMasking(QueueTest):
         driver.start_service()
 
 
-# Known issue: every W1C of the sweep leaves the bit set, so the sweep never sees the clear land after the set.
-# The test stays in and is expected to fail until the cause is found.
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class InterruptClearRace(QueueTest):
-    """A W1C clears a completion bit whose record is not yet consumed, and a W1C in the cycle a record sets its
-    bit loses."""
+    """A W1C clears a completion bit whose record is not yet consumed, a W1C in the cycle a record sets its bit
+    loses, and a W1C in any later cycle clears it."""
 
     seed = 19
     register_pause = 0.0
-    watchdog_cycles = 100_000
-    SWEEP = (-12, 4)
+    watchdog_cycles = 150_000
+    SPAN = 6
 
     async def scenario(self):
         env = self.env
         driver = env.driver
         driver.stop_service()
-        await env.configure_ring(0)
+        ring = await env.configure_ring(0)
         self.start_monitors()
         write = env.registers.write
         read = env.registers.read
@@ -263,53 +610,77 @@ class InterruptClearRace(QueueTest):
         status = await read(REG_IRQ_STATUS)
         if status & 1:
             env.scoreboard.fail(f"IRQ_STATUS {status:#x} after a W1C of bit 0 with the record not yet consumed")
-        await driver.consume(env.rings[0])
+        await driver.consume(ring)
         await write(REG_IRQ_STATUS, 0x1)
 
-        # Sweep a W1C of ring 0 across the cycle its record sets the bit
+        # Fix the memory timing, so that the record's B response follows its write address by a set delay
         env.memory.set_traffic((4, 4), (40, 40), 1.0)
-        ring = env.rings[0]
 
-        # Measure when a record's bit rises, counted from the record's write address
+        # Measure the delay from a record's B response to the rise of irq
         item = self.short_job(0, "calibrate")
+        mark = env.memory.model.cycle
         await env.run_jobs([item])
         slot = ring.cpl_address(item.index)
-        address_cycle = await self.wait_write(slot, slot + 64)
+        address_cycle = await self.wait_write(slot, slot + 64, after=mark)
         await env.settle([item])
         await ClockCycles(self.clk, 30)
-        rise = min(cycle for cycle in self.irq_rises if cycle > address_cycle) - address_cycle
+        response = item.result_cycle - address_cycle
+        set_delay = min(cycle for cycle in self.irq_rises if cycle >= item.result_cycle) - item.result_cycle
+
+        # Measure the delay from an accepted W1C to the fall of irq
+        mark = env.memory.model.cycle
         await write(REG_IRQ_STATUS, 0x1)
+        await ClockCycles(self.clk, 10)
+        accepted = self.register_write_cycle(REG_IRQ_STATUS, after=mark)
+        clear_delay = min(cycle for cycle in self.irq_falls if cycle >= accepted) - accepted
         await driver.consume(ring)
-        sweep = range(rise + self.SWEEP[0], rise + self.SWEEP[1])
-        self.logger.info("bit rises %d cycles after the record address, W1C issued %d to %d cycles after it", rise,
-                         sweep[0], sweep[-1])
-        lost = []
-        kept = []
-        for offset in sweep:
+
+        # Measure the delay from the call of a write to its acceptance
+        mark = env.memory.model.cycle
+        await write(REG_IRQ_STATUS, 0x1)
+        issue_delay = self.register_write_cycle(REG_IRQ_STATUS, after=mark) - mark
+
+        # Place the set and the clear on one time base through irq, which follows the bit with one fixed delay.
+        # A W1C accepted up to last_kept cycles after B meets the set in its own cycle or before it.
+        last_kept = set_delay - clear_delay
+        centre = response + last_kept - issue_delay
+        self.logger.info("B response %d cycles after the record address, irq rises %d cycles after B and falls %d "
+                         "cycles after a W1C, so a W1C up to %d cycles after B must leave the bit set",
+                         response, set_delay, clear_delay, last_kept)
+
+        # Sweep a W1C of ring 0 across the cycle its record sets the bit
+        results = {}
+        for offset in range(centre - self.SPAN, centre + self.SPAN):
             item = self.short_job(0, f"race{offset}")
+            mark = env.memory.model.cycle
             await env.run_jobs([item])
             slot = ring.cpl_address(item.index)
-            address_cycle = await self.wait_write(slot, slot + 64)
+            address_cycle = await self.wait_write(slot, slot + 64, after=mark)
             await ClockCycles(self.clk, max(1, offset - (env.memory.model.cycle - address_cycle)))
+            issued = env.memory.model.cycle
             await write(REG_IRQ_STATUS, 0x1)
             await env.settle([item])
             await ClockCycles(self.clk, 30)
-            rises = [cycle for cycle in self.irq_rises if cycle >= item.result_cycle]
-            if not rises:
-                lost.append(offset)
-            if self.dut.irq.value:
-                kept.append(offset)
+            relative = self.register_write_cycle(REG_IRQ_STATUS, after=issued) - item.result_cycle
+            kept = bool(self.dut.irq.value)
+            status = await read(REG_IRQ_STATUS)
+            if kept != bool(status & 1):
+                env.scoreboard.fail(f"irq {int(kept)} with IRQ_STATUS {status:#x}")
+            if not any(cycle >= item.result_cycle for cycle in self.irq_rises):
+                env.scoreboard.fail(f"W1C {relative} cycles after B: the record never raised irq")
+            if kept != (relative <= last_kept):
+                env.scoreboard.fail(f"W1C accepted {relative} cycles after the record's B response "
+                                    f"{'left the bit set' if kept else 'cleared the bit'}")
+            results[relative] = kept
             await write(REG_IRQ_STATUS, 0x1)
             await driver.consume(ring)
             await ClockCycles(self.clk, 5)
-        if lost:
-            env.scoreboard.fail(f"the record's interrupt was lost for W1C offsets {lost}")
 
-        # Check that the sweep crossed the set, because early clears leave the bit set and late ones clear it
-        self.logger.info("W1C offsets that left the bit set: %s", kept)
-        if not kept or len(kept) == len(sweep):
-            env.scoreboard.fail(f"the W1C sweep did not cross the cycle of the set (bit kept at {kept})")
-        self.logger.info("W1C sweep over %d offsets done, %d interrupts lost", len(sweep), len(lost))
+        # Check that the sweep reached both sides of the set
+        self.logger.info("W1C cycles after B and whether the bit stayed set: %s", sorted(results.items()))
+        if last_kept not in results or last_kept + 1 not in results:
+            env.scoreboard.fail(f"the sweep missed the cycle of the set or the one after it: {sorted(results)}")
+        self.logger.info("W1C sweep over %d offsets matches the rule at every offset", len(results))
         driver.start_service()
 
 
