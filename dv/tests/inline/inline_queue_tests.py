@@ -391,11 +391,11 @@ async def abort_with_first_beat_stalled(dut):
 
 
 async def race_round(env, watch, rng, tag, value, offset, delay):
-    """Run one command and queue three behind it, and write CMD_CTRL offset cycles after the end of its TB.
+    """Run one command with two queued behind it and write CMD_CTRL offset cycles after the end of its TB.
 
-    The second command's TB is presented delay cycles after that end. A fourth command is pushed after the
-    write. Returns the output entries of the four commands and the cycles of the write and of the second
-    command's first beat, presented and taken.
+    The TB of the second command is presented delay cycles after that end, and a fourth command is pushed after
+    the write. Returns the status of the second command, the cycle the write was accepted and the cycles its
+    first beat was presented and taken.
     """
     running = command(tag, 1000, 2400, Qm=4)
     racing, queued, later = (command(tag + n, **SMALL) for n in (1, 2, 3))
@@ -430,10 +430,9 @@ async def race_round(env, watch, rng, tag, value, offset, delay):
 
 
 async def write_at(env, watch, value, cycle):
-    """Issue a CMD_CTRL write so that it is accepted as close to the given cycle as the port allows."""
-    lead = 1
-    if watch.cycle < cycle - lead:
-        await env.cycles(cycle - lead - watch.cycle)
+    """Issue a CMD_CTRL write one cycle ahead of the cycle it should be accepted in."""
+    if watch.cycle < cycle - 1:
+        await env.cycles(cycle - 1 - watch.cycle)
     await env.axil.write(REG_CMD_CTRL, value)
 
 

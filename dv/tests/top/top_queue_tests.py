@@ -6,13 +6,13 @@ sys.path[:0] = [str(Path(__file__).resolve().parents[2]), str(Path(__file__).res
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, First
 
 from nrv_model import job as model_job
 from nrv_model.queues import pick_order
 from tb.axi_mem import SLVERR
 from tb.top_env import (CTRL_ABORT, CTRL_ENABLE, CTRL_FLUSH, REG_IRQ_ENABLE, REG_IRQ_STATUS, RING_CPL_HEAD,
-                        RING_ERR_SLOT, RING_HEAD, RING_STATUS, RING_TAIL, STATE_ERROR, STATE_RUNNING, ring_register)
+                        RING_ERR_SLOT, RING_HEAD, RING_TAIL, STATE_ERROR, STATE_RUNNING, ring_register)
 from tb.top_jobs import ST_ABORTED, ST_FLUSHED, ST_OK
 from top_queue_base import STATE_MASK, QueueTest
 
@@ -198,15 +198,13 @@ class HeadWriteRace(QueueTest):
         # Check every pick of the low ring against a visible descriptor of the high ring
         picks = sorted((self.pick_cycle(item, mark), item.get_name()) for item in items + [other])
         order = [name for _, name in picks]
-        for pick, name in picks:
-            if second != self.HIGH or name == "other":
-                if name == "other":
-                    self.near.add(other_write - pick)
+        for pick, name in picks if second == self.HIGH else ():
+            self.near.add(other_write - pick)
+            if name == "other":
                 break
             if pick - other_write >= 3:
                 env.scoreboard.fail(f"pick {pick - first_write} cycles after the burst went to ring {self.LOW} "
                                     f"although ring {self.HIGH} was written {pick - other_write} cycles before")
-            self.near.add(other_write - pick)
         self.logger.info("%s HEAD write %d cycles after the burst's, picks at %s: %s",
                          "high ring" if second == self.HIGH else "same ring", other_write - first_write,
                          [pick - first_write for pick, _ in picks], order)
@@ -464,7 +462,11 @@ class ErrorRingFlush(QueueTest):
         done = [item for item in held + posted if item.completed]
         await self.ctrl(0, CTRL_FLUSH)
         others = [self.short_job(1, f"other{n}") for n in range(6)]
-        await self.run_and_wait(others)
+        running = cocotb.start_soon(self.run_and_wait(others))
+        await First(running, ClockCycles(self.clk, 30_000))
+        if not running.done():
+            env.scoreboard.fail("jobs of ring 1 stopped while the flush of ring 0 was held")
+            await running
         await ClockCycles(self.clk, 1000)
         status = await env.ring_status(0)
         now = await self.register(0, RING_TAIL)
@@ -487,11 +489,11 @@ class ErrorRingFlush(QueueTest):
                          len(posted))
 
     def allow_rewrite(self, ring, failed, written):
-        """Accept a second, identical write of the records that landed behind the failed one.
+        """Accept a second, identical write of each record that landed behind the failed one.
 
-        Records of a ring are issued without waiting for the B response of the one before, so records behind
-        a failed write can land before the ring enters the error state. They are written again in order after
-        the enable, which software cannot tell apart because CPL_HEAD has not covered them.
+        Records are issued without waiting for the B response of the record before, so a later record can land
+        before the failed write puts the ring in the error state. The block writes it again after the enable.
+        CPL_HEAD never covered it in between, so software sees the records in order either way.
         """
         scoreboard = self.env.scoreboard
         record_written = scoreboard.record_written
