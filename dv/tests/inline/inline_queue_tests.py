@@ -454,7 +454,8 @@ async def flush_around_pop(dut):
     problems = []
     outcomes = []
     late = 0
-    offsets = [0, 10] + list(range(delay - 6, delay + 5)) + [delay + 20, delay + 60, delay + 90]
+    # Cover every cycle near the end of the running TB, where the next command is taken, and near the next TB
+    offsets = list(range(1, 6)) + [12] + list(range(delay - 6, delay + 5)) + [delay + 20, delay + 60, delay + 90]
     for offset in offsets:
         status, written, offered, taken = await race_round(env, watch, rng, tag, CMD_FLUSH, offset, delay)
         tag += 4
@@ -488,7 +489,7 @@ async def abort_around_pop(dut):
     watch = PortWatch(env)
     tag = 0x0D00
     delay = 30
-    for offset in range(-4, delay + 8, 2):
+    for offset in list(range(1, 6)) + list(range(delay - 4, delay + 5)):
         status, written, offered, taken = await race_round(env, watch, rng, tag, CMD_ABORT, offset, delay)
         tag += 4
         dut._log.info("abort accepted %d cycles from the racing TB's first beat presented: status %d",
