@@ -434,13 +434,20 @@ Where requests meet
   ring is enabled or flushed again.
 * A CTRL write that sets enable or abort while a flush is still running
   cancels the rest of the flush. The descriptors it had not reached stay
-  posted, and run when the ring is enabled.
+  posted, and run when the ring is enabled. Descriptors the flush had already
+  read complete as flushed.
 * Flushed records count against the limit of eight records per ring, as jobs
   do. A flush of a ring in the error state therefore makes no progress while
   the ring holds eight records, and enabling the ring cancels it.
+* A record written after the failing completion write can reach memory before
+  the ring enters the error state. It is written again, with the same content,
+  when the ring is enabled, and CPL_HEAD counts it only then.
 * A CMD_CTRL write ends only the commands pushed before it. A command whose
   TLAST beat was presented (TVALID high) before the write keeps its status,
   because a presented beat does not change.
+* A CMD_CTRL flush sees the soft-bit stream two cycles after the write is
+  accepted. A TB whose first beat is presented (TVALID high) no later than
+  that has started, and its command runs.
 * Jobs of different rings complete in the order their paths finish them.
   There is no order between the decode and encode paths.
 

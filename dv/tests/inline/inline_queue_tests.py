@@ -442,8 +442,8 @@ def aborted_outcomes(desc):
 
 @cocotb.test()
 async def flush_around_pop(dut):
-    """A flush written around the cycle the next command is taken ends it when its TB has not been presented, lets
-    it run once its first beat was taken, and never ends a command pushed after the flush."""
+    """A flush written around the cycle the next command is taken ends it when its TB is presented more than two
+    cycles after the write, lets it run otherwise, and never ends a command pushed after the flush."""
     env = InlineEnv(dut, seed=66, soft_gap=0.0, dec_ready=1.0)
     start_watchdog(env.clk, 600_000, "flush_around_pop")
     rng = np.random.default_rng(66)
@@ -463,12 +463,12 @@ async def flush_around_pop(dut):
         dut._log.info("flush accepted %d cycles from the racing TB's first beat presented, %d from it taken: "
                       "status %d", written - offered, written - taken, status)
 
-        # Allow either outcome within two cycles of the start, where the register write's own delay decides
+        # Check the rule: a TB presented up to two cycles after the flush write has started
         if written <= offered - 3 and status != ST_FLUSHED:
             problems.append(f"flush {offered - written} cycles before the TB was presented: status {status}")
-        late += written >= taken + 3
-        if written >= taken + 3 and status != ST_OK:
-            problems.append(f"flush {written - taken} cycles after the first beat was taken: status {status}")
+        if written >= offered - 2 and status != ST_OK:
+            problems.append(f"flush {written - offered:+d} cycles from the TB presented: status {status}")
+        late += written >= taken
     for problem in problems:
         dut._log.error(problem)
     assert any(status == ST_FLUSHED for _, status in outcomes) and any(status == ST_OK for _, status in outcomes), \
