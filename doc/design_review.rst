@@ -118,7 +118,7 @@ that covers it.
      - high
      - A CTRL write that sets enable or abort cancels the rest of a running
        flush, and the descriptors it had not reached stay posted.
-     - No test yet (listed in the known issues)
+     - ``top`` case FlushCancel
    * - 14
      - A ring in the error state holds eight records and is flushed. Flushed
        records could fill the shared record FIFO behind records that cannot
@@ -126,7 +126,7 @@ that covers it.
      - high
      - Flushed records count against the eight-record limit of their ring, as
        jobs do, so such a flush makes no progress, and enabling cancels it.
-     - No test yet (listed in the known issues)
+     - ``top`` case ErrorRingFlush
    * - 15
      - Inline: a CMD_CTRL flush in the cycle a command is popped, or an abort
        written after a flush over the same commands, can end a later command
@@ -136,8 +136,8 @@ that covers it.
        held after the pop of that cycle, and an open abort count wins over a
        flush. An abort also completes the soft-bit read of the job in flight
        with zeros, so it never waits for the rest of the stream.
-     - ``inline`` cases command_flush and command_abort (the pop-cycle and
-       flush-then-abort races are not tested yet)
+     - ``inline`` cases command_flush, command_abort, flush_around_pop,
+       abort_around_pop and abort_after_flush
    * - 16
      - Inline: an abort arrives while a finished command's TLAST beat is
        presented and stalled. Changing its status would change a presented
@@ -145,7 +145,7 @@ that covers it.
      - medium
      - A command whose TLAST beat is presented before the CMD_CTRL write keeps
        its status.
-     - No test yet (listed in the known issues)
+     - ``inline`` case abort_with_tlast_stalled
    * - 17
      - A job with a soft-bit read error on a late burst and a HARQ fetch error
        on code block 0 reports whichever reached the dispatcher first, which
@@ -170,5 +170,5 @@ that covers it.
      - medium
      - The pick sees a HEAD write two cycles after it is accepted, and the
        order among rings written in those two cycles is free.
-     - ``top`` case PickOrder (descriptors posted before the rings are
-       enabled)
+     - ``top`` cases PickOrder (descriptors posted before the rings are
+       enabled) and HeadWriteRace

@@ -74,15 +74,6 @@ data corruption or hang.
        state that holds eight records, a CMD_CTRL abort while a finished
        command's TLAST beat is presented and stalled, and a HEAD write in the
        two cycles before a pick.
-   * - IRQ_STATUS clear racing a record
-     - The top-level test ``top_queue_tests.InterruptClearRace`` fails and is
-       marked as expected to fail. Its first part passes: a write of 1 clears
-       a completion bit whose record is not yet consumed. Its sweep then
-       issues a W1C at 16 offsets around the cycle in which a record sets the
-       bit, and every offset leaves the bit set, so the sweep never sees a
-       clear that lands after the set. Whether the test's timing or the
-       design is at fault is not known yet, so the rule that an event wins
-       over a W1C in the same cycle is not observed at the top level.
    * - Ring index wrap run time
      - ``top_queue_wrap_tests.IndexWrap`` wraps HEAD, TAIL and CPL_HEAD
        through 0xFFFF with two flushes of 32,760 descriptors, about 0.9
