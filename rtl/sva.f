@@ -12,6 +12,7 @@ rtl/sva/nrv_harq_combine_sva.sv
 rtl/sva/nrv_hs_checker.sv
 rtl/sva/nrv_iter_pool_sva.sv
 rtl/sva/nrv_job_queue_sva.sv
+rtl/sva/nrv_job_queue_record_sva.sv
 rtl/sva/nrv_ldpc_encoder_sva.sv
 rtl/sva/nrv_rate_match_sva.sv
 rtl/sva/nrv_rate_recover_sva.sv

@@ -32,15 +32,8 @@ module nrv_job_queue_sva #(
     input logic            abort_valid,
     input logic [     2:0] abort_ring,
     input logic [     7:0] ring_abort,
-    input logic [REC_AW:0] wr_ptr          [0:7],
-    input logic [REC_AW:0] iss_ptr         [0:7],
-    input logic [REC_AW:0] ack_ptr         [0:7],
     input logic [REC_AW:0] open_count      [0:7],
-    input logic [     2:0] pre_count       [0:1],
-    input logic            push,
-    input logic [     2:0] push_ring,
-    input logic [    15:0] push_index,
-    input logic [    15:0] rec_next        [0:7]
+    input logic [     2:0] pre_count       [0:1]
 );
 
   // Outputs hold until accepted
@@ -107,10 +100,6 @@ module nrv_job_queue_sva #(
   a_prefetch_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pre_count[0] <= PREFETCH && pre_count[1] <= PREFETCH);
 
-  // Records enter the buffer in descriptor order
-  a_push_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_index == rec_next[push_ring]);
-
   genvar r;
   generate
     for (r = 0; r < 8; r = r + 1) begin : g_ring
@@ -124,12 +113,6 @@ module nrv_job_queue_sva #(
 
       a_open_bound :
       assert property (@(posedge clk) disable iff (!rst_n) taken_open <= 16'(REC_DEPTH));
-      a_buffer_bound :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (REC_AW + 1)'(wr_ptr[r] - ack_ptr[r]) <= (REC_AW + 1)'(REC_DEPTH));
-      a_issue_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (REC_AW + 1)'(iss_ptr[r] - ack_ptr[r]) <= (REC_AW + 1)'(wr_ptr[r] - ack_ptr[r]));
       a_open_jobs :
       assert property (@(posedge clk) disable iff (!rst_n) open_count[r] <= (REC_AW + 1)'(REC_DEPTH));
 
@@ -189,13 +172,6 @@ bind nrv_job_queue nrv_job_queue_sva #(
     .abort_valid     (abort_valid),
     .abort_ring      (abort_ring),
     .ring_abort      (ring_abort),
-    .wr_ptr          (wr_ptr_reg),
-    .iss_ptr         (iss_ptr_reg),
-    .ack_ptr         (ack_ptr_reg),
     .open_count      (open_reg),
-    .pre_count       (pre_cnt_reg),
-    .push            (push),
-    .push_ring       (push_ring),
-    .push_index      (push_record[`NRV_R_DESC_INDEX]),
-    .rec_next        (rec_next_reg)
+    .pre_count       (pre_cnt_reg)
 );

@@ -31,11 +31,11 @@ module nrv_job_queue #(
     output wire [ 8*4-1:0] ring_err_cause,
     output wire [8*16-1:0] ring_err_slot,
     output wire [ 8*2-1:0] ring_err_info,
-    output reg             irq_cpl_set,
-    output reg  [     2:0] irq_cpl_ring,
+    output wire            irq_cpl_set,
+    output wire [     2:0] irq_cpl_ring,
     output reg  [     7:0] irq_err_set,
-    output reg             stat_job_valid,
-    output reg             stat_job_err,
+    output wire            stat_job_valid,
+    output wire            stat_job_err,
 
     // Descriptor fetch, DMA read client 0
     output wire         m_desc_req_valid,
@@ -161,9 +161,6 @@ module nrv_job_queue #(
 
   // Per-ring state
   reg     [     15:0] tail_reg                                                          [0:RINGS-1];
-  reg     [     15:0] cpl_head_reg                                                      [0:RINGS-1];
-  reg     [     15:0] rec_next_reg                                                      [0:RINGS-1];
-  reg     [     15:0] iss_index_reg                                                     [0:RINGS-1];
   reg     [      1:0] state_reg                                                         [0:RINGS-1];
   reg     [      3:0] cause_reg                                                         [0:RINGS-1];
   reg     [     15:0] err_slot_reg                                                      [0:RINGS-1];
@@ -171,12 +168,7 @@ module nrv_job_queue #(
   reg                 busy_reg                                                          [0:RINGS-1];
   reg                 aborting_reg                                                      [0:RINGS-1];
   reg                 flushing_reg                                                      [0:RINGS-1];
-  reg                 cpl_hold_reg                                                      [0:RINGS-1];
   reg     [ REC_AW:0] open_reg                                                          [0:RINGS-1];
-  reg     [      4:0] stale_reg                                                         [0:RINGS-1];
-  reg     [PTR_W-1:0] wr_ptr_reg                                                        [0:RINGS-1];
-  reg     [PTR_W-1:0] iss_ptr_reg                                                       [0:RINGS-1];
-  reg     [PTR_W-1:0] ack_ptr_reg                                                       [0:RINGS-1];
 
   // Fetch eligibility
   //
@@ -442,214 +434,66 @@ module nrv_job_queue #(
     self_record[`NRV_R_COOKIE]     = self_cookie;
   end
 
-  // Take records in descriptor order per ring
-  //
-  // Whether a waiting record is next in its ring is registered, so a record
-  // is taken at the earliest in the cycle after it is offered. The compare
-  // uses the next ring index, and a record offered in the cycle another one
-  // was taken is compared again, because both stay stable until taken.
-  wire [2:0] dec_rec_ring = s_dec_cpl_record[`NRV_R_RING];
-  wire [2:0] enc_rec_ring = s_enc_cpl_record[`NRV_R_RING];
-  reg self_turn_reg;
-  reg dec_turn_reg;
-  reg enc_turn_reg;
-  reg enc_first_reg;
+  // Completion records
+  wire [7:0] ring_resume = ring_ctrl_write & ~ring_abort & ring_enable;
+  wire [7:0] rec_accept;
+  wire [7:0] rec_fail;
+  wire [RINGS*16-1:0] cpl_head_next;
 
-  wire self_turn = self_valid && self_turn_reg;
-  wire dec_turn = s_dec_cpl_valid && dec_turn_reg;
-  wire enc_turn = s_enc_cpl_valid && enc_turn_reg;
-  wire push_self = run_reg && self_turn;
-  wire push_dec = run_reg && !self_turn && dec_turn && !(enc_turn && enc_first_reg);
-  wire push_enc = run_reg && !self_turn && enc_turn && !push_dec;
-  wire push = push_self || push_dec || push_enc;
-  wire [`NRV_CPL_W-1:0] push_record = push_self ? self_record : push_dec ? s_dec_cpl_record : s_enc_cpl_record;
-  wire [2:0] push_ring = push_self ? self_ring : push_dec ? dec_rec_ring : enc_rec_ring;
-  wire push_err = (push_record[`NRV_R_STATUS] != `NRV_ST_OK);
-
-  assign self_pop        = push_self;
-  assign s_dec_cpl_ready = push_dec;
-  assign s_enc_cpl_ready = push_enc;
-
-  reg [RINGS*16-1:0] rec_next_next;
-  reg [RINGS*16-1:0] rec_next_plus;
-
-  always @(*) begin
-    for (r = 0; r < RINGS; r = r + 1) begin
-      rec_next_plus[r*16+:16] = rec_next_reg[r] + 16'd1;
-      rec_next_next[r*16+:16] = (push && (push_ring == r[2:0])) ? rec_next_plus[r*16+:16] : rec_next_reg[r];
-    end
-  end
-
-  // Compare with both candidates of the next index, then pick one by the push
-  function next_turn;
-    input [15:0] index;
-    input [2:0] ring;
-    begin
-      next_turn = (push && (push_ring == ring)) ? (index == rec_next_plus[ring*16+:16]) :
-                                                 (index == rec_next_reg[ring]);
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      self_turn_reg <= 1'b0;
-      dec_turn_reg  <= 1'b0;
-      enc_turn_reg  <= 1'b0;
-      enc_first_reg <= 1'b0;
-    end else begin
-      self_turn_reg <= self_valid && !push_self && next_turn(self_index, self_ring);
-      dec_turn_reg <= s_dec_cpl_valid && !push_dec && next_turn(
-          s_dec_cpl_record[`NRV_R_DESC_INDEX], dec_rec_ring
-      );
-      enc_turn_reg <= s_enc_cpl_valid && !push_enc && next_turn(
-          s_enc_cpl_record[`NRV_R_DESC_INDEX], enc_rec_ring
-      );
-      if (push_dec) enc_first_reg <= 1'b1;
-      else if (push_enc) enc_first_reg <= 1'b0;
-    end
-  end
-
-  // Records stay in this buffer until their write is acknowledged
-  reg [REC_AW-1:0] push_slot;
-  reg              rec_err_reg[0:RINGS*REC_DEPTH-1];
-
-  always @(*) push_slot = wr_ptr_reg[push_ring][REC_AW-1:0];
-
-  // Issue record writes
-  reg  [ 7:0] can_issue;
-  wire [ 2:0] req_level;
-  wire [ 2:0] data_level;
-  wire        resp_room;
-  reg         iss_valid_reg;
-  reg  [ 2:0] iss_ring_reg;
-  reg  [14:0] iss_slot_reg;
-  reg  [ 2:0] iss_last_reg;
-
-  always @(*) begin
-    for (r = 0; r < RINGS; r = r + 1)
-    can_issue[r] = (iss_ptr_reg[r] != wr_ptr_reg[r]) && !cpl_hold_reg[r] && (stale_reg[r] == 5'd0);
-  end
-
-  wire [3:0] iss_pick = rr_pick(can_issue, iss_last_reg);
-  wire        iss_space = ({1'b0, req_level} + {3'd0, iss_valid_reg} < 4'd4) &&
-                          ({1'b0, data_level} + {3'd0, iss_valid_reg} < 4'd4);
-  wire issue = run_reg && iss_pick[3] && iss_space && resp_room;
-  wire [2:0] issue_ring = iss_pick[2:0];
-  wire [14:0] issue_mask = (15'd1 << ring_size[issue_ring*4+:4]) - 15'd1;
-  wire [`NRV_CPL_W-1:0] rec_rd_data;
-
-  nrv_ram_1r1w #(
-      .WIDTH (`NRV_CPL_W),
-      .DEPTH (RINGS * REC_DEPTH),
-      .ADDR_W(3 + REC_AW)
-  ) u_records (
-      .clk    (clk),
-      .wr_en  (push),
-      .wr_addr({push_ring, push_slot}),
-      .wr_data(push_record),
-      .rd_en  (issue),
-      .rd_addr({issue_ring, iss_ptr_reg[issue_ring][REC_AW-1:0]}),
-      .rd_data(rec_rd_data)
+  nrv_job_queue_record #(
+      .REC_DEPTH(REC_DEPTH),
+      .REC_AW   (REC_AW)
+  ) u_record (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run_reg),
+      .ring_cpl_base   (ring_cpl_base),
+      .ring_size       (ring_size),
+      .ring_resume     (ring_resume),
+      .s_self_valid    (self_valid),
+      .s_self_ready    (self_pop),
+      .s_self_record   (self_record),
+      .s_dec_cpl_valid (s_dec_cpl_valid),
+      .s_dec_cpl_ready (s_dec_cpl_ready),
+      .s_dec_cpl_record(s_dec_cpl_record),
+      .s_enc_cpl_valid (s_enc_cpl_valid),
+      .s_enc_cpl_ready (s_enc_cpl_ready),
+      .s_enc_cpl_record(s_enc_cpl_record),
+      .m_rec_req_valid (m_rec_req_valid),
+      .m_rec_req_ready (m_rec_req_ready),
+      .m_rec_req_addr  (m_rec_req_addr),
+      .m_rec_req_len   (m_rec_req_len),
+      .m_rec_valid     (m_rec_valid),
+      .m_rec_ready     (m_rec_ready),
+      .m_rec_data      (m_rec_data),
+      .m_rec_last      (m_rec_last),
+      .s_rec_resp_valid(s_rec_resp_valid),
+      .s_rec_resp_ready(s_rec_resp_ready),
+      .s_rec_resp_code (s_rec_resp_code),
+      .rec_accept      (rec_accept),
+      .rec_fail        (rec_fail),
+      .ring_cpl_head   (ring_cpl_head),
+      .cpl_head_next   (cpl_head_next),
+      .irq_cpl_set     (irq_cpl_set),
+      .irq_cpl_ring    (irq_cpl_ring),
+      .stat_job_valid  (stat_job_valid),
+      .stat_job_err    (stat_job_err)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      iss_valid_reg <= 1'b0;
-      iss_last_reg  <= 3'd0;
-    end else begin
-      iss_valid_reg <= issue;
-      if (issue) iss_last_reg <= issue_ring;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (issue) begin
-      iss_ring_reg <= issue_ring;
-      iss_slot_reg <= iss_index_reg[issue_ring][14:0] & issue_mask;
-    end
-  end
-
-  wire [63:0] iss_addr = ring_cpl_base[iss_ring_reg*64+:64] + {43'd0, iss_slot_reg, 6'd0};
-
-  nrv_fifo #(
-      .WIDTH (64),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_rec_req (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(iss_valid_reg),
-      .s_ready(),
-      .s_data (iss_addr),
-      .m_valid(m_rec_req_valid),
-      .m_ready(m_rec_req_ready),
-      .m_data (m_rec_req_addr),
-      .level  (req_level)
-  );
-
-  nrv_fifo #(
-      .WIDTH (`NRV_CPL_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_rec_data (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(iss_valid_reg),
-      .s_ready(),
-      .s_data (rec_rd_data),
-      .m_valid(m_rec_valid),
-      .m_ready(m_rec_ready),
-      .m_data (m_rec_data),
-      .level  (data_level)
-  );
-
-  assign m_rec_req_len = 32'd64;
-  assign m_rec_last    = 1'b1;
-
-  // Record writes in flight, in issue order
-  wire       resp_valid;
-  wire [2:0] resp_ring;
-  wire       resp_take = s_rec_resp_valid && s_rec_resp_ready;
-
-  nrv_fifo #(
-      .WIDTH (3),
-      .DEPTH (16),
-      .ADDR_W(4)
-  ) u_resp (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(issue),
-      .s_ready(resp_room),
-      .s_data (issue_ring),
-      .m_valid(resp_valid),
-      .m_ready(resp_take),
-      .m_data (resp_ring),
-      .level  ()
-  );
-
-  assign s_rec_resp_ready = run_reg && resp_valid;
-
-  wire                   resp_stale = (stale_reg[resp_ring] != 5'd0);
-  wire                   resp_ack = resp_take && !resp_stale && !s_rec_resp_code[1];
-  wire                   resp_fail = resp_take && !resp_stale && s_rec_resp_code[1];
-  wire [     REC_AW-1:0] resp_ack_slot = ack_ptr_reg[resp_ring][REC_AW-1:0];
 
   // Next ring state
-  reg  [   RINGS*16-1:0] tail_next;
-  reg  [   RINGS*16-1:0] cpl_head_next;
-  reg  [    RINGS*2-1:0] state_next;
-  reg  [      RINGS-1:0] aborting_next;
-  reg  [      RINGS-1:0] flushing_next;
-  reg  [RINGS*PTR_W-1:0] open_next;
-  reg  [   RINGS*16-1:0] flush_end_next;
-  reg  [   RINGS*16-1:0] flush_end_reg;
+  reg [   RINGS*16-1:0] tail_next;
+  reg [    RINGS*2-1:0] state_next;
+  reg [      RINGS-1:0] aborting_next;
+  reg [      RINGS-1:0] flushing_next;
+  reg [RINGS*PTR_W-1:0] open_next;
+  reg [   RINGS*16-1:0] flush_end_next;
+  reg [   RINGS*16-1:0] flush_end_reg;
 
   always @(*) begin
     for (r = 0; r < RINGS; r = r + 1) begin
       tail_next[r*16+:16] = tail_reg[r] + {15'd0, ret_take && (info_ring == r[2:0])};
-      cpl_head_next[r*16+:16] = cpl_head_reg[r] + {15'd0, resp_ack && (resp_ring == r[2:0])};
       open_next[r*PTR_W+:PTR_W] = open_reg[r] + {{REC_AW{1'b0}}, ret_take && (info_ring == r[2:0])}
-                                  - {{REC_AW{1'b0}}, push && (push_ring == r[2:0])};
+                                  - {{REC_AW{1'b0}}, rec_accept[r]};
       state_next[r*2+:2] = state_reg[r];
       aborting_next[r] = aborting_reg[r];
       flushing_next[r] = flushing_reg[r];
@@ -680,7 +524,7 @@ module nrv_job_queue #(
         flushing_next[r] = 1'b0;
 
       // Stop on a fetch or record write error
-      if ((ret_error && (info_ring == r[2:0])) || (resp_fail && (resp_ring == r[2:0]))) begin
+      if ((ret_error && (info_ring == r[2:0])) || rec_fail[r]) begin
         state_next[r*2+:2] = ST_ERROR;
         flushing_next[r]   = 1'b0;
       end
@@ -722,42 +566,25 @@ module nrv_job_queue #(
   end
 
   // Ring state updates
-  // Ring state updates
   always @(posedge clk) begin
     if (!rst_n) begin
       for (r = 0; r < RINGS; r = r + 1) begin
-        tail_reg[r]      <= 16'd0;
-        cpl_head_reg[r]  <= 16'd0;
-        rec_next_reg[r]  <= 16'd0;
-        iss_index_reg[r] <= 16'd0;
-        state_reg[r]     <= ST_IDLE;
-        cause_reg[r]     <= CAUSE_NONE;
-        err_slot_reg[r]  <= 16'd0;
-        err_info_reg[r]  <= 2'd0;
-        busy_reg[r]      <= 1'b0;
-        aborting_reg[r]  <= 1'b0;
-        flushing_reg[r]  <= 1'b0;
-        cpl_hold_reg[r]  <= 1'b0;
-        open_reg[r]      <= {(REC_AW + 1) {1'b0}};
-        stale_reg[r]     <= 5'd0;
-        wr_ptr_reg[r]    <= {PTR_W{1'b0}};
-        iss_ptr_reg[r]   <= {PTR_W{1'b0}};
-        ack_ptr_reg[r]   <= {PTR_W{1'b0}};
+        tail_reg[r]     <= 16'd0;
+        state_reg[r]    <= ST_IDLE;
+        cause_reg[r]    <= CAUSE_NONE;
+        err_slot_reg[r] <= 16'd0;
+        err_info_reg[r] <= 2'd0;
+        busy_reg[r]     <= 1'b0;
+        aborting_reg[r] <= 1'b0;
+        flushing_reg[r] <= 1'b0;
+        open_reg[r]     <= {(REC_AW + 1) {1'b0}};
       end
-      irq_cpl_set       <= 1'b0;
-      irq_cpl_ring      <= 3'd0;
       irq_err_set       <= 8'd0;
-      stat_job_valid    <= 1'b0;
-      stat_job_err      <= 1'b0;
       abort_valid       <= 1'b0;
       abort_ring        <= 3'd0;
       abort_pending_reg <= 8'd0;
     end else begin
-      irq_cpl_set       <= resp_ack;
-      irq_cpl_ring      <= resp_ring;
       irq_err_set       <= 8'd0;
-      stat_job_valid    <= resp_ack;
-      stat_job_err      <= rec_err_reg[{resp_ring, resp_ack_slot}];
       abort_valid       <= |abort_send;
       abort_pending_reg <= (abort_pending_reg & ~abort_send) | ring_abort;
       for (r = 0; r < RINGS; r = r + 1) begin
@@ -768,12 +595,8 @@ module nrv_job_queue #(
         aborting_reg[r] <= aborting_next[r];
         flushing_reg[r] <= flushing_next[r];
         tail_reg[r]     <= tail_next[r*16+:16];
-        cpl_head_reg[r] <= cpl_head_next[r*16+:16];
         open_reg[r]     <= open_next[r*PTR_W+:PTR_W];
-        if (ring_ctrl_write[r] && !ring_abort[r] && ring_enable[r]) begin
-          cause_reg[r]    <= CAUSE_NONE;
-          cpl_hold_reg[r] <= 1'b0;
-        end
+        if (ring_resume[r]) cause_reg[r] <= CAUSE_NONE;
 
         // Fetch issue and return
         if (pick_load && (pick[2:0] == r[2:0])) busy_reg[r] <= 1'b1;
@@ -785,43 +608,15 @@ module nrv_job_queue #(
           irq_err_set[r]  <= 1'b1;
         end
 
-        // Records entering the buffer
-        if (push && (push_ring == r[2:0])) begin
-          wr_ptr_reg[r]   <= wr_ptr_reg[r] + 1'b1;
-          rec_next_reg[r] <= rec_next_next[r*16+:16];
-        end
-
-        // Record writes
-        if (issue && (issue_ring == r[2:0])) begin
-          iss_ptr_reg[r]   <= iss_ptr_reg[r] + 1'b1;
-          iss_index_reg[r] <= iss_index_reg[r] + 16'd1;
-        end
-        if (resp_take && (resp_ring == r[2:0]) && resp_stale) stale_reg[r] <= stale_reg[r] - 5'd1;
-        if (resp_ack && (resp_ring == r[2:0])) begin
-          ack_ptr_reg[r] <= ack_ptr_reg[r] + 1'b1;
-        end
-
-        // A failed record and every later one of its ring are written again after re-enable
-        if (resp_fail && (resp_ring == r[2:0])) begin
-          cause_reg[r] <= CAUSE_CPL;
-          err_slot_reg[r] <= cpl_head_reg[r];
+        // Hold the ring on a failed record write
+        if (rec_fail[r]) begin
+          cause_reg[r]    <= CAUSE_CPL;
+          err_slot_reg[r] <= ring_cpl_head[r*16+:16];
           err_info_reg[r] <= s_rec_resp_code;
-          cpl_hold_reg[r] <= 1'b1;
-          irq_err_set[r] <= 1'b1;
-          stale_reg[r] <= {
-            {(5 - PTR_W) {1'b0}},
-            iss_ptr_reg[r] + {{REC_AW{1'b0}}, issue && (issue_ring == r[2:0])}
-                               - ack_ptr_reg[r] - 1'b1
-          };
-          iss_ptr_reg[r] <= ack_ptr_reg[r];
-          iss_index_reg[r] <= cpl_head_reg[r];
+          irq_err_set[r]  <= 1'b1;
         end
       end
     end
-  end
-
-  always @(posedge clk) begin
-    if (push) rec_err_reg[{push_ring, push_slot}] <= push_err;
   end
 
   // Prefetched jobs per path
@@ -843,9 +638,8 @@ module nrv_job_queue #(
   generate
     for (g = 0; g < RINGS; g = g + 1) begin : g_out
       assign ring_tail[g*16+:16]     = tail_reg[g];
-      assign ring_cpl_head[g*16+:16] = cpl_head_reg[g];
       assign ring_state[g*2+:2]      = state_reg[g];
-      assign ring_busy[g]            = busy_reg[g] || (tail_reg[g] != cpl_head_reg[g]);
+      assign ring_busy[g]            = busy_reg[g] || (tail_reg[g] != ring_cpl_head[g*16+:16]);
       assign ring_err_cause[g*4+:4]  = cause_reg[g];
       assign ring_err_slot[g*16+:16] = err_slot_reg[g];
       assign ring_err_info[g*2+:2]   = err_info_reg[g];

@@ -180,6 +180,8 @@ class JobQueueBench:
         self.cb_pulses = deque()
         self.cb_expected = [0, 0, 0]
         self.paused = False
+        self.actions = {}
+        self.watchers = []
 
     def idle_inputs(self):
         dut = self.dut
@@ -203,6 +205,8 @@ class JobQueueBench:
             if self.paused:
                 await RisingEdge(self.clk)
                 continue
+            for action in self.actions.pop(self.cycle, ()):
+                action()
             self.axi.cycle = self.cycle
             self.axi.drive()
             self.lite.drive()
@@ -223,6 +227,8 @@ class JobQueueBench:
                 self.aborts.append(ring)
                 self.dec.abort(ring)
                 self.enc.abort(ring)
+            for watcher in self.watchers:
+                watcher(self.cycle)
             await RisingEdge(self.clk)
             self.cycle += 1
 
@@ -235,8 +241,16 @@ class JobQueueBench:
         self.cb_expected[1] += 0 if good else 1
         self.cb_expected[2] += iters
 
+    def at_cycle(self, cycle, action):
+        """Run action at the start of a given cycle, before the inputs of that cycle are driven."""
+        assert cycle > self.cycle, f"cycle {cycle} is already past"
+        self.actions.setdefault(cycle, []).append(action)
+
+    def write_op(self, addr, data, strb=0xF):
+        return {"kind": "write", "addr": addr, "data": data & 0xFFFFFFFF, "strb": strb, "event": Event()}
+
     async def write(self, addr, data, strb=0xF):
-        op = {"kind": "write", "addr": addr, "data": data & 0xFFFFFFFF, "strb": strb, "event": Event()}
+        op = self.write_op(addr, data, strb)
         self.lite.submit(op)
         await op["event"].wait()
 

@@ -4,7 +4,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from nrv_sim import run  # noqa: E402
@@ -378,6 +378,95 @@ async def jq_wrong_opcode(dut):
     dut._log.info("wrong opcode: two parameter errors in order, no job reached a path")
 
 
+B_LATENCY = 12
+
+
+@cocotb.test()
+async def jq_irq_clear_race(dut):
+    """A W1C of a completion bit from two cycles before to two cycles after the cycle its record sets the bit.
+
+    An event wins over a W1C in the same cycle, and a W1C in any later cycle clears the bit. The offset is the
+    cycle in which the register file performs the W1C (the cycle after the write is accepted) less the cycle in
+    which the record's completion reaches IRQ_STATUS (the cycle before irq rises). The memory model answers every
+    write a fixed B_LATENCY cycles after its data, so the cycle of each record's B response, and from the first
+    record that of its IRQ_STATUS set, are known ahead.
+    """
+    bench = await start(dut, 30, 60000, "jq_irq_clear_race", latency=(B_LATENCY, B_LATENCY), p_valid=1.0)
+    regfile = dut.u_regfile
+    ring = RingSoftware(bench, 0, 4, OP_DECODE, 0)
+    await ring.setup()
+    await bench.write(REG_IRQ_ENABLE, 0x1)
+
+    # Record B responses, IRQ_STATUS sets, performed W1C writes and irq rises by cycle
+    trace = {"dues": set(), "b": [], "sets": [], "w1c": [], "rises": [], "irq": 0}
+    new_b = Event()
+
+    def watch(cycle):
+        for queue in bench.axi.bresp.values():
+            for due, _ in queue:
+                if due not in trace["dues"]:
+                    trace["dues"].add(due)
+                    trace["b"].append(due)
+                    new_b.set()
+        if regfile.irq_cpl_set.value and int(regfile.irq_cpl_ring.value) == 0:
+            trace["sets"].append(cycle)
+        if regfile.do_write.value and int(regfile.aw_addr_reg.value) == REG_IRQ_STATUS:
+            trace["w1c"].append(cycle)
+        irq = int(dut.irq.value)
+        if irq and not trace["irq"]:
+            trace["rises"].append(cycle)
+        trace["irq"] = irq
+
+    bench.watchers.append(watch)
+
+    async def one_record(offset, rise_after_b):
+        new_b.clear()
+        await ring.post(1)
+        await new_b.wait()
+        b_cycle = trace["b"][-1]
+        op = None
+        if offset is not None:
+            op = bench.write_op(REG_IRQ_STATUS, 0x1)
+            accept = b_cycle + rise_after_b - 2 + offset
+            bench.at_cycle(accept, lambda: bench.lite.submit(op))
+        await bench.wait_until(lambda: any(c > b_cycle for c in trace["rises"]), 2000,
+                               f"irq to rise after the record's B response (W1C offset {offset})")
+        if op is not None:
+            await op["event"].wait()
+        for _ in range(10):
+            await RisingEdge(bench.clk)
+        sets = [c for c in trace["sets"] if c > b_cycle]
+        assert len(sets) == 1, f"record with B at {b_cycle}: IRQ_STATUS sets at {sets}"
+        return b_cycle, sets[0]
+
+    # Measure the cycles from a record's B response to its IRQ_STATUS set
+    b_cycle, set_cycle = await one_record(None, 0)
+    rise = min(c for c in trace["rises"] if c > b_cycle)
+    assert rise == set_cycle + 1, f"irq rose at {rise}, the bit was set in {set_cycle}"
+    rise_after_b = rise - b_cycle
+    dut._log.info("irq race: IRQ_STATUS bit 0 set %d cycles after the record's B response", rise_after_b - 1)
+    await bench.write(REG_IRQ_STATUS, 0x1)
+    await ring.consume()
+
+    for offset in range(-2, 3):
+        b_cycle, set_cycle = await one_record(offset, rise_after_b)
+        assert set_cycle - b_cycle == rise_after_b - 1, f"offset {offset}: set {set_cycle - b_cycle} after B"
+        performed = [c for c in trace["w1c"] if c > b_cycle - B_LATENCY]
+        assert len(performed) == 1, f"offset {offset}: W1C performed in cycles {performed}"
+        assert performed[0] - set_cycle == offset, \
+            f"offset {offset}: W1C performed {performed[0] - set_cycle} cycles from the set"
+
+        # Check the outcome against the rule
+        want = 1 if offset <= 0 else 0
+        status = await bench.read(REG_IRQ_STATUS)
+        assert status & 1 == want, f"W1C at offset {offset}: IRQ_STATUS {status:#x}, bit 0 should be {want}"
+        assert int(dut.irq.value) == want, f"W1C at offset {offset}: irq {dut.irq.value}, should be {want}"
+        dut._log.info("irq race: W1C at offset %+d leaves bit 0 %s", offset, "set" if want else "clear")
+        await bench.write(REG_IRQ_STATUS, 0x1)
+        assert (await bench.read(REG_IRQ_STATUS)) & 1 == 0
+        await ring.consume()
+
+
 @cocotb.test()
 async def jq_reset(dut):
     """Reset with jobs in flight, quiet ports in reset, a register read in the first cycle after."""
@@ -429,9 +518,10 @@ def test_job_queue():
         sources=["rtl/common/nrv_fifo.v", "rtl/common/nrv_ram_1r1w.v", "rtl/common/nrv_fifo_ram.v",
                  "rtl/sys/nrv_dma_burst.v", "rtl/sys/nrv_dma_rd_chan.v", "rtl/sys/nrv_dma_wr_chan.v",
                  "rtl/sys/nrv_dma.v", "rtl/sys/nrv_regfile.v", "rtl/sys/nrv_job_queue.v",
-                 "dv/tests/job_queue/nrv_job_queue_tb.v", "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv",
-                 "rtl/sva/nrv_dma_sva.sv", "rtl/sva/nrv_dma_rd_chan_sva.sv",
-                 "rtl/sva/nrv_dma_wr_chan_sva.sv", "rtl/sva/nrv_job_queue_sva.sv", "rtl/sva/nrv_cover_dma.sv",
+                 "rtl/sys/nrv_job_queue_record.v", "dv/tests/job_queue/nrv_job_queue_tb.v",
+                 "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_dma_sva.sv",
+                 "rtl/sva/nrv_dma_rd_chan_sva.sv", "rtl/sva/nrv_dma_wr_chan_sva.sv", "rtl/sva/nrv_job_queue_sva.sv",
+                 "rtl/sva/nrv_job_queue_record_sva.sv", "rtl/sva/nrv_cover_dma.sv",
                  "rtl/sva/nrv_cover_dma_burst.sv", "rtl/sva/nrv_cover_job_queue.sv"],
         test_dir=Path(__file__).parent)
 
@@ -439,4 +529,12 @@ def test_job_queue():
 def test_regfile_inline():
     run("job_queue_regfile_inline", "nrv_regfile", "regfile_inline_tests",
         sources=["rtl/sys/nrv_regfile.v"], parameters={"INLINE": 1, "ENCODER": 0},
+        test_dir=Path(__file__).parent)
+
+
+def test_cmd_fifo():
+    run("job_queue_cmd_fifo", "nrv_cmd_fifo", "cmd_fifo_tests",
+        sources=["rtl/common/nrv_fifo.v", "rtl/common/nrv_ram_1r1w.v", "rtl/common/nrv_fifo_ram.v",
+                 "rtl/sys/nrv_cmd_fifo.v", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_cmd_fifo_sva.sv",
+                 "rtl/sva/nrv_cover_cmd_fifo.sv"],
         test_dir=Path(__file__).parent)
