@@ -13,6 +13,7 @@ rtl/sva/nrv_iter_pool_sva.sv
 rtl/sva/nrv_rate_recover_sva.sv
 rtl/sva/nrv_reassembly_sva.sv
 rtl/sva/nrv_tb_params_sva.sv
+rtl/sva/nrv_cmd_fifo_sva.sv
 rtl/sva/nrv_cover_cmd_fifo.sv
 rtl/sva/nrv_cover_dispatch.sv
 rtl/sva/nrv_cover_dma.sv

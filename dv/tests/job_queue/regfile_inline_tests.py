@@ -21,6 +21,10 @@ class RegfileBench:
         self.lite = LiteDriver(dut)
         self.pushes = []
         self.drop_pulses = 0
+        self.cycle = 0
+        self.pulses = {}
+        self.actions = {}
+        self.w1c_cycles = []
 
     def idle_inputs(self):
         dut = self.dut
@@ -33,16 +37,26 @@ class RegfileBench:
         dut.cmd_status.value = 0x105
 
     async def run(self):
+        dut = self.dut
         while True:
+            for action in self.actions.pop(self.cycle, ()):
+                action()
             self.lite.drive()
-            self.dut.irq_cmd_drop.value = int(self.drop_pulses > 0)
+            pulse = self.pulses.pop(self.cycle, {})
+            dut.irq_cmd_drop.value = int(self.drop_pulses > 0 or pulse.get("drop", 0))
             if self.drop_pulses:
                 self.drop_pulses -= 1
+            dut.irq_err_set.value = pulse.get("err", 0)
+            dut.irq_cpl_set.value = int("cpl" in pulse)
+            dut.irq_cpl_ring.value = pulse.get("cpl", 0)
             await ReadOnly()
             self.lite.sample()
-            if self.dut.cmd_push.value:
-                self.pushes.append(int(self.dut.cmd_desc.value))
+            if dut.cmd_push.value:
+                self.pushes.append(int(dut.cmd_desc.value))
+            if dut.do_write.value and int(dut.aw_addr_reg.value) == REG_IRQ_STATUS:
+                self.w1c_cycles.append(self.cycle)
             await RisingEdge(self.clk)
+            self.cycle += 1
 
     async def write(self, addr, data, strb=0xF):
         op = {"kind": "write", "addr": addr, "data": data & 0xFFFFFFFF, "strb": strb, "event": Event()}
@@ -93,3 +107,42 @@ async def regfile_inline_commands(dut):
         await RisingEdge(clk)
     assert dut.irq.value == 0
     dut._log.info("inline: CMD_STATUS read through, dropped command raised and cleared IRQ bit 16")
+
+
+@cocotb.test()
+async def regfile_irq_clear_race(dut):
+    """Every kind of IRQ_STATUS event against a W1C of its bit from two cycles before to two cycles after it.
+
+    The event wins when both fall in one cycle, and a W1C in any later cycle clears the bit. The offset is the
+    cycle in which the write is performed, the one after its address and data are accepted, less the cycle of
+    the event pulse.
+    """
+    clk = start_clock(dut)
+    start_watchdog(clk, 20000, "regfile_irq_clear_race")
+    bench = RegfileBench(dut, clk)
+    bench.idle_inputs()
+    await reset(dut, clk)
+    cocotb.start_soon(bench.run())
+    await bench.write(REG_IRQ_ENABLE, 0x1FFFF)
+    sources = (("completion ring 3", {"cpl": 3}, 1 << 3), ("error ring 5", {"err": 1 << 5}, 1 << 13),
+               ("command drop", {"drop": 1}, 1 << 16))
+    for name, pulse, bit in sources:
+        for offset in range(-2, 3):
+            event = bench.cycle + 10
+            op = {"kind": "write", "addr": REG_IRQ_STATUS, "data": bit, "strb": 0xF, "event": Event()}
+            bench.pulses[event] = pulse
+            bench.actions.setdefault(event + offset - 1, []).append(lambda op=op: bench.lite.submit(op))
+            await op["event"].wait()
+            for _ in range(4):
+                await RisingEdge(clk)
+            assert bench.w1c_cycles[-1] - event == offset, \
+                f"{name}: W1C performed {bench.w1c_cycles[-1] - event} cycles from the event, not {offset}"
+
+            # Check the outcome against the rule
+            want = bit if offset <= 0 else 0
+            status = await bench.read(REG_IRQ_STATUS)
+            assert status == want, f"{name}, W1C at offset {offset}: IRQ_STATUS {status:#x}, expected {want:#x}"
+            assert int(dut.irq.value) == int(want != 0), f"{name}, W1C at offset {offset}: irq {dut.irq.value}"
+            await bench.write(REG_IRQ_STATUS, 0x1FFFF)
+            dut._log.info("irq race: %s, W1C at offset %+d leaves the bit %s", name, offset,
+                          "set" if want else "clear")
