@@ -15,8 +15,8 @@ Units
 ========================  ==========================================  ===================================================
 Unit                      Modules                                     Job
 ========================  ==========================================  ===================================================
-Register file and queues  ``nrv_regfile``, ``nrv_job_queue``          AXI4-Lite registers, eight rings, completion
-                                                                      rings, abort, flush, interrupt, statistics
+Register file and queues  ``nrv_regfile``, ``nrv_job_queue``,         AXI4-Lite registers, eight rings, completion
+                          ``nrv_job_queue_record``                    rings, abort, flush, interrupt, statistics
 DMA engine                ``nrv_dma``                                 512-bit AXI4 manager, byte streams for clients
 Parameters and CRC        ``nrv_tb_params``, ``nrv_crc``,             code-block parameters, TB and code-block CRCs,
                           ``nrv_seg_tx``, ``nrv_seg_rx``              segmentation in both directions
@@ -596,6 +596,10 @@ HEAD and CPL_TAIL only move forward and SIZE is written only while the ring
 is not running. The fetch-in-flight flag and the path's job count are applied
 in the pick cycle itself.
 
+The record path is the module ``nrv_job_queue_record``. It hands back to the
+ring state which ring had a record accepted or a record write fail in each
+cycle, and the completion head of every ring.
+
 Records are accepted in descriptor order per ring, which means that a record's
 ``NRV_R_DESC_INDEX`` must equal the next index of its ring. That comparison is
 registered as well, so a record is accepted at the earliest in the cycle after
@@ -662,6 +666,13 @@ ends the jobs already taken as it does on a lookaside ring, to
 zero LLRs and then drops the rest of its TB up to TLAST, and to
 ``nrv_inline_out``, which ends every command still in its sequence stream with
 status aborted.
+
+Note that a command popped in the cycle of a CMD_CTRL write leaves without a
+mark, because it is no longer held. A flush therefore lets it run, and an
+abort reaches it through ring 0 of the decode path and ``nrv_inline_in``. The
+bound checker ``nrv_cmd_fifo_sva`` keeps a shadow queue of the commands and
+their marks and compares the count, CMD_STATUS, ``drop``, the order and the
+marks of every command that leaves.
 
 Inline stream adapters
 ~~~~~~~~~~~~~~~~~~~~~~
