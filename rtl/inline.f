@@ -15,6 +15,7 @@ rtl/sys/nrv_dma_rd_chan.v
 rtl/sys/nrv_dma_wr_chan.v
 rtl/sys/nrv_inline_in.v
 rtl/sys/nrv_inline_out.v
+rtl/sys/nrv_sys_shell.v
 rtl/sys/nrv_ldpc_inline_top.v
 rtl/sys/nrv_regfile.v
 rtl/tx/nrv_crc.v

@@ -13,6 +13,7 @@ rtl/sys/nrv_dma_burst.v
 rtl/sys/nrv_dma_rd_chan.v
 rtl/sys/nrv_dma_wr_chan.v
 rtl/sys/nrv_job_queue.v
+rtl/sys/nrv_sys_shell.v
 rtl/sys/nrv_ldpc_lookaside_top.v
 rtl/sys/nrv_regfile.v
 rtl/tx/nrv_crc.v

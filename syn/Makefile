@@ -16,7 +16,7 @@ UNITS ?= nrv_dec_cnu nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_re
 
 # Levels above the units, synthesized with their units as black boxes and
 # timed with the units' timing models, in this order
-GLUE ?= nrv_dec_path nrv_ldpc_lookaside_top nrv_ldpc_inline_top
+GLUE ?= nrv_dec_path nrv_sys_shell nrv_sys_shell_inline nrv_ldpc_lookaside_top nrv_ldpc_inline_top
 
 # Module, file list, top parameters and black boxes of each run
 module = $(or $(module_$(1)),$(1))
@@ -28,14 +28,19 @@ filelist_nrv_cmd_fifo := rtl/inline.f
 filelist_nrv_inline_in := rtl/inline.f
 filelist_nrv_inline_out := rtl/inline.f
 filelist_nrv_ldpc_inline_top := rtl/inline.f
+module_nrv_sys_shell_inline := nrv_sys_shell
+params_nrv_sys_shell_inline := ENCODER 0 INLINE 1
+filelist_nrv_sys_shell_inline := rtl/inline.f
 blackboxes_nrv_dec_core := nrv_dec_cnu
 blackboxes_nrv_dec_path := nrv_dispatch nrv_rx_front nrv_dec_core nrv_iter_pool nrv_reassembly
-blackboxes_nrv_ldpc_lookaside_top := nrv_regfile nrv_job_queue nrv_dma nrv_enc_path nrv_dec_path
-blackboxes_nrv_ldpc_inline_top := nrv_regfile nrv_cmd_fifo nrv_inline_in nrv_inline_out nrv_dma \
-  nrv_dec_path
+blackboxes_nrv_sys_shell := nrv_regfile nrv_dma nrv_dec_path
+blackboxes_nrv_sys_shell_inline := nrv_regfile nrv_dma nrv_dec_path
+blackboxes_nrv_ldpc_lookaside_top := nrv_sys_shell nrv_job_queue nrv_enc_path
+blackboxes_nrv_ldpc_inline_top := nrv_sys_shell nrv_cmd_fifo nrv_inline_in nrv_inline_out
 
 # Black boxes timed by another run's model than their own module name
-model_nrv_ldpc_inline_top_nrv_regfile := nrv_regfile_inline
+model_nrv_sys_shell_inline_nrv_regfile := nrv_regfile_inline
+model_nrv_ldpc_inline_top_nrv_sys_shell := nrv_sys_shell_inline
 model_name = $(or $(model_$(1)_$(2)),$(2))
 
 export TMPDIR := /tmp

@@ -74,83 +74,37 @@ module nrv_ldpc_inline_top #(
     output wire                       irq
 );
 
-  localparam RD_SOFT = 1;
-  localparam RD_HARQ = 2;
-  localparam WR_HARQ = 0;
   localparam ADDR_W = `NRV_AXI_ADDR_W;
   localparam LEN_W = `NRV_LEN_W;
   localparam DATA_W = `NRV_AXI_DATA_W;
   localparam TAG_W = `NRV_TAG_W;
 
-  // Port gating in and out of reset
-  reg  active_reg;
-  wire port_enable = active_reg && rst_n;
-
-  always @(posedge clk) begin
-    if (!rst_n) active_reg <= 1'b0;
-    else active_reg <= 1'b1;
-  end
-
   // Ring registers have no job queue behind them in this variant
-  wire [    8*64-1:0] ring_desc_base_unused;
-  wire [     8*4-1:0] ring_size_unused;
-  wire [    8*16-1:0] ring_head_unused;
-  wire [    8*64-1:0] ring_cpl_base_unused;
-  wire [    8*16-1:0] ring_cpl_tail_unused;
-  wire [         7:0] ring_enable_unused;
-  wire [         7:0] ring_type_unused;
-  wire [     8*3-1:0] ring_prio_unused;
-  wire [         7:0] ring_ctrl_write_unused;
-  wire [         7:0] ring_abort_unused;
-  wire [         7:0] ring_flush_unused;
+  wire [       8*64-1:0] ring_desc_base_unused;
+  wire [        8*4-1:0] ring_size_unused;
+  wire [       8*16-1:0] ring_head_unused;
+  wire [       8*64-1:0] ring_cpl_base_unused;
+  wire [       8*16-1:0] ring_cpl_tail_unused;
+  wire [            7:0] ring_enable_unused;
+  wire [            7:0] ring_type_unused;
+  wire [        8*3-1:0] ring_prio_unused;
+  wire [            7:0] ring_ctrl_write_unused;
+  wire [            7:0] ring_abort_unused;
+  wire [            7:0] ring_flush_unused;
 
-  // DMA client vectors
-  wire [         3:0] rd_req_valid;
-  wire [         3:0] rd_req_ready;
-  wire [4*ADDR_W-1:0] rd_req_addr;
-  wire [ 4*LEN_W-1:0] rd_req_len;
-  wire [         3:0] rd_valid;
-  wire [         3:0] rd_ready;
-  // Only the HARQ clients return data and responses in this variant
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [4*DATA_W-1:0] rd_data;
-  wire [     4*2-1:0] rd_resp;
-  wire [     4*2-1:0] wr_resp_code;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [         3:0] rd_last;
-  wire [         3:0] wr_req_valid;
-  wire [         3:0] wr_req_ready;
-  wire [4*ADDR_W-1:0] wr_req_addr;
-  wire [ 4*LEN_W-1:0] wr_req_len;
-  wire [         3:0] wr_valid;
-  wire [         3:0] wr_ready;
-  wire [4*DATA_W-1:0] wr_data;
-  wire [         3:0] wr_last;
-  wire [         3:0] wr_resp_valid;
-  wire [         3:0] wr_resp_ready;
-
-  // Only the HARQ clients of the DMA engine are used
-  assign rd_req_valid[RD_SOFT]               = 1'b0;
-  assign rd_req_valid[3]                     = 1'b0;
-  assign rd_req_valid[0]                     = 1'b0;
-  assign rd_req_addr[0+:ADDR_W]              = {ADDR_W{1'b0}};
-  assign rd_req_addr[RD_SOFT*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
-  assign rd_req_addr[3*ADDR_W+:ADDR_W]       = {ADDR_W{1'b0}};
-  assign rd_req_len[0+:LEN_W]                = {LEN_W{1'b0}};
-  assign rd_req_len[RD_SOFT*LEN_W+:LEN_W]    = {LEN_W{1'b0}};
-  assign rd_req_len[3*LEN_W+:LEN_W]          = {LEN_W{1'b0}};
-  assign rd_ready[0]                         = 1'b1;
-  assign rd_ready[RD_SOFT]                   = 1'b1;
-  assign rd_ready[3]                         = 1'b1;
-  assign wr_req_valid[3:1]                   = 3'b000;
-  assign wr_req_addr[4*ADDR_W-1:ADDR_W]      = {(3 * ADDR_W) {1'b0}};
-  assign wr_req_len[4*LEN_W-1:LEN_W]         = {(3 * LEN_W) {1'b0}};
-  assign wr_valid[3:1]                       = 3'b000;
-  assign wr_data[4*DATA_W-1:DATA_W]          = {(3 * DATA_W) {1'b0}};
-  assign wr_last[3:1]                        = 3'b000;
-  assign wr_resp_ready[3:1]                  = 3'b111;
+  // Only the HARQ clients of the DMA engine are used in this variant
+  wire [            2:0] rd_req_ready_unused;
+  wire [            2:0] rd_valid_unused;
+  wire [   3*DATA_W-1:0] rd_data_unused;
+  wire [            2:0] rd_last_unused;
+  wire [        3*2-1:0] rd_resp_unused;
+  wire [            2:0] wr_req_ready_unused;
+  wire [            2:0] wr_ready_unused;
+  wire [            2:0] wr_resp_valid_unused;
+  wire [        3*2-1:0] wr_resp_code_unused;
 
   // Commands, jobs and records
+  wire                   port_enable;
   wire                   cmd_push;
   wire                   cmd_abort;
   wire                   cmd_flush;
@@ -198,85 +152,152 @@ module nrv_ldpc_inline_top #(
   wire                   out_resp_ready;
   wire                   job_done_valid;
   wire                   job_done_err;
-  wire                   stat_cb_valid;
-  wire                   stat_cb_good;
-  wire [`NRV_ITER_W-1:0] stat_cb_iters;
   wire                   axis_soft_tready_int;
   wire                   axis_dec_tvalid_int;
 
-  // Register file
-  wire                   s_axil_awready_int;
-  wire                   s_axil_wready_int;
-  wire                   s_axil_bvalid_int;
-  wire                   s_axil_arready_int;
-  wire                   s_axil_rvalid_int;
-
-  nrv_regfile #(
+  // Register file, DMA engine and decode path
+  nrv_sys_shell #(
       .LANES  (LANES),
       .ENCODER(0),
       .INLINE (1)
-  ) u_regfile (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awvalid (s_axil_awvalid && port_enable),
-      .s_axil_awready (s_axil_awready_int),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_wvalid  (s_axil_wvalid && port_enable),
-      .s_axil_wready  (s_axil_wready_int),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_bvalid  (s_axil_bvalid_int),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_arvalid (s_axil_arvalid && port_enable),
-      .s_axil_arready (s_axil_arready_int),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_rvalid  (s_axil_rvalid_int),
-      .s_axil_rready  (s_axil_rready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .ring_desc_base (ring_desc_base_unused),
-      .ring_size      (ring_size_unused),
-      .ring_head      (ring_head_unused),
-      .ring_cpl_base  (ring_cpl_base_unused),
-      .ring_cpl_tail  (ring_cpl_tail_unused),
-      .ring_enable    (ring_enable_unused),
-      .ring_type      (ring_type_unused),
-      .ring_prio      (ring_prio_unused),
-      .ring_ctrl_write(ring_ctrl_write_unused),
-      .ring_abort     (ring_abort_unused),
-      .ring_flush     (ring_flush_unused),
-      .ring_tail      ({(8 * 16) {1'b0}}),
-      .ring_cpl_head  ({(8 * 16) {1'b0}}),
-      .ring_state     ({(8 * 2) {1'b0}}),
-      .ring_busy      (8'd0),
-      .ring_err_cause ({(8 * 4) {1'b0}}),
-      .ring_err_slot  ({(8 * 16) {1'b0}}),
-      .ring_err_info  ({(8 * 2) {1'b0}}),
-      .irq_cpl_set    (1'b0),
-      .irq_cpl_ring   (3'd0),
-      .irq_err_set    (8'd0),
-      .irq_cmd_drop   (cmd_drop),
-      .stat_job_valid (job_done_valid),
-      .stat_job_err   (job_done_err),
-      .stat_cb_valid  (stat_cb_valid),
-      .stat_cb_good   (stat_cb_good),
-      .stat_cb_iters  (stat_cb_iters),
-      .irq            (irq),
-      .cmd_desc       (cmd_desc),
-      .cmd_push       (cmd_push),
-      .cmd_abort      (cmd_abort),
-      .cmd_flush      (cmd_flush),
-      .cmd_status     (cmd_status)
+  ) u_shell (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awprot      (s_axil_awprot),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arprot      (s_axil_arprot),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .irq                (irq),
+      .port_enable        (port_enable),
+      .ring_desc_base     (ring_desc_base_unused),
+      .ring_size          (ring_size_unused),
+      .ring_head          (ring_head_unused),
+      .ring_cpl_base      (ring_cpl_base_unused),
+      .ring_cpl_tail      (ring_cpl_tail_unused),
+      .ring_enable        (ring_enable_unused),
+      .ring_type          (ring_type_unused),
+      .ring_prio          (ring_prio_unused),
+      .ring_ctrl_write    (ring_ctrl_write_unused),
+      .ring_abort         (ring_abort_unused),
+      .ring_flush         (ring_flush_unused),
+      .ring_tail          ({(8 * 16) {1'b0}}),
+      .ring_cpl_head      ({(8 * 16) {1'b0}}),
+      .ring_state         ({(8 * 2) {1'b0}}),
+      .ring_busy          (8'd0),
+      .ring_err_cause     ({(8 * 4) {1'b0}}),
+      .ring_err_slot      ({(8 * 16) {1'b0}}),
+      .ring_err_info      ({(8 * 2) {1'b0}}),
+      .irq_cpl_set        (1'b0),
+      .irq_cpl_ring       (3'd0),
+      .irq_err_set        (8'd0),
+      .irq_cmd_drop       (cmd_drop),
+      .stat_job_valid     (job_done_valid),
+      .stat_job_err       (job_done_err),
+      .cmd_desc           (cmd_desc),
+      .cmd_push           (cmd_push),
+      .cmd_abort          (cmd_abort),
+      .cmd_flush          (cmd_flush),
+      .cmd_status         (cmd_status),
+      .s_rd_req_valid     (3'b000),
+      .s_rd_req_ready     (rd_req_ready_unused),
+      .s_rd_req_addr      ({(3 * ADDR_W) {1'b0}}),
+      .s_rd_req_len       ({(3 * LEN_W) {1'b0}}),
+      .m_rd_valid         (rd_valid_unused),
+      .m_rd_ready         (3'b111),
+      .m_rd_data          (rd_data_unused),
+      .m_rd_last          (rd_last_unused),
+      .m_rd_resp          (rd_resp_unused),
+      .s_wr_req_valid     (3'b000),
+      .s_wr_req_ready     (wr_req_ready_unused),
+      .s_wr_req_addr      ({(3 * ADDR_W) {1'b0}}),
+      .s_wr_req_len       ({(3 * LEN_W) {1'b0}}),
+      .s_wr_valid         (3'b000),
+      .s_wr_ready         (wr_ready_unused),
+      .s_wr_data          ({(3 * DATA_W) {1'b0}}),
+      .s_wr_last          (3'b000),
+      .m_wr_resp_valid    (wr_resp_valid_unused),
+      .m_wr_resp_ready    (3'b111),
+      .m_wr_resp_code     (wr_resp_code_unused),
+      .s_job_valid        (dec_job_valid),
+      .s_job_ready        (dec_job_ready),
+      .s_job_desc         (dec_job_desc),
+      .s_job_ring         (3'd0),
+      .s_job_index        (dec_job_index),
+      .abort_valid        (cmd_abort),
+      .abort_ring         (3'd0),
+      .m_cpl_valid        (dec_cpl_valid),
+      .m_cpl_ready        (dec_cpl_ready),
+      .m_cpl_record       (dec_cpl_record),
+      .soft_skip          (soft_skip),
+      .m_soft_rd_req_valid(soft_req_valid),
+      .m_soft_rd_req_ready(soft_req_ready),
+      .m_soft_rd_req_addr (soft_req_addr_unused),
+      .m_soft_rd_req_len  (soft_req_len),
+      .s_soft_valid       (soft_valid),
+      .s_soft_ready       (soft_ready),
+      .s_soft_data        (soft_data),
+      .s_soft_last        (soft_last),
+      .s_soft_resp        (2'b00),
+      .m_out_wr_req_valid (out_req_valid),
+      .m_out_wr_req_ready (out_req_ready),
+      .m_out_wr_req_addr  (out_req_addr_unused),
+      .m_out_wr_req_len   (out_req_len),
+      .m_out_wr_valid     (out_valid),
+      .m_out_wr_ready     (out_ready),
+      .m_out_wr_data      (out_data),
+      .m_out_wr_last      (out_last_unused),
+      .m_out_wr_resp_valid(out_resp_valid),
+      .m_out_wr_resp_ready(out_resp_ready),
+      .m_out_wr_resp_code (2'b00)
   );
-
-  assign s_axil_awready = s_axil_awready_int && port_enable;
-  assign s_axil_wready  = s_axil_wready_int && port_enable;
-  assign s_axil_bvalid  = s_axil_bvalid_int && port_enable;
-  assign s_axil_arready = s_axil_arready_int && port_enable;
-  assign s_axil_rvalid  = s_axil_rvalid_int && port_enable;
 
   // Command FIFO
   nrv_cmd_fifo u_cmd_fifo (
@@ -370,138 +391,5 @@ module nrv_ldpc_inline_top #(
   );
 
   assign m_axis_dec_tvalid = axis_dec_tvalid_int && port_enable;
-
-  // Memory traffic
-  wire m_axi_awvalid_int;
-  wire m_axi_wvalid_int;
-  wire m_axi_bready_int;
-  wire m_axi_arvalid_int;
-  wire m_axi_rready_int;
-
-  nrv_dma u_dma (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_req_valid (rd_req_valid),
-      .rd_req_ready (rd_req_ready),
-      .rd_req_addr  (rd_req_addr),
-      .rd_req_len   (rd_req_len),
-      .rd_valid     (rd_valid),
-      .rd_ready     (rd_ready),
-      .rd_data      (rd_data),
-      .rd_last      (rd_last),
-      .rd_resp      (rd_resp),
-      .wr_req_valid (wr_req_valid),
-      .wr_req_ready (wr_req_ready),
-      .wr_req_addr  (wr_req_addr),
-      .wr_req_len   (wr_req_len),
-      .wr_valid     (wr_valid),
-      .wr_ready     (wr_ready),
-      .wr_data      (wr_data),
-      .wr_last      (wr_last),
-      .wr_resp_valid(wr_resp_valid),
-      .wr_resp_ready(wr_resp_ready),
-      .wr_resp_code (wr_resp_code),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid_int),
-      .m_axi_awready(m_axi_awready && port_enable),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid_int),
-      .m_axi_wready (m_axi_wready && port_enable),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid && port_enable),
-      .m_axi_bready (m_axi_bready_int),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid_int),
-      .m_axi_arready(m_axi_arready && port_enable),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid && port_enable),
-      .m_axi_rready (m_axi_rready_int)
-  );
-
-  assign m_axi_awvalid = m_axi_awvalid_int && port_enable;
-  assign m_axi_wvalid  = m_axi_wvalid_int && port_enable;
-  assign m_axi_bready  = m_axi_bready_int && port_enable;
-  assign m_axi_arvalid = m_axi_arvalid_int && port_enable;
-  assign m_axi_rready  = m_axi_rready_int && port_enable;
-
-  // Decode path
-  nrv_dec_path #(
-      .LANES(LANES)
-  ) u_dec_path (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_job_valid         (dec_job_valid),
-      .s_job_ready         (dec_job_ready),
-      .s_job_desc          (dec_job_desc),
-      .s_job_ring          (3'd0),
-      .s_job_index         (dec_job_index),
-      .abort_valid         (cmd_abort),
-      .abort_ring          (3'd0),
-      .soft_skip           (soft_skip),
-      .m_soft_rd_req_valid (soft_req_valid),
-      .m_soft_rd_req_ready (soft_req_ready),
-      .m_soft_rd_req_addr  (soft_req_addr_unused),
-      .m_soft_rd_req_len   (soft_req_len),
-      .s_soft_valid        (soft_valid),
-      .s_soft_ready        (soft_ready),
-      .s_soft_data         (soft_data),
-      .s_soft_last         (soft_last),
-      .s_soft_resp         (2'b00),
-      .m_harq_rd_req_valid (rd_req_valid[RD_HARQ]),
-      .m_harq_rd_req_ready (rd_req_ready[RD_HARQ]),
-      .m_harq_rd_req_addr  (rd_req_addr[RD_HARQ*ADDR_W+:ADDR_W]),
-      .m_harq_rd_req_len   (rd_req_len[RD_HARQ*LEN_W+:LEN_W]),
-      .m_harq_rd_valid     (rd_valid[RD_HARQ]),
-      .m_harq_rd_ready     (rd_ready[RD_HARQ]),
-      .m_harq_rd_data      (rd_data[RD_HARQ*DATA_W+:DATA_W]),
-      .m_harq_rd_last      (rd_last[RD_HARQ]),
-      .m_harq_rd_resp      (rd_resp[RD_HARQ*2+:2]),
-      .m_harq_wr_req_valid (wr_req_valid[WR_HARQ]),
-      .m_harq_wr_req_ready (wr_req_ready[WR_HARQ]),
-      .m_harq_wr_req_addr  (wr_req_addr[WR_HARQ*ADDR_W+:ADDR_W]),
-      .m_harq_wr_req_len   (wr_req_len[WR_HARQ*LEN_W+:LEN_W]),
-      .m_harq_wr_valid     (wr_valid[WR_HARQ]),
-      .m_harq_wr_ready     (wr_ready[WR_HARQ]),
-      .m_harq_wr_data      (wr_data[WR_HARQ*DATA_W+:DATA_W]),
-      .m_harq_wr_last      (wr_last[WR_HARQ]),
-      .m_harq_wr_resp_valid(wr_resp_valid[WR_HARQ]),
-      .m_harq_wr_resp_ready(wr_resp_ready[WR_HARQ]),
-      .m_harq_wr_resp_code (wr_resp_code[WR_HARQ*2+:2]),
-      .m_out_wr_req_valid  (out_req_valid),
-      .m_out_wr_req_ready  (out_req_ready),
-      .m_out_wr_req_addr   (out_req_addr_unused),
-      .m_out_wr_req_len    (out_req_len),
-      .m_out_wr_valid      (out_valid),
-      .m_out_wr_ready      (out_ready),
-      .m_out_wr_data       (out_data),
-      .m_out_wr_last       (out_last_unused),
-      .m_out_wr_resp_valid (out_resp_valid),
-      .m_out_wr_resp_ready (out_resp_ready),
-      .m_out_wr_resp_code  (2'b00),
-      .m_cpl_valid         (dec_cpl_valid),
-      .m_cpl_ready         (dec_cpl_ready),
-      .m_cpl_record        (dec_cpl_record),
-      .stat_cb_valid       (stat_cb_valid),
-      .stat_cb_good        (stat_cb_good),
-      .stat_cb_iters       (stat_cb_iters)
-  );
 
 endmodule

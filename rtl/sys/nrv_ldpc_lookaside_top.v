@@ -64,24 +64,13 @@ module nrv_ldpc_lookaside_top #(
 
   localparam RD_DESC = 0;
   localparam RD_SOFT = 1;
-  localparam RD_HARQ = 2;
-  localparam RD_TB = 3;
-  localparam WR_HARQ = 0;
-  localparam WR_DEC = 1;
-  localparam WR_ENC = 2;
-  localparam WR_CPL = 3;
+  localparam RD_TB = 2;
+  localparam WR_DEC = 0;
+  localparam WR_ENC = 1;
+  localparam WR_CPL = 2;
   localparam ADDR_W = `NRV_AXI_ADDR_W;
   localparam LEN_W = `NRV_LEN_W;
   localparam DATA_W = `NRV_AXI_DATA_W;
-
-  // Port gating in and out of reset
-  reg  active_reg;
-  wire port_enable = active_reg && rst_n;
-
-  always @(posedge clk) begin
-    if (!rst_n) active_reg <= 1'b0;
-    else active_reg <= 1'b1;
-  end
 
   // Register file to job queue
   wire [       8*64-1:0] ring_desc_base;
@@ -107,32 +96,33 @@ module nrv_ldpc_lookaside_top #(
   wire [            7:0] irq_err_set;
   wire                   stat_job_valid;
   wire                   stat_job_err;
-  wire [          511:0] cmd_desc_unused;
+  wire [`NRV_DESC_W-1:0] cmd_desc_unused;
   wire                   cmd_push_unused;
   wire                   cmd_abort_unused;
   wire                   cmd_flush_unused;
+  wire                   port_enable_unused;
 
   // DMA client vectors
-  wire [            3:0] rd_req_valid;
-  wire [            3:0] rd_req_ready;
-  wire [   4*ADDR_W-1:0] rd_req_addr;
-  wire [    4*LEN_W-1:0] rd_req_len;
-  wire [            3:0] rd_valid;
-  wire [            3:0] rd_ready;
-  wire [   4*DATA_W-1:0] rd_data;
-  wire [            3:0] rd_last;
-  wire [        4*2-1:0] rd_resp;
-  wire [            3:0] wr_req_valid;
-  wire [            3:0] wr_req_ready;
-  wire [   4*ADDR_W-1:0] wr_req_addr;
-  wire [    4*LEN_W-1:0] wr_req_len;
-  wire [            3:0] wr_valid;
-  wire [            3:0] wr_ready;
-  wire [   4*DATA_W-1:0] wr_data;
-  wire [            3:0] wr_last;
-  wire [            3:0] wr_resp_valid;
-  wire [            3:0] wr_resp_ready;
-  wire [        4*2-1:0] wr_resp_code;
+  wire [            2:0] rd_req_valid;
+  wire [            2:0] rd_req_ready;
+  wire [   3*ADDR_W-1:0] rd_req_addr;
+  wire [    3*LEN_W-1:0] rd_req_len;
+  wire [            2:0] rd_valid;
+  wire [            2:0] rd_ready;
+  wire [   3*DATA_W-1:0] rd_data;
+  wire [            2:0] rd_last;
+  wire [        3*2-1:0] rd_resp;
+  wire [            2:0] wr_req_valid;
+  wire [            2:0] wr_req_ready;
+  wire [   3*ADDR_W-1:0] wr_req_addr;
+  wire [    3*LEN_W-1:0] wr_req_len;
+  wire [            2:0] wr_valid;
+  wire [            2:0] wr_ready;
+  wire [   3*DATA_W-1:0] wr_data;
+  wire [            2:0] wr_last;
+  wire [            2:0] wr_resp_valid;
+  wire [            2:0] wr_resp_ready;
+  wire [        3*2-1:0] wr_resp_code;
 
   // Jobs, records and abort
   wire                   dec_job_valid;
@@ -153,86 +143,151 @@ module nrv_ldpc_lookaside_top #(
   wire [ `NRV_CPL_W-1:0] enc_cpl_record;
   wire                   abort_valid;
   wire [            2:0] abort_ring;
-
-  // Decode statistics
-  wire                   stat_cb_valid;
-  wire                   stat_cb_good;
-  wire [`NRV_ITER_W-1:0] stat_cb_iters;
   wire                   soft_skip_unused;
 
-  // Register file
-  wire                   s_axil_awready_int;
-  wire                   s_axil_wready_int;
-  wire                   s_axil_bvalid_int;
-  wire                   s_axil_arready_int;
-  wire                   s_axil_rvalid_int;
-
-  nrv_regfile #(
+  // Register file, DMA engine and decode path
+  nrv_sys_shell #(
       .LANES  (LANES),
       .ENCODER(1),
       .INLINE (0)
-  ) u_regfile (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awvalid (s_axil_awvalid && port_enable),
-      .s_axil_awready (s_axil_awready_int),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_wvalid  (s_axil_wvalid && port_enable),
-      .s_axil_wready  (s_axil_wready_int),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_bvalid  (s_axil_bvalid_int),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_arvalid (s_axil_arvalid && port_enable),
-      .s_axil_arready (s_axil_arready_int),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_rvalid  (s_axil_rvalid_int),
-      .s_axil_rready  (s_axil_rready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .ring_desc_base (ring_desc_base),
-      .ring_size      (ring_size),
-      .ring_head      (ring_head),
-      .ring_cpl_base  (ring_cpl_base),
-      .ring_cpl_tail  (ring_cpl_tail),
-      .ring_enable    (ring_enable),
-      .ring_type      (ring_type),
-      .ring_prio      (ring_prio),
-      .ring_ctrl_write(ring_ctrl_write),
-      .ring_abort     (ring_abort),
-      .ring_flush     (ring_flush),
-      .ring_tail      (ring_tail),
-      .ring_cpl_head  (ring_cpl_head),
-      .ring_state     (ring_state),
-      .ring_busy      (ring_busy),
-      .ring_err_cause (ring_err_cause),
-      .ring_err_slot  (ring_err_slot),
-      .ring_err_info  (ring_err_info),
-      .irq_cpl_set    (irq_cpl_set),
-      .irq_cpl_ring   (irq_cpl_ring),
-      .irq_err_set    (irq_err_set),
-      .irq_cmd_drop   (1'b0),
-      .stat_job_valid (stat_job_valid),
-      .stat_job_err   (stat_job_err),
-      .stat_cb_valid  (stat_cb_valid),
-      .stat_cb_good   (stat_cb_good),
-      .stat_cb_iters  (stat_cb_iters),
-      .irq            (irq),
-      .cmd_desc       (cmd_desc_unused),
-      .cmd_push       (cmd_push_unused),
-      .cmd_abort      (cmd_abort_unused),
-      .cmd_flush      (cmd_flush_unused),
-      .cmd_status     (32'd0)
+  ) u_shell (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awprot      (s_axil_awprot),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arprot      (s_axil_arprot),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .irq                (irq),
+      .port_enable        (port_enable_unused),
+      .ring_desc_base     (ring_desc_base),
+      .ring_size          (ring_size),
+      .ring_head          (ring_head),
+      .ring_cpl_base      (ring_cpl_base),
+      .ring_cpl_tail      (ring_cpl_tail),
+      .ring_enable        (ring_enable),
+      .ring_type          (ring_type),
+      .ring_prio          (ring_prio),
+      .ring_ctrl_write    (ring_ctrl_write),
+      .ring_abort         (ring_abort),
+      .ring_flush         (ring_flush),
+      .ring_tail          (ring_tail),
+      .ring_cpl_head      (ring_cpl_head),
+      .ring_state         (ring_state),
+      .ring_busy          (ring_busy),
+      .ring_err_cause     (ring_err_cause),
+      .ring_err_slot      (ring_err_slot),
+      .ring_err_info      (ring_err_info),
+      .irq_cpl_set        (irq_cpl_set),
+      .irq_cpl_ring       (irq_cpl_ring),
+      .irq_err_set        (irq_err_set),
+      .irq_cmd_drop       (1'b0),
+      .stat_job_valid     (stat_job_valid),
+      .stat_job_err       (stat_job_err),
+      .cmd_desc           (cmd_desc_unused),
+      .cmd_push           (cmd_push_unused),
+      .cmd_abort          (cmd_abort_unused),
+      .cmd_flush          (cmd_flush_unused),
+      .cmd_status         (32'd0),
+      .s_rd_req_valid     (rd_req_valid),
+      .s_rd_req_ready     (rd_req_ready),
+      .s_rd_req_addr      (rd_req_addr),
+      .s_rd_req_len       (rd_req_len),
+      .m_rd_valid         (rd_valid),
+      .m_rd_ready         (rd_ready),
+      .m_rd_data          (rd_data),
+      .m_rd_last          (rd_last),
+      .m_rd_resp          (rd_resp),
+      .s_wr_req_valid     (wr_req_valid),
+      .s_wr_req_ready     (wr_req_ready),
+      .s_wr_req_addr      (wr_req_addr),
+      .s_wr_req_len       (wr_req_len),
+      .s_wr_valid         (wr_valid),
+      .s_wr_ready         (wr_ready),
+      .s_wr_data          (wr_data),
+      .s_wr_last          (wr_last),
+      .m_wr_resp_valid    (wr_resp_valid),
+      .m_wr_resp_ready    (wr_resp_ready),
+      .m_wr_resp_code     (wr_resp_code),
+      .s_job_valid        (dec_job_valid),
+      .s_job_ready        (dec_job_ready),
+      .s_job_desc         (dec_job_desc),
+      .s_job_ring         (dec_job_ring),
+      .s_job_index        (dec_job_index),
+      .abort_valid        (abort_valid),
+      .abort_ring         (abort_ring),
+      .m_cpl_valid        (dec_cpl_valid),
+      .m_cpl_ready        (dec_cpl_ready),
+      .m_cpl_record       (dec_cpl_record),
+      .soft_skip          (soft_skip_unused),
+      .m_soft_rd_req_valid(rd_req_valid[RD_SOFT]),
+      .m_soft_rd_req_ready(rd_req_ready[RD_SOFT]),
+      .m_soft_rd_req_addr (rd_req_addr[RD_SOFT*ADDR_W+:ADDR_W]),
+      .m_soft_rd_req_len  (rd_req_len[RD_SOFT*LEN_W+:LEN_W]),
+      .s_soft_valid       (rd_valid[RD_SOFT]),
+      .s_soft_ready       (rd_ready[RD_SOFT]),
+      .s_soft_data        (rd_data[RD_SOFT*DATA_W+:DATA_W]),
+      .s_soft_last        (rd_last[RD_SOFT]),
+      .s_soft_resp        (rd_resp[RD_SOFT*2+:2]),
+      .m_out_wr_req_valid (wr_req_valid[WR_DEC]),
+      .m_out_wr_req_ready (wr_req_ready[WR_DEC]),
+      .m_out_wr_req_addr  (wr_req_addr[WR_DEC*ADDR_W+:ADDR_W]),
+      .m_out_wr_req_len   (wr_req_len[WR_DEC*LEN_W+:LEN_W]),
+      .m_out_wr_valid     (wr_valid[WR_DEC]),
+      .m_out_wr_ready     (wr_ready[WR_DEC]),
+      .m_out_wr_data      (wr_data[WR_DEC*DATA_W+:DATA_W]),
+      .m_out_wr_last      (wr_last[WR_DEC]),
+      .m_out_wr_resp_valid(wr_resp_valid[WR_DEC]),
+      .m_out_wr_resp_ready(wr_resp_ready[WR_DEC]),
+      .m_out_wr_resp_code (wr_resp_code[WR_DEC*2+:2])
   );
-
-  assign s_axil_awready = s_axil_awready_int && port_enable;
-  assign s_axil_wready  = s_axil_wready_int && port_enable;
-  assign s_axil_bvalid  = s_axil_bvalid_int && port_enable;
-  assign s_axil_arready = s_axil_arready_int && port_enable;
-  assign s_axil_rvalid  = s_axil_rvalid_int && port_enable;
 
   // Descriptor rings
   nrv_job_queue u_job_queue (
@@ -301,77 +356,6 @@ module nrv_ldpc_lookaside_top #(
       .abort_ring      (abort_ring)
   );
 
-  // Memory traffic
-  wire m_axi_awvalid_int;
-  wire m_axi_wvalid_int;
-  wire m_axi_bready_int;
-  wire m_axi_arvalid_int;
-  wire m_axi_rready_int;
-
-  nrv_dma u_dma (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_req_valid (rd_req_valid),
-      .rd_req_ready (rd_req_ready),
-      .rd_req_addr  (rd_req_addr),
-      .rd_req_len   (rd_req_len),
-      .rd_valid     (rd_valid),
-      .rd_ready     (rd_ready),
-      .rd_data      (rd_data),
-      .rd_last      (rd_last),
-      .rd_resp      (rd_resp),
-      .wr_req_valid (wr_req_valid),
-      .wr_req_ready (wr_req_ready),
-      .wr_req_addr  (wr_req_addr),
-      .wr_req_len   (wr_req_len),
-      .wr_valid     (wr_valid),
-      .wr_ready     (wr_ready),
-      .wr_data      (wr_data),
-      .wr_last      (wr_last),
-      .wr_resp_valid(wr_resp_valid),
-      .wr_resp_ready(wr_resp_ready),
-      .wr_resp_code (wr_resp_code),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid_int),
-      .m_axi_awready(m_axi_awready && port_enable),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid_int),
-      .m_axi_wready (m_axi_wready && port_enable),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid && port_enable),
-      .m_axi_bready (m_axi_bready_int),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid_int),
-      .m_axi_arready(m_axi_arready && port_enable),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid && port_enable),
-      .m_axi_rready (m_axi_rready_int)
-  );
-
-  assign m_axi_awvalid = m_axi_awvalid_int && port_enable;
-  assign m_axi_wvalid  = m_axi_wvalid_int && port_enable;
-  assign m_axi_bready  = m_axi_bready_int && port_enable;
-  assign m_axi_arvalid = m_axi_arvalid_int && port_enable;
-  assign m_axi_rready  = m_axi_rready_int && port_enable;
-
   // Encode path
   nrv_enc_path #(
       .LANES(LANES)
@@ -408,68 +392,6 @@ module nrv_ldpc_lookaside_top #(
       .m_cpl_valid        (enc_cpl_valid),
       .m_cpl_ready        (enc_cpl_ready),
       .m_cpl_record       (enc_cpl_record)
-  );
-
-  // Decode path
-  nrv_dec_path #(
-      .LANES(LANES)
-  ) u_dec_path (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_job_valid         (dec_job_valid),
-      .s_job_ready         (dec_job_ready),
-      .s_job_desc          (dec_job_desc),
-      .s_job_ring          (dec_job_ring),
-      .s_job_index         (dec_job_index),
-      .abort_valid         (abort_valid),
-      .abort_ring          (abort_ring),
-      .soft_skip           (soft_skip_unused),
-      .m_soft_rd_req_valid (rd_req_valid[RD_SOFT]),
-      .m_soft_rd_req_ready (rd_req_ready[RD_SOFT]),
-      .m_soft_rd_req_addr  (rd_req_addr[RD_SOFT*ADDR_W+:ADDR_W]),
-      .m_soft_rd_req_len   (rd_req_len[RD_SOFT*LEN_W+:LEN_W]),
-      .s_soft_valid        (rd_valid[RD_SOFT]),
-      .s_soft_ready        (rd_ready[RD_SOFT]),
-      .s_soft_data         (rd_data[RD_SOFT*DATA_W+:DATA_W]),
-      .s_soft_last         (rd_last[RD_SOFT]),
-      .s_soft_resp         (rd_resp[RD_SOFT*2+:2]),
-      .m_harq_rd_req_valid (rd_req_valid[RD_HARQ]),
-      .m_harq_rd_req_ready (rd_req_ready[RD_HARQ]),
-      .m_harq_rd_req_addr  (rd_req_addr[RD_HARQ*ADDR_W+:ADDR_W]),
-      .m_harq_rd_req_len   (rd_req_len[RD_HARQ*LEN_W+:LEN_W]),
-      .m_harq_rd_valid     (rd_valid[RD_HARQ]),
-      .m_harq_rd_ready     (rd_ready[RD_HARQ]),
-      .m_harq_rd_data      (rd_data[RD_HARQ*DATA_W+:DATA_W]),
-      .m_harq_rd_last      (rd_last[RD_HARQ]),
-      .m_harq_rd_resp      (rd_resp[RD_HARQ*2+:2]),
-      .m_harq_wr_req_valid (wr_req_valid[WR_HARQ]),
-      .m_harq_wr_req_ready (wr_req_ready[WR_HARQ]),
-      .m_harq_wr_req_addr  (wr_req_addr[WR_HARQ*ADDR_W+:ADDR_W]),
-      .m_harq_wr_req_len   (wr_req_len[WR_HARQ*LEN_W+:LEN_W]),
-      .m_harq_wr_valid     (wr_valid[WR_HARQ]),
-      .m_harq_wr_ready     (wr_ready[WR_HARQ]),
-      .m_harq_wr_data      (wr_data[WR_HARQ*DATA_W+:DATA_W]),
-      .m_harq_wr_last      (wr_last[WR_HARQ]),
-      .m_harq_wr_resp_valid(wr_resp_valid[WR_HARQ]),
-      .m_harq_wr_resp_ready(wr_resp_ready[WR_HARQ]),
-      .m_harq_wr_resp_code (wr_resp_code[WR_HARQ*2+:2]),
-      .m_out_wr_req_valid  (wr_req_valid[WR_DEC]),
-      .m_out_wr_req_ready  (wr_req_ready[WR_DEC]),
-      .m_out_wr_req_addr   (wr_req_addr[WR_DEC*ADDR_W+:ADDR_W]),
-      .m_out_wr_req_len    (wr_req_len[WR_DEC*LEN_W+:LEN_W]),
-      .m_out_wr_valid      (wr_valid[WR_DEC]),
-      .m_out_wr_ready      (wr_ready[WR_DEC]),
-      .m_out_wr_data       (wr_data[WR_DEC*DATA_W+:DATA_W]),
-      .m_out_wr_last       (wr_last[WR_DEC]),
-      .m_out_wr_resp_valid (wr_resp_valid[WR_DEC]),
-      .m_out_wr_resp_ready (wr_resp_ready[WR_DEC]),
-      .m_out_wr_resp_code  (wr_resp_code[WR_DEC*2+:2]),
-      .m_cpl_valid         (dec_cpl_valid),
-      .m_cpl_ready         (dec_cpl_ready),
-      .m_cpl_record        (dec_cpl_record),
-      .stat_cb_valid       (stat_cb_valid),
-      .stat_cb_good        (stat_cb_good),
-      .stat_cb_iters       (stat_cb_iters)
   );
 
 endmodule
