@@ -637,13 +637,22 @@ when the last hard-decision beat of a code block leaves a core. Aborted code
 blocks are not counted, and a code block that did not converge counts as
 failed.
 
-The lookaside top connects the register file, the job queue, the DMA engine,
-``nrv_enc_path`` and the decode path, with the DMA clients numbered as in the
-interface section. The inline top has no job queue and no encoder. Its
-register file is built with the command words, and ``nrv_cmd_fifo``,
-``nrv_inline_in`` and ``nrv_inline_out`` take the place of the job port, the
-soft-bit read client and the decoded-TB write client of the decode path. Only
-the HARQ clients of its DMA engine are connected.
+Both tops are built around ``nrv_sys_shell``, which holds the register file,
+the DMA engine, the decode path and the register that keeps the external
+ports closed until the first clock edge after reset. The shell connects the
+HARQ clients of the decode path to DMA clients 2 (read) and 0 (write) and
+passes the other DMA clients, the ring and command registers and the decode
+path's job, soft-bit and decoded-TB ports to its top. Its parameters
+``ENCODER`` and ``INLINE`` go to the register file.
+
+The lookaside top adds the job queue and ``nrv_enc_path``, and connects the
+soft-bit and decoded-TB ports of the decode path to DMA clients 1 (read) and
+1 (write), so every client keeps the number given in the DMA client ports
+section. The inline top has no job queue and no encoder. Its register file is
+built with the command words, and ``nrv_cmd_fifo``, ``nrv_inline_in`` and
+``nrv_inline_out`` take the place of the job port, the soft-bit read client
+and the decoded-TB write client of the decode path. Only the HARQ clients of
+its DMA engine are used.
 
 ``nrv_cmd_fifo`` keeps up to 16 commands in a RAM FIFO of 16 x 512 and counts
 them itself, the output buffer included. A push on a full FIFO is dropped and
@@ -661,7 +670,9 @@ ends the jobs already taken as it does on a lookaside ring, to
 ``nrv_inline_in``, which completes the soft-bit read of the job in flight with
 zero LLRs and then drops the rest of its TB up to TLAST, and to
 ``nrv_inline_out``, which ends every command still in its sequence stream with
-status aborted.
+status aborted. A command whose TLAST beat is already on the output stream
+and stalled is left out of the abort and keeps its status, because a
+presented beat does not change.
 
 Inline stream adapters
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -115,19 +115,33 @@ module nrv_inline_out (
 
   // Commands that have not ended when CMD_CTRL aborts end as aborted, in order
   reg [4:0] abort_left_reg;
+  reg head_keep_reg;
   wire aborting = (abort_left_reg != 5'd0);
+  wire head_aborted = aborting && !head_keep_reg;
   wire [4:0] seq_held = seq_level + {4'd0, s_seq_valid && s_seq_ready} - {4'd0, seq_ready};
 
+  // Leave out a command whose TLAST beat is on the stream and stalled, because a presented beat must
+  // not change its sideband. The command keeps its own status and the abort starts behind it.
+  wire tlast_shown = m_axis_tvalid && m_axis_tlast;
+  wire head_keep_next = (head_keep_reg || tlast_shown) && !seq_ready;
+
   always @(posedge clk) begin
-    if (!rst_n) abort_left_reg <= 5'd0;
-    else if (ctrl_abort) abort_left_reg <= seq_held;
-    else if (aborting && seq_ready) abort_left_reg <= abort_left_reg - 5'd1;
+    if (!rst_n) begin
+      abort_left_reg <= 5'd0;
+      head_keep_reg  <= 1'b0;
+    end else if (ctrl_abort) begin
+      abort_left_reg <= seq_held - {4'd0, head_keep_next};
+      head_keep_reg  <= head_keep_next;
+    end else begin
+      if (head_aborted && seq_ready) abort_left_reg <= abort_left_reg - 5'd1;
+      if (seq_ready) head_keep_reg <= 1'b0;
+    end
   end
 
   // Status sideband from the record
   wire [7:0] record_status = s_cpl_record[`NRV_R_STATUS];
   wire len_hit = len_valid && (len_tag == s_cpl_record[`NRV_R_TAG]);
-  wire [7:0] status = aborting ? `NRV_ST_ABORTED :
+  wire [7:0] status = head_aborted ? `NRV_ST_ABORTED :
                        (len_hit && (record_status == `NRV_ST_OK)) ? `NRV_ST_LEN_ERR : record_status;
   wire [63:0] record_user = {
     s_cpl_record[`NRV_R_ITER_MAX],
@@ -139,11 +153,11 @@ module nrv_inline_out (
     s_cpl_record[`NRV_R_PHASE],
     s_cpl_record[`NRV_R_RESP],
     1'b0,
-    s_cpl_record[`NRV_R_TB_CRC_OK] && !aborting,
+    s_cpl_record[`NRV_R_TB_CRC_OK] && !head_aborted,
     status,
     s_cpl_record[`NRV_R_TAG]
   };
-  wire [7:0] seq_status = aborting ? `NRV_ST_ABORTED :
+  wire [7:0] seq_status = head_aborted ? `NRV_ST_ABORTED :
                            (seq_code == SEQ_SKIPPED) ? `NRV_ST_SEQ_ERR :
                            (seq_code == SEQ_FLUSHED) ? `NRV_ST_FLUSHED : `NRV_ST_ABORTED;
   wire [63:0] seq_user = {40'd0, seq_status, seq_tag};

@@ -224,7 +224,8 @@ module nrv_sys_shell #(
   wire                   stat_cb_good;
   wire [`NRV_ITER_W-1:0] stat_cb_iters;
 
-  // Place the top's read clients around the HARQ reader
+  // Place the top's read clients around the HARQ reader. The DMA client numbers are kept as they are,
+  // because a client's number is the AXI ID of its bursts.
   assign dma_rd_req_valid = {s_rd_req_valid[2], harq_rd_req_valid, s_rd_req_valid[1:0]};
   assign dma_rd_req_addr = {
     s_rd_req_addr[2*ADDR_W+:ADDR_W], harq_rd_req_addr, s_rd_req_addr[0+:2*ADDR_W]
