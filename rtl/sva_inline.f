@@ -19,3 +19,4 @@ rtl/sva/nrv_cover_dma.sv
 rtl/sva/nrv_cover_dma_burst.sv
 rtl/sva/nrv_cover_rate_recover.sv
 rtl/sva/nrv_inline_out_sva.sv
+rtl/sva/nrv_sys_shell_sva.sv
