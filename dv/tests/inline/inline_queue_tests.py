@@ -325,7 +325,7 @@ async def stalled_abort(env, watch, desc, soft, want_last):
     await env.cycles(20)
     env.sink.ready = 0.7
 
-# is expected to fail until the output stream is fixed.
+
 @cocotb.test()
 async def abort_with_tlast_stalled(dut):
     """An abort leaves the status of a command whose TLAST beat is presented and stalled, and aborts the commands
