@@ -64,16 +64,6 @@ data corruption or hang.
      - ``formal/reassembly.sby`` proves record order, marker count and
        progress bounded at depth 20, with the real receive segmentation.
        ``formal/reassembly_retire.sby`` proves the retire order unbounded.
-   * - Command FIFO checker
-     - ``nrv_cmd_fifo`` has no bound checker with assertions yet, and the
-       races of a CMD_CTRL write with a pop, and of an abort written after a
-       flush, are not tested.
-   * - Untested plan rules
-     - Four rules settled in the last review have no test yet: an enable or
-       abort that cancels a running flush, a flush of a ring in the error
-       state that holds eight records, a CMD_CTRL abort while a finished
-       command's TLAST beat is presented and stalled, and a HEAD write in the
-       two cycles before a pick.
    * - Ring index wrap run time
      - ``top_queue_wrap_tests.IndexWrap`` wraps HEAD, TAIL and CPL_HEAD
        through 0xFFFF with two flushes of 32,760 descriptors, about 0.9
@@ -119,12 +109,6 @@ data corruption or hang.
        assume, and the observation wrapper tried for M05 did not close by
        induction. M01 and M15 left the table because the core rework rewrote
        their lines, and M31 and M32 were drawn in their place.
-   * - Shared shell of the two tops
-     - The two tops repeat their register-file and DMA wiring. A shared shell
-       module would remove the repetition.
-   * - Module size
-     - ``nrv_job_queue.v`` holds about 650 lines of logic, above the 600-line
-       guide. Its record path could become a module of its own.
    * - Hard-decision output rate
      - For Zc below 64 the output stage of a core sends Zc bits a cycle, and
        it idles about nine cycles between code blocks. Neither limits the
