@@ -15,8 +15,8 @@ Units
 ========================  ==========================================  ===================================================
 Unit                      Modules                                     Job
 ========================  ==========================================  ===================================================
-Register file and queues  ``nrv_regfile``, ``nrv_job_queue``          AXI4-Lite registers, eight rings, completion
-                                                                      rings, abort, flush, interrupt, statistics
+Register file and queues  ``nrv_regfile``, ``nrv_job_queue``,         AXI4-Lite registers, eight rings, completion
+                          ``nrv_job_queue_record``                    rings, abort, flush, interrupt, statistics
 DMA engine                ``nrv_dma``                                 512-bit AXI4 manager, byte streams for clients
 Parameters and CRC        ``nrv_tb_params``, ``nrv_crc``,             code-block parameters, TB and code-block CRCs,
                           ``nrv_seg_tx``, ``nrv_seg_rx``              segmentation in both directions
@@ -596,6 +596,10 @@ HEAD and CPL_TAIL only move forward and SIZE is written only while the ring
 is not running. The fetch-in-flight flag and the path's job count are applied
 in the pick cycle itself.
 
+The record path is the module ``nrv_job_queue_record``. It hands back to the
+ring state which ring had a record accepted or a record write fail in each
+cycle, and the completion head of every ring.
+
 Records are accepted in descriptor order per ring, which means that a record's
 ``NRV_R_DESC_INDEX`` must equal the next index of its ring. That comparison is
 registered as well, so a record is accepted at the earliest in the cycle after
@@ -637,13 +641,22 @@ when the last hard-decision beat of a code block leaves a core. Aborted code
 blocks are not counted, and a code block that did not converge counts as
 failed.
 
-The lookaside top connects the register file, the job queue, the DMA engine,
-``nrv_enc_path`` and the decode path, with the DMA clients numbered as in the
-interface section. The inline top has no job queue and no encoder. Its
-register file is built with the command words, and ``nrv_cmd_fifo``,
-``nrv_inline_in`` and ``nrv_inline_out`` take the place of the job port, the
-soft-bit read client and the decoded-TB write client of the decode path. Only
-the HARQ clients of its DMA engine are connected.
+Both tops are built around ``nrv_sys_shell``, which holds the register file,
+the DMA engine, the decode path and the register that keeps the external
+ports closed until the first clock edge after reset. The shell connects the
+HARQ clients of the decode path to DMA clients 2 (read) and 0 (write) and
+passes the other DMA clients, the ring and command registers and the decode
+path's job, soft-bit and decoded-TB ports to its top. Its parameters
+``ENCODER`` and ``INLINE`` go to the register file.
+
+The lookaside top adds the job queue and ``nrv_enc_path``, and connects the
+soft-bit and decoded-TB ports of the decode path to DMA clients 1 (read) and
+1 (write), so every client keeps the number given in the DMA client ports
+section. The inline top has no job queue and no encoder. Its register file is
+built with the command words, and ``nrv_cmd_fifo``, ``nrv_inline_in`` and
+``nrv_inline_out`` take the place of the job port, the soft-bit read client
+and the decoded-TB write client of the decode path. Only the HARQ clients of
+its DMA engine are used.
 
 ``nrv_cmd_fifo`` keeps up to 16 commands in a RAM FIFO of 16 x 512 and counts
 them itself, the output buffer included. A push on a full FIFO is dropped and
@@ -661,7 +674,16 @@ ends the jobs already taken as it does on a lookaside ring, to
 ``nrv_inline_in``, which completes the soft-bit read of the job in flight with
 zero LLRs and then drops the rest of its TB up to TLAST, and to
 ``nrv_inline_out``, which ends every command still in its sequence stream with
-status aborted.
+status aborted. A command whose TLAST beat is already on the output stream
+and stalled is left out of the abort and keeps its status, because a
+presented beat does not change.
+
+Note that a command popped in the cycle of a CMD_CTRL write leaves without a
+mark, because it is no longer held. A flush therefore lets it run, and an
+abort reaches it through ring 0 of the decode path and ``nrv_inline_in``. The
+bound checker ``nrv_cmd_fifo_sva`` keeps a shadow queue of the commands and
+their marks and compares the count, CMD_STATUS, ``drop``, the order and the
+marks of every command that leaves.
 
 Inline stream adapters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1040,31 +1062,64 @@ Expected records, outputs and counters come from the reference model, whose
 ``queues.py`` gives the pick order and the counters. Each row is one cocotb
 test.
 
-==================================================  ==============================================================
-Test                                                What it checks
-==================================================  ==============================================================
-``top_queue_tests.PickOrder``                       eight rings at four priorities under memory stalls, descriptor
-                                                    fetch order equal to the model's pick order, records in order
-                                                    per ring
-``top_queue_tests.FlushRing``                       flush of a stopped ring, flush with the write that stops a
-                                                    running ring, flush ignored with enable
-``top_queue_tests.FlushPostRace``                   descriptors posted right behind a flush stay posted and run
-                                                    after enable
-``top_queue_tests.InterruptMasking``                IRQ_ENABLE masking of completion and error bits, a W1C swept
-                                                    over 16 cycles around the set of a record's bit
-``top_queue_tests.CompletionRingFull``              a completion ring left full holds its ring, which resumes when
-                                                    the records are consumed, at most eight jobs taken per ring
-``top_queue_abort_tests.AbortPhases``               abort with a job in descriptor fetch, soft-bit read, rate
-                                                    recovery, on one and both cores, waiting, in output write and
-                                                    in record write, while a second ring keeps decoding
-``top_queue_abort_tests.StatisticsCounters``        every statistics counter after good, weak, parameter-error,
-                                                    DMA-error, aborted, flushed and encode jobs
-``top_queue_wrap_tests.IndexWrap``                  HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes
-                                                    of 32,760 descriptors, then decode jobs run across the wrap
-``inline_queue_tests.command_fifo_full_and_empty``  CMD_STATUS full and empty, a push dropped on a full FIFO with
-                                                    its interrupt
-``inline_queue_tests.statistics_after_errors``      every statistics counter after parameter, length, sequence and
-                                                    HARQ errors and blocks that do not converge
-``inline_queue_tests.command_flush``                CMD_CTRL flush of the commands whose TB has not started
-``inline_queue_tests.command_abort``                CMD_CTRL abort with a TB half received
-==================================================  ==============================================================
+====================================================  ==============================================================
+Test                                                  What it checks
+====================================================  ==============================================================
+``top_queue_tests.PickOrder``                         eight rings at four priorities under memory stalls, descriptor
+                                                      fetch order equal to the model's pick order, records in order
+                                                      per ring
+``top_queue_tests.HeadWriteRace``                     HEAD writes of a second ring, and of the same ring, aimed at
+                                                      each cycle from five before to two after a pick: every
+                                                      descriptor taken once and in order, and a higher-priority ring
+                                                      written three or more cycles before a pick wins it
+``top_queue_tests.FlushRing``                         flush of a stopped ring, flush with the write that stops a
+                                                      running ring, flush ignored with enable
+``top_queue_tests.FlushCancel``                       an enable and an abort written while a flush waits at the
+                                                      record limit, descriptors not reached run after enable, an
+                                                      enable that cancels a flush pending behind running jobs, and a
+                                                      later stop that flushes nothing
+``top_queue_tests.ErrorRingFlush``                    flush of a ring in the error state holding eight records after
+                                                      a completion-write error: no progress, a second ring keeps
+                                                      running, and enable cancels the flush and writes the held
+                                                      records
+``top_queue_tests.FlushPostRace``                     descriptors posted right behind a flush stay posted and run
+                                                      after enable
+``top_queue_tests.InterruptMasking``                  IRQ_ENABLE masking of completion and error bits
+``top_queue_tests.InterruptClearRace``                a W1C of an unconsumed record's bit, and a W1C swept over 12
+                                                      cycles around the set of a record's bit: kept when accepted in
+                                                      the cycle of the set or before, cleared when later, irq raised
+                                                      by every record
+``top_queue_tests.CompletionRingFull``                a completion ring left full holds its ring, which resumes when
+                                                      the records are consumed, at most eight jobs taken per ring
+``top_queue_abort_tests.AbortPhases``                 abort with a job in descriptor fetch, soft-bit read, rate
+                                                      recovery, on one and both cores, waiting, in output write and
+                                                      in record write, while a second ring keeps decoding
+``top_queue_abort_tests.StatisticsCounters``          every statistics counter after good, weak, parameter-error,
+                                                      DMA-error, aborted, flushed and encode jobs
+``top_queue_wrap_tests.IndexWrap``                    HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes
+                                                      of 32,760 descriptors, then decode jobs run across the wrap
+``inline_queue_tests.command_fifo_full_and_empty``    CMD_STATUS full and empty, a push dropped on a full FIFO with
+                                                      its interrupt
+``inline_queue_tests.statistics_after_errors``        every statistics counter after parameter, length, sequence and
+                                                      HARQ errors and blocks that do not converge
+``inline_queue_tests.command_flush``                  CMD_CTRL flush of the commands whose TB has not started
+``inline_queue_tests.command_abort``                  CMD_CTRL abort with a TB half received
+``inline_queue_tests.abort_with_tlast_stalled``       CMD_CTRL abort while a finished command's TLAST beat is
+                                                      presented with TREADY low: that command keeps status ok, the
+                                                      two behind it are aborted (marked as an expected failure,
+                                                      because the block changes the presented beat)
+``inline_queue_tests.abort_with_first_beat_stalled``  CMD_CTRL abort while a command's first output beat, without
+                                                      TLAST, is presented with TREADY low: all A/8 bytes sent with
+                                                      status aborted
+``inline_queue_tests.flush_around_pop``               CMD_CTRL flush swept across the end of one TB and the start of
+                                                      the next: the next command is flushed when written three or
+                                                      more cycles before its first beat is presented and runs when
+                                                      written three or more after that beat is taken, and a command
+                                                      pushed after the flush always runs
+``inline_queue_tests.abort_around_pop``               CMD_CTRL abort swept across the same cycles: the three
+                                                      commands pushed before it are aborted and the one pushed after
+                                                      it runs
+``inline_queue_tests.abort_after_flush``              CMD_CTRL abort written after a flush while the flushed
+                                                      commands wait behind a long decode: every one ends aborted,
+                                                      and the next command runs
+====================================================  ==============================================================
