@@ -1067,4 +1067,16 @@ Test                                                What it checks
                                                     HARQ errors and blocks that do not converge
 ``inline_queue_tests.command_flush``                CMD_CTRL flush of the commands whose TB has not started
 ``inline_queue_tests.command_abort``                CMD_CTRL abort with a TB half received
+``top_cover_tests.CompletionSlotHeld``              a descriptor posted while both slots of a two-entry completion
+                                                    ring hold unread records is not fetched until CPL_TAIL moves,
+                                                    and the unread record stays intact
+``top_cover_tests.AbortTiming``                     abort at every cycle from the descriptor fetch to the soft-bit
+                                                    read, then every 16 cycles to the record, and every 20 cycles
+                                                    behind a long rate recovery with a HARQ fetch; each job
+                                                    completes aborted or equal to the model
+``top_cover_tests.ClientLatency``                   the responses of one DMA client at a time held for 2,500
+                                                    cycles (records of 24 flushed descriptors, HARQ write-backs,
+                                                    decoded TBs, coded bits, soft-bit reads, HARQ fetches, TB
+                                                    reads, fetches on all eight rings), CPL_HEAD held until the B
+                                                    response, at most 16 bursts in flight each way
 ==================================================  ==============================================================

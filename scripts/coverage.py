@@ -62,8 +62,9 @@ def parse_ranges(text):
 
 
 def read_exclusions():
-    """Return {file: set of lines}; every row needs a file, a line range and a reason."""
+    """Return {file: set of lines} and {(checker, cover point): reason}; every row needs a reason."""
     excluded = defaultdict(set)
+    waived = {}
     errors = []
     for number, row in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not row.strip() or row.startswith("#") or row.startswith("file\t"):
@@ -72,9 +73,17 @@ def read_exclusions():
         if len(fields) != 3 or not all(field.strip() for field in fields):
             errors.append(f"{EXCLUSIONS.name} line {number}: needs file, lines and reason")
             continue
-        name, lines, _ = (field.strip() for field in fields)
+        name, lines, reason = (field.strip() for field in fields)
         if not (ROOT / name).is_file():
             errors.append(f"{EXCLUSIONS.name} line {number}: no file {name}")
+            continue
+
+        # A checker row names a cover property instead of lines
+        if lines.startswith("cover_"):
+            if lines not in COVER_DECL.findall((ROOT / name).read_text()):
+                errors.append(f"{EXCLUSIONS.name} line {number}: {name} declares no {lines}")
+            else:
+                waived[(name, lines)] = reason
             continue
         try:
             if lines == "all":
@@ -83,7 +92,7 @@ def read_exclusions():
                 excluded[name] |= parse_ranges(lines)
         except ValueError:
             errors.append(f"{EXCLUSIONS.name} line {number}: bad line range {lines}")
-    return excluded, errors
+    return excluded, waived, errors
 
 
 def parse_point(row):
@@ -105,8 +114,12 @@ def parse_point(row):
 
 
 def read_data(data_files):
-    """Sum every point over instances and builds: {(type, file, line, column, name, lines): count}."""
+    """Sum every point over instances and builds: {(type, file, line, column, name, lines): count}.
+
+    Also return, for every cover property, the set of builds (data folders) in which it was hit.
+    """
     points = defaultdict(int)
+    hit_in = defaultdict(set)
     for data_file in data_files:
         for number, row in enumerate(data_file.read_text(errors="strict").splitlines(), 1):
             if number == 1 and row.startswith("# SystemC::Coverage"):
@@ -118,7 +131,9 @@ def read_data(data_files):
             key = (fields["t"], relative(fields["f"]), int(fields["l"]), fields.get("n", ""),
                    fields.get("o", ""), fields.get("S", fields["l"]))
             points[key] += count
-    return points
+            if count and fields["t"] == "user":
+                hit_in[(key[1], key[4])].add(data_file.parent.name)
+    return points, hit_in
 
 
 def percent(hit, total):
@@ -182,7 +197,7 @@ def main():
     parser.add_argument("--data", type=Path, default=SIM, help="folder of the test builds")
     args = parser.parse_args()
     failures = []
-    excluded, errors = read_exclusions()
+    excluded, waived, errors = read_exclusions()
     failures += errors
 
     # Read the data that make test left in every build
@@ -192,7 +207,7 @@ def main():
         return 1
     log(f"reading {len(data_files)} data files from {len(set(f.parent for f in data_files))} builds")
     try:
-        points = read_data(data_files)
+        points, hit_in = read_data(data_files)
     except (ParseError, UnicodeDecodeError, ValueError) as error:
         log(f"FAIL {error}")
         return 1
@@ -240,17 +255,34 @@ def main():
         if kind == "user" and label.startswith("cover_"):
             counts[(name, label)] += count
             seen.add((name, label))
-    print(f"\n{'cover point':72} {'count':>10}")
-    for checker, name in declared_covers():
+    declared = declared_covers()
+    print(f"\n{'cover point':72} {'count':>10}  builds")
+    wide_only = []
+    for checker, name in declared:
         key = (checker, name)
+        builds = sorted(hit_in.get(key, ()))
         if key not in seen:
-            failures.append(f"{checker} {name}: not compiled into any test build")
-            print(f"{checker + ' ' + name:72} {'not built':>10}")
+            if key in waived:
+                print(f"{checker + ' ' + name:72} {'waived':>10}  not built")
+            else:
+                failures.append(f"{checker} {name}: not compiled into any test build")
+                print(f"{checker + ' ' + name:72} {'not built':>10}")
             continue
-        print(f"{checker + ' ' + name:72} {counts[key]:10}")
-        if counts[key] == 0:
+        note = " (waived)" if key in waived else ""
+        print(f"{checker + ' ' + name:72} {counts[key]:10}  {', '.join(builds)}{note}")
+        if builds and all("384" in build for build in builds):
+            wide_only.append(name)
+        if counts[key] == 0 and key not in waived:
             failures.append(f"{checker} {name}: never hit")
-    log(f"{sum(1 for key in counts if counts[key])} of {len(declared_covers())} cover points hit")
+        elif counts[key] and key in waived:
+            log(f"{checker} {name} is waived but was hit; the waiver can go")
+    hit = sum(1 for key in declared if counts.get(key))
+    log(f"{hit} of {len(declared)} cover points hit, {sum(1 for key in declared if key in waived)} waived "
+        f"by {relative(EXCLUSIONS)}")
+    if wide_only:
+        log(f"hit only in 384-lane builds: {', '.join(wide_only)}")
+    for (checker, name), reason in sorted(waived.items()):
+        log(f"waived {name}: {reason}")
 
     # Compare with the target
     line_total, branch_total = percent(*total[:2]), percent(*total[2:])
