@@ -1071,9 +1071,9 @@ Test                                                What it checks
                                                     ring hold unread records is not fetched until CPL_TAIL moves,
                                                     and the unread record stays intact
 ``top_cover_tests.AbortTiming``                     abort at every cycle from the descriptor fetch to the soft-bit
-                                                    read, then every 16 cycles to the record, and every 20 cycles
-                                                    behind a long rate recovery with a HARQ fetch; each job
-                                                    completes aborted or equal to the model
+                                                    read, then every 32 cycles to the record, and every 28 or 40
+                                                    cycles behind one or three long rate recoveries on another
+                                                    ring, every job completing aborted or equal to the model
 ``top_cover_tests.ClientLatency``                   the responses of one DMA client at a time held for 2,500
                                                     cycles (records of 24 flushed descriptors, HARQ write-backs,
                                                     decoded TBs, coded bits, soft-bit reads, HARQ fetches, TB

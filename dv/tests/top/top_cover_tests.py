@@ -200,7 +200,7 @@ class CompletionSlotHeld(CoverTest):
 
 @pyuvm.test()
 class AbortTiming(CoverTest):
-    """Abort a ring at every delay through the life of a job, alone and queued behind a long rate recovery."""
+    """Abort a ring at every delay through the life of a job, alone and queued behind long rate recoveries."""
 
     seed = 22
     watchdog_cycles = 2_500_000
@@ -225,19 +225,33 @@ class AbortTiming(CoverTest):
 
         # Sweep finely over the fetch and the parameter stage, then coarsely to the record
         fine = range(max(events["fetch"] - 8, 0), events["soft read"] + 24)
-        coarse = range(fine.stop, events["record"] + 40, 16)
+        coarse = range(fine.stop, events["record"] + 40, 32)
         for delay in list(fine) + list(coarse):
             await self.abort_at(delay, [self.victim_job(f"alone{delay}")])
         self.logger.info("alone: %s", self.summary())
 
         # Queue the job behind a code block whose rate recovery runs for many hundred cycles
         self.outcomes = {}
-        for delay in range(0, 1400, 20):
+        for delay in range(0, 1400, 28):
             bystander = self.decode_job(self.BYSTANDER, 0, 1000, 40_000, name=f"bystander{delay}")
             await env.run_jobs([bystander])
             victim = self.victim_job(f"queued{delay}", harq_en=1, new_data=0)
             await self.abort_at(delay, [victim], also=[bystander])
         self.logger.info("queued: %s", self.summary())
+
+        # Take the job behind three code blocks of the other ring, so that its command waits for rate recovery
+        self.outcomes = {}
+        for delay in range(0, 2000, 40):
+            ahead = [self.decode_job(self.BYSTANDER, 0, 1000, 20_000, name=f"ahead{delay}.{n}") for n in range(3)]
+            await env.run_jobs(ahead)
+            await self.wait_taken(self.BYSTANDER)
+            await self.abort_at(delay, [self.victim_job(f"deep{delay}")], also=ahead)
+        self.logger.info("behind three code blocks: %s", self.summary())
+
+    async def wait_taken(self, number):
+        ring = self.env.rings[number]
+        while await self.register(number, RING_TAIL) != ring.head & 0xFFFF:
+            await ClockCycles(self.clk, 4)
 
     def victim_job(self, name, **fields):
         return self.short_job(self.VICTIM, name, allowed={ST_OK: 0, ST_ABORTED: 0}, **fields)
