@@ -1077,6 +1077,7 @@ Test                                                What it checks
 ``top_cover_tests.ClientLatency``                   the responses of one DMA client at a time held for 2,500
                                                     cycles (records of 24 flushed descriptors, HARQ write-backs,
                                                     decoded TBs, coded bits, soft-bit reads, HARQ fetches, TB
-                                                    reads, fetches on all eight rings), CPL_HEAD held until the B
-                                                    response, at most 16 bursts in flight each way
+                                                    reads, fetches on all eight rings), then those of all clients
+                                                    until 16 reads and 16 writes are in flight, with CPL_HEAD held
+                                                    until the B response and never more than 16 bursts each way
 ==================================================  ==============================================================

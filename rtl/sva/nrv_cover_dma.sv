@@ -42,6 +42,25 @@ module nrv_cover_dma (
     end
   end
 
+  // Sum the bursts in flight over the clients
+  logic [6:0] rd_total;
+  logic [6:0] wr_total;
+
+  always_comb begin
+    rd_total = 7'd0;
+    wr_total = 7'd0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      rd_total = rd_total + 7'(rd_count[c]);
+      wr_total = wr_total + 7'(wr_count[c]);
+    end
+  end
+
+  // Sixteen bursts in flight over all clients, the engine's limit
+  cover_rd_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_total == 7'd16);
+  cover_wr_16_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_total == 7'd16);
+
   // Sixteen bursts in flight for each client
   cover_rd0_16_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) rd_count[0] == 5'd16);

@@ -39,6 +39,9 @@ class ClientMemory(AxiMemoryAgent):
         self.writes_open = [0] * AXI_IDS
         self.most_reads = [0] * AXI_IDS
         self.most_writes = [0] * AXI_IDS
+        self.most_total_reads = 0
+        self.most_total_writes = 0
+        self.total_reads_split = self.total_writes_split = [0] * 4
         super().__init__(*args, **kwargs)
 
     def _clear(self):
@@ -49,6 +52,9 @@ class ClientMemory(AxiMemoryAgent):
     def reset_peaks(self):
         self.most_reads = [0] * AXI_IDS
         self.most_writes = [0] * AXI_IDS
+        self.most_total_reads = 0
+        self.most_total_writes = 0
+        self.total_reads_split = self.total_writes_split = [0] * 4
 
     def _drive(self):
         # Move the oldest due response of any ID to the front, keeping the order within each ID
@@ -95,6 +101,12 @@ class ClientMemory(AxiMemoryAgent):
             self.writes_open[int(signal("bid").value)] -= 1
         self.most_reads = [max(a, b) for a, b in zip(self.most_reads, self.reads_open)]
         self.most_writes = [max(a, b) for a, b in zip(self.most_writes, self.writes_open)]
+        if sum(self.reads_open) > self.most_total_reads:
+            self.most_total_reads = sum(self.reads_open)
+            self.total_reads_split = self.reads_open[:4]
+        if sum(self.writes_open) > self.most_total_writes:
+            self.most_total_writes = sum(self.writes_open)
+            self.total_writes_split = self.writes_open[:4]
         if sum(self.reads_open) > MAX_BURSTS or sum(self.writes_open) > MAX_BURSTS:
             self.violations.append(f"cycle {self.cycle}: {sum(self.reads_open)} reads and "
                                    f"{sum(self.writes_open)} writes in flight")
@@ -156,6 +168,9 @@ class CoverTest(QueueTest):
         writes = ", ".join(f"{name} {memory.most_writes[c]}" for c, name in enumerate(WRITE_CLIENTS))
         self.logger.info("%s: read bursts in flight: %s", when, reads)
         self.logger.info("%s: write bursts in flight: %s", when, writes)
+        self.logger.info("%s: at most %d reads %s and %d writes %s in flight over all clients, by client", when,
+                         memory.most_total_reads, memory.total_reads_split, memory.most_total_writes,
+                         memory.total_writes_split)
 
 
 @pyuvm.test()
@@ -303,6 +318,8 @@ class ClientLatency(CoverTest):
         await self.encode_traffic()
         await self.decode_reads()
         await self.descriptor_fetches_all_rings()
+        await self.engine_writes()
+        await self.engine_reads()
 
     async def completion_records(self):
         """Flush three stopped rings of eight descriptors while record writes wait for their responses."""
@@ -384,3 +401,65 @@ class ClientLatency(CoverTest):
         await self.run_and_wait(items)
         memory.read_latency_of.clear()
         self.log_peaks("one descriptor on each ring, fetches delayed")
+
+    async def engine_writes(self):
+        """Decode and encode jobs together with every write response held, so that the engine fills its 16 writes."""
+        env = self.env
+        memory = self.memory
+        memory.reset_peaks()
+        memory.config.write_latency = self.HOLD
+        items = [self.decode_job(0, 0, 1392, 4224, name=f"all-writes{n}", harq_en=1, new_data=1) for n in range(4)]
+        items[1:1] = [self.encode_job(4, 0, 1392, 67_584, name=f"all-writes-encode{n}") for n in range(2)]
+        await self.run_and_wait(items)
+        memory.config.write_latency = self.memory_latency[1]
+        self.log_peaks("decode and encode jobs, every write response held")
+        assert memory.most_total_writes == MAX_BURSTS, \
+            f"at most {memory.most_total_writes} write bursts in flight, the engine allows {MAX_BURSTS}"
+
+    def relocate(self, item, offset):
+        """Move the input of a job to the given offset in a 1 KB block, which sets how its read splits into bursts."""
+        memory = self.env.memory
+        item.desc["in_addr"] = memory.allocate(len(item.data) + 2048, align=1024) + offset
+        memory.memory.write(item.desc["in_addr"], item.data)
+        return item
+
+    async def engine_reads(self):
+        """A HARQ fetch, the next job's soft bits, a TB read, job fetches and flush fetches in flight together."""
+        env = self.env
+        memory = self.memory
+        flushed = (3, 5, 6, 7)
+        for number in flushed + (1,):
+            await self.ctrl(number, 0)
+        env.rings[1].encode = True
+        await env.enable_ring(1)
+        targets = [self.short_job(number, f"flush-read{number}.{n}", allowed={ST_FLUSHED: 0})
+                   for number in flushed for n in range(2)]
+        await env.run_jobs(targets)
+        memory.reset_peaks()
+        memory.read_latency_of.update({1: (1500, 1500), 2: (2500, 2500), 3: (3000, 3000)})
+
+        # Start the next soft-bit read and a TB read while the first job waits for its HARQ fetch. A read of
+        # at most 64 beats that starts in the last beat of a 1 KB block takes five bursts of the landing space.
+        harq = env.memory.allocate(4096 + 2048, align=1024) + 960
+        first = self.decode_job(0, 0, 1280, 3960, name="all-reads0", harq_en=1, new_data=0, harq_addr=harq)
+        await env.run_jobs([first])
+        await self.wait_read(harq, harq + 64)
+        encode = self.relocate(self.encode_job(4, 0, 1392, 4224, name="all-reads-encode"), 1024 - 54)
+        second = self.relocate(self.decode_job(0, 0, 1280, 3960, name="all-reads1"), 960 + 5)
+        await env.run_jobs([encode, second])
+        await self.wait_read(second.desc["in_addr"], second.desc["in_addr"] + 1)
+
+        # Add slow descriptor fetches of both paths and of four flushes
+        memory.read_latency_of[0] = (1500, 1500)
+        fetched = [self.encode_job(number, 1, 256, 600, name=f"all-reads-fetch{number}") for number in (1, 4)]
+        fetched.append(self.short_job(2, "all-reads-fetch2"))
+        await env.run_jobs(fetched)
+        for number in flushed:
+            await self.ctrl(number, CTRL_FLUSH)
+        await env.settle([first, encode, second] + fetched + targets)
+        memory.read_latency_of.clear()
+        for item in targets:
+            self.check_empty_record(item)
+        self.log_peaks("reads of every client delayed together")
+        assert memory.most_total_reads == MAX_BURSTS, \
+            f"at most {memory.most_total_reads} read bursts in flight, the engine allows {MAX_BURSTS}"
