@@ -150,7 +150,7 @@ class CoverTest(QueueTest):
         return self.env.memory.model
 
     async def post_unchecked(self, item):
-        """Post a descriptor without waiting for a free completion slot, as the ring driver would."""
+        """Post a descriptor as the ring driver does, but without waiting for a free completion slot."""
         env = self.env
         ring = env.rings[item.ring]
         item.index = ring.head & 0xFFFF
@@ -192,7 +192,8 @@ class CompletionSlotHeld(CoverTest):
         await ClockCycles(self.clk, 200)
         assert await self.register(self.RING, RING_CPL_HEAD) == 2, "CPL_HEAD after two records"
 
-        # Post into the descriptor slot of the first job, whose descriptor was fetched long ago
+        # Post into the descriptor slot of the first job. Software must not post past CPL_TAIL plus the ring
+        # size, but that descriptor was fetched long ago, so only the held completion slot is at stake here.
         extra = self.short_job(self.RING, "behind-full-ring")
         mark = self.memory.cycle
         await self.post_unchecked(extra)
