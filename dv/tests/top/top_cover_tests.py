@@ -144,6 +144,8 @@ class CoverTest(QueueTest):
         self.tag = 0
         self.write_addresses = []
         self.irq_rises = []
+        self.irq_falls = []
+        self.register_writes = []
 
     @property
     def memory(self):
