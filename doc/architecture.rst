@@ -1122,4 +1122,17 @@ Test                                                  What it checks
 ``inline_queue_tests.abort_after_flush``              CMD_CTRL abort written after a flush while the flushed
                                                       commands wait behind a long decode: every one ends aborted,
                                                       and the next command runs
+``top_cover_tests.CompletionSlotHeld``                a descriptor posted while both slots of a two-entry completion
+                                                      ring hold unread records is not fetched until CPL_TAIL moves,
+                                                      and the unread record stays intact
+``top_cover_tests.AbortTiming``                       abort at every cycle from the descriptor fetch to the soft-bit
+                                                      read, then every 32 cycles to the record, and every 28 or 40
+                                                      cycles behind one or three long rate recoveries on another
+                                                      ring, every job completing aborted or equal to the model
+``top_cover_tests.ClientLatency``                     the responses of one DMA client at a time held for 2,500
+                                                      cycles (records of 24 flushed descriptors, HARQ write-backs,
+                                                      decoded TBs, coded bits, soft-bit reads, HARQ fetches, TB
+                                                      reads, fetches on all eight rings), then those of all clients
+                                                      until 16 reads and 16 writes are in flight, with CPL_HEAD held
+                                                      until the B response and never more than 16 bursts each way
 ====================================================  ==============================================================
