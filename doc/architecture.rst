@@ -1031,6 +1031,56 @@ the overlapped pipeline equal to processing the layers one after the other.
 Ties between equal magnitudes need no rule, because equal min1 and min2 give
 every edge the same magnitude.
 
+Formal proofs
+-------------
+
+SymbiYosys proves the column scoreboard and the reassembly order at small
+sizes. ``make formal`` runs every proof in ``formal/`` side by side, one core
+each, and fails unless every one passes. Each proof reads the RTL unchanged
+into a harness module that drives the free inputs, watches one slot and column
+(or one order entry) chosen freely after reset, and keeps its own count of the
+reads still waiting for their write. The scoreboard properties also run as
+SVA in simulation, in the bound checker ``nrv_dec_scoreboard_sva``.
+
+The scoreboard proofs replace the generated schedule with the two-layer tables
+of ``formal/nrv_sched_rom_small.v``: 13 edges per iteration for BG1 (layers of
+3 and 10 edges) and 5 for BG2 (2 and 3 edges). The datapath is cut away, and
+its parity and sign-change results, the block parameters, the load, abort and
+slot-free inputs and the pool answers are free inputs. A pool grant only
+follows a request.
+
+======================  ==================  ==============================================  ===========
+Proof                   Method              Properties                                      Time
+======================  ==================  ==============================================  ===========
+``scoreboard_issue``    k-induction, depth  a mark is set exactly while a read waits for    2 min
+                        20                  its write, no column is read twice before its
+                                            write, an input-buffer read finds no mark, and
+                                            the forwarding selects pick the write of the
+                                            read's own slot and column
+``scoreboard``          bounded, 46 cycles  every write answers a read, a mark is cleared   9 min
+                                            by its own write within 32 cycles, a new block
+                                            finds its slot clean, the other slot is idle
+                                            at a finish, and the properties above
+``scoreboard_cover``    cover, 46 cycles    reachability of a stalled read, both            6 min
+                                            forwarding paths, a block start and a read
+                                            while the other slot holds marks, and a stall
+                                            on the old block's write
+``reassembly``          bounded, 20 cycles  record order, marker count and progress         1 min
+``reassembly_retire``   PDR, unbounded      every order entry retires exactly one code      under 1 min
+                                            block from the core it names, and no record
+                                            overtakes its job's marker
+======================  ==================  ==============================================  ===========
+
+Times are processor time on one core. The read-issue proof cuts the write
+pipeline away and assumes that a write is formed only for a read that still
+waits for it. The bounded ``scoreboard`` proof checks that assumption on the
+real write pipeline. Its 46 cycles hold a BG1 block of one iteration and the
+first layers of a BG2 block that starts while the last BG1 layer still writes,
+which is where the slot tags matter. The write side is therefore proved only
+to that depth. A k-induction run of the whole scheduler, with invariants over
+the layer records, the Q-buffer slots and the write pipeline, was tried and
+did not finish within the time that CI allows.
+
 Test plan
 ---------
 

@@ -214,7 +214,8 @@ module nrv_scoreboard_props (
     wb_past_col_reg  <= wb_col;
   end
 
-  // Read one cycle after issue, when it picks its shifter input
+  // Read one cycle after issue, when it picks its shifter input. A block finish empties the read
+  // pipeline, so a read issued in that cycle goes no further.
   reg read1_valid_reg;
   reg read1_from_ib_reg;
   reg read1_slot_reg;
@@ -222,7 +223,7 @@ module nrv_scoreboard_props (
 
   always @(posedge clk) begin
     if (!rst_n) read1_valid_reg <= 1'b0;
-    else read1_valid_reg <= read_fire;
+    else read1_valid_reg <= read_fire && !block_finish;
     read1_from_ib_reg <= read_from_ib;
     read1_slot_reg    <= read_slot;
     read1_col_reg     <= read_col;

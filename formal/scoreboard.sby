@@ -11,12 +11,15 @@
 # also proved unbounded by scoreboard_issue.sby. The properties that need the real write pipeline
 # (every write answers a read, a mark is cleared by its own write within a bound, a new block finds
 # its slot clean, the other slot is idle at a finish) are proved here to this depth only.
+#
+# The AIG engine reaches depth 46 in about 9 processor minutes, against about 25 for smtbmc with
+# yices on the same model.
 [options]
 mode bmc
 depth 46
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D FORMAL -I. nrv_sched_rom_small.v nrv_bg_rom.v nrv_dec_shift_calc.v nrv_sched_block.v nrv_sched_issue.v nrv_sched_write.v nrv_layer_sched.v nrv_scoreboard_props.sv --top nrv_scoreboard_props

@@ -1,7 +1,8 @@
 # Reachability of the scoreboard cases within the depth of scoreboard.sby: a stalled read, both
 # forwarding paths, a block start and a read of the new block while the other slot still holds
 # marks, and a stalled read of the new block while the old block writes the same column. Same
-# model and abstraction.
+# model and abstraction. The run stops once every point is reached. The last one, the stall on
+# the old block's write, is reached at step 43, so the depth leaves three cycles of margin.
 [options]
 mode cover
 depth 46
