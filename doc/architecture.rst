@@ -15,8 +15,8 @@ Units
 ========================  ==========================================  ===================================================
 Unit                      Modules                                     Job
 ========================  ==========================================  ===================================================
-Register file and queues  ``nrv_regfile``, ``nrv_job_queue``          AXI4-Lite registers, eight rings, completion
-                                                                      rings, abort, flush, interrupt, statistics
+Register file and queues  ``nrv_regfile``, ``nrv_job_queue``,         AXI4-Lite registers, eight rings, completion
+                          ``nrv_job_queue_record``                    rings, abort, flush, interrupt, statistics
 DMA engine                ``nrv_dma``                                 512-bit AXI4 manager, byte streams for clients
 Parameters and CRC        ``nrv_tb_params``, ``nrv_crc``,             code-block parameters, TB and code-block CRCs,
                           ``nrv_seg_tx``, ``nrv_seg_rx``              segmentation in both directions
@@ -596,6 +596,10 @@ HEAD and CPL_TAIL only move forward and SIZE is written only while the ring
 is not running. The fetch-in-flight flag and the path's job count are applied
 in the pick cycle itself.
 
+The record path is the module ``nrv_job_queue_record``. It hands back to the
+ring state which ring had a record accepted or a record write fail in each
+cycle, and the completion head of every ring.
+
 Records are accepted in descriptor order per ring, which means that a record's
 ``NRV_R_DESC_INDEX`` must equal the next index of its ring. That comparison is
 registered as well, so a record is accepted at the earliest in the cycle after
@@ -637,13 +641,22 @@ when the last hard-decision beat of a code block leaves a core. Aborted code
 blocks are not counted, and a code block that did not converge counts as
 failed.
 
-The lookaside top connects the register file, the job queue, the DMA engine,
-``nrv_enc_path`` and the decode path, with the DMA clients numbered as in the
-interface section. The inline top has no job queue and no encoder. Its
-register file is built with the command words, and ``nrv_cmd_fifo``,
-``nrv_inline_in`` and ``nrv_inline_out`` take the place of the job port, the
-soft-bit read client and the decoded-TB write client of the decode path. Only
-the HARQ clients of its DMA engine are connected.
+Both tops are built around ``nrv_sys_shell``, which holds the register file,
+the DMA engine, the decode path and the register that keeps the external
+ports closed until the first clock edge after reset. The shell connects the
+HARQ clients of the decode path to DMA clients 2 (read) and 0 (write) and
+passes the other DMA clients, the ring and command registers and the decode
+path's job, soft-bit and decoded-TB ports to its top. Its parameters
+``ENCODER`` and ``INLINE`` go to the register file.
+
+The lookaside top adds the job queue and ``nrv_enc_path``, and connects the
+soft-bit and decoded-TB ports of the decode path to DMA clients 1 (read) and
+1 (write), so every client keeps the number given in the DMA client ports
+section. The inline top has no job queue and no encoder. Its register file is
+built with the command words, and ``nrv_cmd_fifo``, ``nrv_inline_in`` and
+``nrv_inline_out`` take the place of the job port, the soft-bit read client
+and the decoded-TB write client of the decode path. Only the HARQ clients of
+its DMA engine are used.
 
 ``nrv_cmd_fifo`` keeps up to 16 commands in a RAM FIFO of 16 x 512 and counts
 them itself, the output buffer included. A push on a full FIFO is dropped and
@@ -661,7 +674,16 @@ ends the jobs already taken as it does on a lookaside ring, to
 ``nrv_inline_in``, which completes the soft-bit read of the job in flight with
 zero LLRs and then drops the rest of its TB up to TLAST, and to
 ``nrv_inline_out``, which ends every command still in its sequence stream with
-status aborted.
+status aborted. A command whose TLAST beat is already on the output stream
+and stalled is left out of the abort and keeps its status, because a
+presented beat does not change.
+
+Note that a command popped in the cycle of a CMD_CTRL write leaves without a
+mark, because it is no longer held. A flush therefore lets it run, and an
+abort reaches it through ring 0 of the decode path and ``nrv_inline_in``. The
+bound checker ``nrv_cmd_fifo_sva`` keeps a shadow queue of the commands and
+their marks and compares the count, CMD_STATUS, ``drop``, the order and the
+marks of every command that leaves.
 
 Inline stream adapters
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -326,9 +326,7 @@ async def stalled_abort(env, watch, desc, soft, want_last):
     env.sink.ready = 0.7
 
 
-# Known issue: the abort changes the status of the presented TLAST beat from ok to aborted. The test stays in and
-# is expected to fail until the output stream is fixed.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def abort_with_tlast_stalled(dut):
     """An abort leaves the status of a command whose TLAST beat is presented and stalled, and aborts the commands
     behind it."""
