@@ -1079,7 +1079,7 @@ Proof                   Method              Properties                          
                                             write, an input-buffer read finds no mark, and
                                             the forwarding selects pick the write of the
                                             read's own slot and column
-``scoreboard``          bounded, 46 cycles  every write answers a read, a mark is cleared   9 min
+``scoreboard``          bounded, 46 cycles  every write answers a read, a mark is cleared   10 min
                                             by its own write within 32 cycles, a new block
                                             finds its slot clean, the other slot is idle
                                             at a finish, and the properties above

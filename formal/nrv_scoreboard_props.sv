@@ -29,41 +29,14 @@ module nrv_scoreboard_props (
   // the finalize stages and ten writes
   localparam [5:0] PROGRESS_BOUND = 6'd32;
 
-  // Hold the watched slot and column after the first cycle. Free inputs stand in for anyconst,
-  // which the slang frontend does not keep.
-  reg watch_slot_reg;
-  reg [6:0] watch_col_reg;
+  `include "nrv_props_env.vh"
 
-  always @(posedge clk) begin
-    watch_slot_reg <= watch_slot;
-    watch_col_reg  <= watch_col;
-  end
-
-  // Reset in the first cycle only
-  reg init_reg = 1'b1;
-  always @(posedge clk) init_reg <= 1'b0;
-  always @* assume (rst_n == !init_reg);
-  always @* assume (watch_col < COLS);
-  always @* if (!init_reg) assume ((watch_slot == watch_slot_reg) && (watch_col == watch_col_reg));
-
-  // Pool grants only answer a request, as the iteration pool does
-  wire pool_req_valid;
+  // Datapath controls of the scheduler
   wire r0_from_ib;
   wire r0_fwd_new;
   wire r0_fwd_old;
   wire wb_valid;
   wire [6:0] wb_col;
-  reg pool_open_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) pool_open_reg <= 1'b0;
-    else if (pool_grant_valid) pool_open_reg <= 1'b0;
-    else if (pool_req_valid && pool_req_ready) pool_open_reg <= 1'b1;
-  end
-
-  always @* begin
-    if (pool_grant_valid) assume (pool_open_reg || (pool_req_valid && pool_req_ready));
-  end
 
   // Scheduler with the reduced schedule, datapath outputs left open
   /* verilator lint_off PINCONNECTEMPTY */

@@ -12,7 +12,7 @@
 # (every write answers a read, a mark is cleared by its own write within a bound, a new block finds
 # its slot clean, the other slot is idle at a finish) are proved here to this depth only.
 #
-# The AIG engine reaches depth 46 in about 9 processor minutes, against about 25 for smtbmc with
+# The AIG engine reaches depth 46 in 8 to 11 processor minutes, against about 25 for smtbmc with
 # yices on the same model.
 [options]
 mode bmc
@@ -29,6 +29,7 @@ opt -fast
 
 [files]
 rtl/common/nrv_defs.vh
+formal/nrv_props_env.vh
 formal/nrv_sched_rom_small.v
 rtl/core/nrv_bg_rom.v
 rtl/core/nrv_dec_shift_calc.v

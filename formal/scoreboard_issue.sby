@@ -28,6 +28,7 @@ opt -fast
 
 [files]
 rtl/common/nrv_defs.vh
+formal/nrv_props_env.vh
 formal/nrv_sched_rom_small.v
 rtl/core/nrv_bg_rom.v
 rtl/core/nrv_dec_shift_calc.v
