@@ -1083,7 +1083,7 @@ Proof                   Method              Properties                          
                                             by its own write within 32 cycles, a new block
                                             finds its slot clean, the other slot is idle
                                             at a finish, and the properties above
-``scoreboard_cover``    cover, 46 cycles    reachability of a stalled read, both            6 min
+``scoreboard_cover``    cover, 46 cycles    reachability of a stalled read, both            7 min
                                             forwarding paths, a block start and a read
                                             while the other slot holds marks, and a stall
                                             on the old block's write
