@@ -19,13 +19,13 @@ BUILDS = {
     "inline/test_inline.py": "inline",
 }
 
-# Processor minutes of build and run of each build, measured with make test, so that the longest start first
+# Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first
 MINUTES = {
-    "top384": 17,
-    "inline_lanes384": 17,  # not measured yet, taken as the lookaside figure
-    "top64": 9,
-    "dec_core_384": 7,
-    "inline": 6,
+    "top64": 11,
+    "inline": 9,
+    "top384": 7,
+    "inline_lanes384": 7,
+    "dec_core_384": 5,
     "dec_core_64": 2,
 }
 DEFAULT_MINUTES = 2
@@ -38,7 +38,7 @@ def build_of(item):
 
 
 def pytest_configure(config):
-    config.addinivalue_line("markers", "long: runs for close to an hour, so only make test-long runs it")
+    config.addinivalue_line("markers", "long: too long to build or run for every landing, so only make test-long runs it")
 
 
 @pytest.hookimpl(tryfirst=True)

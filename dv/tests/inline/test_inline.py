@@ -2,6 +2,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 # Put the testbench and the model on sys.path, which the runner hands to the simulator
 DV = Path(__file__).resolve().parents[2]
 sys.path[:0] = [str(DV), str(DV / "model")]
@@ -10,11 +12,13 @@ from nrv_sim import run  # noqa: E402
 HERE = Path(__file__).parent
 
 
+# The 384-lane build counts no coverage and compiles at -O0, as for the lookaside top
 def run_inline(module, lanes=64):
-    name = "inline" if lanes == 64 else f"inline_lanes{lanes}"
+    wide = lanes > 64
+    name = f"inline_lanes{lanes}" if wide else "inline"
     run(name, "nrv_ldpc_inline_top", module, filelists=["rtl/inline.f", "rtl/sva_inline.f"],
         parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE,
-        public_depth=1)
+        public_depth=1, coverage=not wide, cxx_opt="-O0" if wide else None)
 
 
 def test_inline_decode():
@@ -41,7 +45,9 @@ def test_inline_order():
     run_inline("inline_order")
 
 
-# Several code blocks need Zc of 208 or more, which only a full-width build decodes
+# Several code blocks need Zc of 208 or more, which only a full-width build decodes. That build costs
+# about 7 processor minutes for a run of seconds, so the test runs in make test-long.
+@pytest.mark.long
 def test_inline_multi_block():
     run_inline("inline_multi", lanes=384)
 

@@ -65,18 +65,39 @@ The test command is:
 make ci
 ```
 
-It runs lint, test, elab, formal and mutants. It needs Verilator, slang,
-Yosys, SymbiYosys and eqy on the path and the Python packages of
-`dv/requirements.txt`, which `.ci/run` installs (with make and ccache) before
-it runs the command. Test builds that share a top and a lane count are built
-once, and their C++ is compiled at `-O1` through ccache.
+It runs lint, test, elab, formal and mutants. The proofs start first and run
+beside the other steps, because the bounded scoreboard proof alone keeps one
+core busy for about 20 minutes. Each step reports its wall and processor time.
+It needs Verilator, slang, Yosys, SymbiYosys and eqy on the path and the Python
+packages of `dv/requirements.txt`, which `.ci/run` installs (with make and
+ccache) before it runs the command. Test builds that share a top and a lane
+count are built once, and their C++ is compiled at `-O1` through ccache.
+
+The 384-lane builds of the two tops count no coverage and are compiled at
+`-O0`, which brings each from about 17 to about 7 processor minutes. Their RTL
+is counted by the 64-lane top builds and by the 384-lane core build. The core
+build keeps its coverage because the decoder input takes a column wider than
+one 64-LLR beat only above 64 lanes. On the data of a full `make test`, the
+line and branch figures without the two top builds equal those with them
+(1,364 of 1,368 lines and 1,631 of 1,646 branches). Mutants are built without
+coverage at `-O0`, one make job each, and run side by side, each against the
+test named in its row of `dv/mutants/mutants.tsv`.
+
+The two-core figure under Results is the sum of the processor time of the steps
+divided by two, because the machine it was measured on was shared and fully
+loaded, so wall time meant little. Lint, elab and mutants were timed in a clean
+clone with an empty `HOME` and compiler cache. The test figure adds the build
+and run times that the test builds record in `build/sim/timing.tsv` to the time
+of the Python model tests, and the formal figure adds the process times that
+SymbiYosys reports per proof. Processor time on a loaded machine runs higher
+than on an idle one.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make ci` | lint, test, elab, formal and mutants |
 | `make test` | every unit and top-level cocotb test and the model checks, on fixed seeds, writing coverage data |
-| `make test-long` | the 16-bit ring index wrap (about a million cycles), left out of `make test` |
+| `make test-long` | the 16-bit ring index wrap (about a million cycles) and the inline top's multi-block case, which needs its own 384-lane build, left out of `make test` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs, side by side |
 | `make mutants` | one-line RTL mutants (deliberate test bugs on copies) against the tests that should catch them |
@@ -107,8 +128,7 @@ those of the requirements.
 | Job queue before placement, slow corner | +199 ps slack (18 levels) | 2,222 ps | `make synth` |
 | Decoder core at 384 lanes before placement, slow corner | -401 ps slack (was -9,830 ps), on the address of the minimum-memory macros | 2,222 ps | `make synth` |
 | Decoder core at 64 lanes before placement, slow corner | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
-| CI on two cores | install and lint 3 min, test 39 min, elab 6 min, formal 23 min, mutants not finished when this was written (11 min on six cores), so over an hour | 60 minutes | `taskset -c 0,1 bash .ci/run` (elab, formal and mutants with `taskset -c 0,1 make elab formal mutants`) |
-| CI on six cores | install, lint and test 31 min, elab, formal and mutants 38 min, beside other jobs | | `taskset -c 2-7 bash .ci/run` |
+| CI on two cores | about 61 minutes: 7,306 processor seconds over two cores (lint 208, test about 3,030, elab 527, formal 1,892, mutants 1,649), on a shared machine under full load | half an hour | processor time of each `make ci` step, see Running |
 
 `make pnr` runs the decoder core at a reduced lane count (16 lanes by
 default) from the same configuration and constraints as the full design,
