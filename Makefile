@@ -22,9 +22,9 @@ export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 all: lint test elab
 
 # Everything the per-landing CI runs. The proofs start first and run beside the other targets,
-# because the scoreboard proof alone keeps one core busy for about 20 minutes. Each step reports its
+# because the scoreboard proof alone keeps one core busy for about ten minutes. Each step reports its
 # processor time, which stays meaningful on a shared machine.
-CI_STEPS := lint test elab mutants
+CI_STEPS := lint test coverage elab mutants
 CI_TIME = TIMEFORMAT="ci: $(1) took %0R s of wall time, %0U s user and %0S s system processor time"
 
 ci:

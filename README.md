@@ -65,9 +65,9 @@ The test command is:
 make ci
 ```
 
-It runs lint, test, elab, formal and mutants. The proofs start first and run
+It runs lint, test, coverage, elab, formal and mutants. The proofs start first and run
 beside the other steps, because the bounded scoreboard proof alone keeps one
-core busy for about 20 minutes. Each step reports its wall and processor time.
+core busy for about ten minutes. Each step reports its wall and processor time.
 It needs Verilator, slang, Yosys, SymbiYosys and eqy on the path and the Python
 packages of `dv/requirements.txt`, which `.ci/run` installs (with make and
 ccache) before it runs the command. Test builds that share a top and a lane
@@ -95,7 +95,7 @@ than on an idle one.
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make ci` | lint, test, elab, formal and mutants |
+| `make ci` | lint, test, coverage, elab, formal and mutants |
 | `make test` | every unit and top-level cocotb test and the model checks, on fixed seeds, writing coverage data |
 | `make test-long` | the 16-bit ring index wrap (about a million cycles) and the inline top's multi-block case, which needs its own 384-lane build, left out of `make test` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
