@@ -327,13 +327,15 @@ Offset  Register           Access  Contents
 ======  =================  ======  ===================================================
 
 The command FIFO holds 16 commands, and CMD_STATUS counts the commands pushed
-that the decode path has not yet taken. A push while the FIFO is full is
-dropped and sets IRQ_STATUS bit 16.
+that the decode path has not yet taken. The decode path takes a command once
+the first beat of its TB is presented and the soft-bit adapter and the
+dispatcher are ready for a new job. A push while the FIFO is full is dropped and sets IRQ_STATUS
+bit 16.
 
 CMD_CTRL acts on the command queue as CTRL does on a ring. Flush ends every
-command pushed before the write whose TB has not started on the soft-bit
-stream, in order, with status flushed and one beat with TKEEP zero. Commands
-whose TB has started run normally. Abort ends every command pushed before the
+command pushed before the write that the decode path has not taken, in
+order, with status flushed and one beat with TKEEP zero. Commands already
+taken run normally. Abort ends every command pushed before the
 write that has not yet ended, in order, with status aborted. An aborted
 command whose output has not started sends one beat with TKEEP zero, and one
 whose output has started sends its A/8 bytes, whose content is undefined. The
@@ -445,9 +447,12 @@ Where requests meet
 * A CMD_CTRL write ends only the commands pushed before it. A command whose
   TLAST beat was presented (TVALID high) before the write keeps its status,
   because a presented beat does not change.
-* A CMD_CTRL flush sees the soft-bit stream two cycles after the write is
-  accepted. A TB whose first beat is presented (TVALID high) no later than
-  that has started, and its command runs.
+* A CMD_CTRL flush acts on the command FIFO two cycles after the write is
+  accepted. A command that CMD_STATUS still counts then is flushed, even when
+  the first beat of its TB is already presented (for example right behind the
+  previous TB, or while the decode path is busy), and that TB is dropped as an
+  older tag. With the decode path idle, a TB presented no later than two
+  cycles after the write is taken in time and its command runs.
 * Jobs of different rings complete in the order their paths finish them.
   There is no order between the decode and encode paths.
 

@@ -64,6 +64,13 @@ data corruption or hang.
      - ``formal/reassembly.sby`` proves record order, marker count and
        progress bounded at depth 20, with the real receive segmentation.
        ``formal/reassembly_retire.sby`` proves the retire order unbounded.
+   * - Inline flush of a presented TB
+     - A CMD_CTRL flush ends a command that the decode path has not taken,
+       even when its TB is already presented, for example right behind the
+       previous TB or while the dispatcher is busy. The command FIFO's bound
+       checker asserts the flush marks cycle by cycle, but the top-level test
+       ``inline_queue_tests.flush_around_pop`` presents the racing TB with the
+       decode path idle, so these two windows are not exercised at the top.
    * - Ring index wrap run time
      - ``top_queue_wrap_tests.IndexWrap`` wraps HEAD, TAIL and CPL_HEAD
        through 0xFFFF with two flushes of 32,760 descriptors, about 0.9
