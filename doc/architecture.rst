@@ -303,11 +303,14 @@ Decoder input stage
 ``nrv_dec_input`` quantizes a load beat in the cycle it is accepted and
 registers it as 64 channel LLRs of 6 bits. An assembler then cuts the
 registered beat into columns of Zc lanes. Two column registers alternate, so
-one beat can close a column and start the next in the same cycle. A closed
-column is written into the input buffer one cycle later, at column address 0
-to 67 (BG1) or 0 to 51 (BG2). With Zc of 64 or more a beat is taken each
-cycle. With a smaller Zc a beat covers several columns and costs one cycle
-for each column it closes.
+one beat can close a column and start the next in the same cycle. The
+assembler registers its decision (the lane range, the spill into the next
+column and the rotated chunks) once per group of 16 lanes, and the lanes load
+their chunk in the following cycle. A closed column is therefore written
+into the input buffer two cycles after it closes, at column address 0 to 67
+(BG1) or 0 to 51 (BG2). With Zc of 64 or more a beat is taken each cycle.
+With a smaller Zc a beat covers several columns and costs one cycle for each
+column it closes.
 
 =========  ==================================================================
 State      Meaning
@@ -315,7 +318,7 @@ State      Meaning
 IDLE       buffer empty, ``load_free`` high, the first beat latches the
            code-block parameters
 LOAD       beats are taken
-DRAIN      the last column is written
+DRAIN      the last column is written, one or two cycles
 HELD       the code block is offered to the scheduler (``ib_valid``)
 =========  ==================================================================
 
@@ -342,8 +345,10 @@ systematic write of the write phase stores a 384-bit column together with
 the 9-bit frame shift of the layer that wrote it. For the code block at the
 head of the commit order, a read pipeline reads the columns in turn, rotates
 each one by Zc minus its frame shift in a 1-bit shift network and pushes it
-into an 8-entry column queue. A gearbox packs the Zc-bit columns into 64-bit
-words, clears the bits past K' and puts each byte most significant bit first.
+into an 8-entry column queue. The rotator input, its amount and Zc are
+registered once per group of 16 lanes. A gearbox packs the Zc-bit columns
+into 64-bit words, clears the bits past K' and puts each byte most
+significant bit first.
 The loop from a column read to its pop is seven cycles, which the queue
 covers, so a word leaves each cycle when Zc is 64 or more. With a smaller
 Zc the stream carries Zc bits a cycle.
@@ -735,9 +740,19 @@ and finalize select and the Q-buffer bypass) leaves the scheduler one stage
 early. The datapath registers it once per group of ``GROUP_LANES`` lanes (16
 by default), and each copy drives only its own group with no logic after it.
 The shifter keeps one copy of its staged amounts per group in the same way.
-The copies carry the ``keep`` attribute so that synthesis does not merge them.
-No stage is added, so the read-to-forward loop stays at six cycles and the
-cycle figures below are unchanged.
+The parity and changed-sign reductions are split at the groups: each group
+registers the OR of its own lanes, and the scheduler takes the OR of the
+group registers, so the tree has one register level in the same stage as
+before. The copies carry the ``keep`` attribute so that synthesis does not
+merge them.
+
+The memory macros are driven from registers as well. The issue stage keeps
+one copy of its valid flag and address for each of the posterior, sign and
+input-buffer read ports and one for the side information, each loaded from
+the next issue state. The minimum-memory enable, write enable and address
+are registered in ``nrv_sched_write``. No stage is added to the read path,
+so the read-to-forward loop stays at six cycles and the cycle figures below
+are unchanged.
 
 ==========  =================================================================
 Stage       Work
@@ -749,14 +764,17 @@ Prefetch    seven stages ahead of issue. The schedule and base-graph tables
             arrives while the issue stage holds waits in an eight-entry
             queue, and at most eight edges are fetched ahead, so the issue
             decision loads only the issue stage and the queue pointers.
-r0          issue checks, then posterior and sign reads, and the minimum
-            memory read on the first edge of a layer. The posterior, sign
-            and input-buffer memories are read whenever the issue stage
-            holds an edge, and a read that does not issue is repeated.
+r0          issue checks, then posterior and sign reads. The posterior,
+            sign and input-buffer memories are read whenever the issue
+            stage holds an edge, and a read that does not issue is
+            repeated.
 r1          shifter input from the input buffer (first read in iteration 1),
             from the write pipeline (a posterior formed or written in the
-            issue cycle) or from the posterior memory
-r2 to r4    cyclic shift
+            issue cycle) or from the posterior memory, and the minimum
+            memory read for the first edge of a layer
+r2 to r4    cyclic shift. At r2 each lane selects the old message
+            magnitude, for the first edge of a layer straight from the
+            minimum memory output
 r5          ``Q = sat(P - R_old)``, check-node update, Q written to its slot
 r6          parity of the signs the layer has read
 ==========  =================================================================
@@ -779,10 +797,12 @@ A read is held at r0 for any of four reasons:
   ones.
 * Its iteration is not allowed to start yet.
 
-The minimum memory has one port. It is read with the first edge of a layer,
-and a finalized layer is written in the next cycle without a layer read.
-Layer reads are at least three cycles apart, so the write waits one cycle at
-most. A layer not yet written in the current code block reads as zero.
+The minimum memory has one port. It is read in the cycle after the first
+edge of a layer issues, and a finalized layer is written in the next cycle
+without a layer read. Layer reads are at least three cycles apart, so the
+write waits one cycle at most. The port controls are computed from the issue
+decision and registered, so they reach the macros with no logic in between.
+A layer not yet written in the current code block reads as zero.
 
 =============  ==============================================================
 State          Meaning

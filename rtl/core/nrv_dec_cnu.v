@@ -8,9 +8,9 @@ module nrv_dec_cnu #(
     parameter QBUF_W = 10
 ) (
     input  wire                   clk,
-    // Old check-node state, loaded with the first edge of a layer
-    input  wire                   old_load,
-    input  wire [ MIN_WORD_W-1:0] old_word,
+    // Old check-node state, read from the minimum memory for the first edge of a layer
+    input  wire                   r2_old_load,
+    input  wire [ MIN_WORD_W-1:0] r2_old_word,
     input  wire [      POS_W-1:0] r2_pos,
     input  wire                   r1_sign,
     // Read phase
@@ -22,14 +22,14 @@ module nrv_dec_cnu #(
     input  wire [            3:0] r5_offset,
     input  wire                   r5_fin_sel,
     output wire [     QBUF_W-1:0] r5_qword,
-    output wire                   r6_parity,
+    output wire                   r5_parity_next,
     // Write phase
     input  wire [     QBUF_W-1:0] w_qword,
     input  wire [      POS_W-1:0] w_pos,
     input  wire                   w_fin_sel,
     output wire [`NRV_POST_W-1:0] wb_post,
     output wire                   wb_rsign,
-    output wire                   wb_changed,
+    output wire                   w_changed,
     // Minimum memory write
     input  wire                   min_fin_sel,
     output wire [ MIN_WORD_W-1:0] min_word
@@ -43,14 +43,16 @@ module nrv_dec_cnu #(
   localparam signed [POST_W+1:0] POST_MIN = -255;
   localparam signed [POST_W+1:0] MAG_LIMIT = 31;
 
-  // Old state of the layer being read
+  // Old state of the layer being read. The first edge takes it straight from the memory, which
+  // returns it in that edge's cycle, and the later edges from the register.
   reg  [MIN_WORD_W-1:0] old_reg;
-  wire [     MAG_W-1:0] old_min1 = old_reg[MAG_W-1:0];
-  wire [     MAG_W-1:0] old_min2 = old_reg[2*MAG_W-1:MAG_W];
-  wire [     POS_W-1:0] old_index = old_reg[MIN_WORD_W-1:2*MAG_W];
+  wire [MIN_WORD_W-1:0] old_now = r2_old_load ? r2_old_word : old_reg;
+  wire [     MAG_W-1:0] old_min1 = old_now[MAG_W-1:0];
+  wire [     MAG_W-1:0] old_min2 = old_now[2*MAG_W-1:MAG_W];
+  wire [     POS_W-1:0] old_index = old_now[MIN_WORD_W-1:2*MAG_W];
 
   always @(posedge clk) begin
-    if (old_load) old_reg <= old_word;
+    if (r2_old_load) old_reg <= r2_old_word;
   end
 
   // Select old message magnitude
@@ -152,7 +154,7 @@ module nrv_dec_cnu #(
     end
   end
 
-  assign r6_parity = parity_reg;
+  assign r5_parity_next = parity_next;
 
   // Finalized states of the two layers waiting for or in their write phase
   reg  [FIN_W-1:0] fin0_reg;
@@ -186,16 +188,14 @@ module nrv_dec_cnu #(
 
   reg [POST_W-1:0] wb_post_reg;
   reg wb_rsign_reg;
-  reg wb_changed_reg;
 
   always @(posedge clk) begin
-    wb_post_reg    <= post_sat;
-    wb_rsign_reg   <= new_sign;
-    wb_changed_reg <= sum[POST_W+1] ^ w_qword[POST_W];
+    wb_post_reg  <= post_sat;
+    wb_rsign_reg <= new_sign;
   end
 
-  assign wb_post = wb_post_reg;
-  assign wb_rsign = wb_rsign_reg;
-  assign wb_changed = wb_changed_reg;
+  assign wb_post   = wb_post_reg;
+  assign wb_rsign  = wb_rsign_reg;
+  assign w_changed = sum[POST_W+1] ^ w_qword[POST_W];
 
 endmodule

@@ -72,8 +72,10 @@ module nrv_dec_datapath #(
   wire [    LANES*POST_W-1:0] shift_out;
   wire [    LANES*POST_W-1:0] wb_post;
   wire [           LANES-1:0] wb_rsign;
-  wire [           LANES-1:0] wb_changed;
-  wire [           LANES-1:0] parity;
+  wire [           LANES-1:0] w_changed;
+  wire [           LANES-1:0] parity_next;
+  wire [          GROUPS-1:0] group_parity;
+  wire [          GROUPS-1:0] group_changed;
   wire [     GROUPS*ZC_W-1:0] shift_zc;
   wire [     GROUPS*SH_W-1:0] shift_amount;
 
@@ -173,6 +175,8 @@ module nrv_dec_datapath #(
       reg [SH_W-1:0] r1_shift_reg;
       reg            r1_old_load_reg;
       reg            r1_old_zero_reg;
+      reg            r2_old_load_reg;
+      reg            r2_old_zero_reg;
       reg [     4:0] r2_pos_reg;
       reg            r5_valid_reg;
       reg            r5_first_reg;
@@ -184,6 +188,8 @@ module nrv_dec_datapath #(
       reg            w_bypass_reg;
       reg [     4:0] w_pos_reg;
       reg            w_fin_sel_reg;
+      reg            r6_parity_reg;
+      reg            wb_changed_reg;
 
       // Register the control copies
       (* keep *)
@@ -194,6 +200,8 @@ module nrv_dec_datapath #(
           r1_fwd_old_reg  <= 1'b0;
           r1_old_load_reg <= 1'b0;
           r1_old_zero_reg <= 1'b0;
+          r2_old_load_reg <= 1'b0;
+          r2_old_zero_reg <= 1'b0;
           r5_valid_reg    <= 1'b0;
           r5_first_reg    <= 1'b0;
           r5_last_reg     <= 1'b0;
@@ -207,6 +215,8 @@ module nrv_dec_datapath #(
           r1_fwd_old_reg  <= r0_fwd_old;
           r1_old_load_reg <= r0_old_load;
           r1_old_zero_reg <= r0_old_zero;
+          r2_old_load_reg <= r1_old_load_reg;
+          r2_old_zero_reg <= r1_old_zero_reg;
           r5_valid_reg    <= r4_valid;
           r5_first_reg    <= r4_first;
           r5_last_reg     <= r4_last;
@@ -228,6 +238,17 @@ module nrv_dec_datapath #(
         w_pos_reg     <= wm1_pos;
       end
 
+      // Reduce the parity and changed signs of the group into registers of its own. The parity
+      // copy moves only with a valid edge, as the parity of each lane does.
+      (* keep *)
+      always @(posedge clk) begin
+        if (r5_valid_reg) r6_parity_reg <= |parity_next[LAST-1:FIRST];
+        wb_changed_reg <= |w_changed[LAST-1:FIRST];
+      end
+
+      assign group_parity[group] = r6_parity_reg;
+      assign group_changed[group] = wb_changed_reg;
+
       assign shift_zc[group*ZC_W+:ZC_W] = r1_zc_reg;
       assign shift_amount[group*SH_W+:SH_W] = r1_shift_reg;
 
@@ -244,7 +265,7 @@ module nrv_dec_datapath #(
         // Check-node lane
         wire [QBUF_W-1:0] w_qword = w_bypass_reg ? qbuf_bypass_data_reg[lane*QBUF_W+:QBUF_W] :
             qbuf_rd_data[lane*QBUF_W+:QBUF_W];
-        wire [MIN_WORD_W-1:0] old_word = r1_old_zero_reg ? {MIN_WORD_W{1'b0}} :
+        wire [MIN_WORD_W-1:0] old_word = r2_old_zero_reg ? {MIN_WORD_W{1'b0}} :
             min_rd_data[lane*MIN_WORD_W+:MIN_WORD_W];
 
         nrv_dec_cnu #(
@@ -252,28 +273,28 @@ module nrv_dec_datapath #(
             .MIN_WORD_W(MIN_WORD_W),
             .QBUF_W    (QBUF_W)
         ) u_cnu (
-            .clk        (clk),
-            .old_load   (r1_old_load_reg),
-            .old_word   (old_word),
-            .r2_pos     (r2_pos_reg),
-            .r1_sign    (sign_rd_data[lane]),
-            .r4_post    (shift_out[lane*POST_W+:POST_W]),
-            .r5_valid   (r5_valid_reg),
-            .r5_first   (r5_first_reg),
-            .r5_last    (r5_last_reg),
-            .r5_pos     (r5_pos_reg),
-            .r5_offset  (r5_offset_reg),
-            .r5_fin_sel (r5_fin_sel_reg),
-            .r5_qword   (qbuf_wr_data[lane*QBUF_W+:QBUF_W]),
-            .r6_parity  (parity[lane]),
-            .w_qword    (w_qword),
-            .w_pos      (w_pos_reg),
-            .w_fin_sel  (w_fin_sel_reg),
-            .wb_post    (wb_post[lane*POST_W+:POST_W]),
-            .wb_rsign   (wb_rsign[lane]),
-            .wb_changed (wb_changed[lane]),
-            .min_fin_sel(min_fin_sel_reg),
-            .min_word   (min_wr_data[lane*MIN_WORD_W+:MIN_WORD_W])
+            .clk           (clk),
+            .r2_old_load   (r2_old_load_reg),
+            .r2_old_word   (old_word),
+            .r2_pos        (r2_pos_reg),
+            .r1_sign       (sign_rd_data[lane]),
+            .r4_post       (shift_out[lane*POST_W+:POST_W]),
+            .r5_valid      (r5_valid_reg),
+            .r5_first      (r5_first_reg),
+            .r5_last       (r5_last_reg),
+            .r5_pos        (r5_pos_reg),
+            .r5_offset     (r5_offset_reg),
+            .r5_fin_sel    (r5_fin_sel_reg),
+            .r5_qword      (qbuf_wr_data[lane*QBUF_W+:QBUF_W]),
+            .r5_parity_next(parity_next[lane]),
+            .w_qword       (w_qword),
+            .w_pos         (w_pos_reg),
+            .w_fin_sel     (w_fin_sel_reg),
+            .wb_post       (wb_post[lane*POST_W+:POST_W]),
+            .wb_rsign      (wb_rsign[lane]),
+            .w_changed     (w_changed[lane]),
+            .min_fin_sel   (min_fin_sel_reg),
+            .min_word      (min_wr_data[lane*MIN_WORD_W+:MIN_WORD_W])
         );
 
         assign hd_sign_now[lane] = wb_post[lane*POST_W+POST_W-1];
@@ -295,8 +316,8 @@ module nrv_dec_datapath #(
   );
 
   // Lanes at and above Zc hold zero, so the reductions need no lane mask
-  assign r6_parity_any  = |parity;
-  assign wb_changed_any = |wb_changed;
+  assign r6_parity_any  = |group_parity;
+  assign wb_changed_any = |group_changed;
 
   // Delay hard decisions until the convergence decision of their iteration is known
   reg [LANES-1:0] hd_delay_reg;

@@ -3,7 +3,9 @@
 `include "nrv_defs.vh"
 
 module nrv_dec_input #(
-    parameter LANES = `NRV_LANES
+    parameter LANES = `NRV_LANES,
+    // Lanes served by one copy of each lane-wide control register
+    parameter GROUP_LANES = 16
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -34,6 +36,7 @@ module nrv_dec_input #(
   localparam COLS_BG2 = 52;
   localparam signed [LLR_W-1:0] CH_MAX = 31;
   localparam signed [LLR_W-1:0] CH_MIN = -31;
+  localparam GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   localparam ST_IDLE = 2'd0;
   localparam ST_LOAD = 2'd1;
@@ -51,6 +54,9 @@ module nrv_dec_input #(
   reg  [COL_ADDR_W-1:0] col_count_reg;
   reg                   col_sel_reg;
   reg  [     COL_W-1:0] col_reg                                   [0:1];
+  reg                   col_write_pend_reg;
+  reg                   col_write_pend_sel_reg;
+  reg  [COL_ADDR_W-1:0] col_write_pend_addr_reg;
   reg                   col_write_reg;
   reg                   col_write_sel_reg;
   reg  [COL_ADDR_W-1:0] col_write_addr_reg;
@@ -115,21 +121,70 @@ module nrv_dec_input #(
   wire [BEAT_W-1:0] next_data = rotate_up(beat_data_reg, next_amount);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Column registers alternate so that a beat can close one column and open the next
-  genvar buffer, lane;
-  generate
-    for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_col
-      wire is_cur = (col_sel_reg == buffer);
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        localparam SLOT = lane % BEAT;
-        wire in_cur = (lane >= lane_pos_reg) && (lane < cur_end);
-        wire in_next = (lane < spill);
-        wire load = assemble && (is_cur ? (in_cur || cur_start) : spill_on);
-        wire [CH_W-1:0] value = is_cur ? (in_cur ? cur_data[SLOT*CH_W+:CH_W] : {CH_W{1'b0}}) :
-            (in_next ? next_data[SLOT*CH_W+:CH_W] : {CH_W{1'b0}});
+  // Chunk data for the lanes, one cycle after the decision
+  reg [BEAT_W-1:0] fill_cur_data_reg;
+  reg [BEAT_W-1:0] fill_next_data_reg;
 
-        always @(posedge clk) begin
-          if (load) col_reg[buffer][lane*CH_W+:CH_W] <= value;
+  always @(posedge clk) begin
+    if (assemble) begin
+      fill_cur_data_reg  <= cur_data;
+      fill_next_data_reg <= next_data;
+    end
+  end
+
+  // Column registers alternate so that a beat can close one column and open the next. The
+  // chunk decision is registered once per group of lanes and applied in the next cycle, so no
+  // lane-wide net leaves the assembly logic.
+  genvar group, buffer, lane;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam FIRST = group * GROUP_LANES;
+      localparam LAST = ((group + 1) * GROUP_LANES < LANES) ? (group + 1) * GROUP_LANES : LANES;
+
+      reg            fill_valid_reg;
+      reg            fill_sel_reg;
+      reg            fill_start_reg;
+      reg            fill_spill_on_reg;
+      reg [ZC_W-1:0] fill_low_reg;
+      reg [ZC_W-1:0] fill_high_reg;
+      reg [ZC_W-1:0] fill_spill_reg;
+
+      // Register the chunk decision
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fill_valid_reg <= 1'b0;
+        end else begin
+          fill_valid_reg <= assemble;
+        end
+      end
+
+      // Register the chunk range
+      (* keep *)
+      always @(posedge clk) begin
+        fill_sel_reg      <= col_sel_reg;
+        fill_start_reg    <= cur_start;
+        fill_spill_on_reg <= spill_on;
+        fill_low_reg      <= lane_pos_reg;
+        fill_high_reg     <= cur_end;
+        fill_spill_reg    <= spill;
+      end
+
+      // Load each lane from the chunk it falls in
+      for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_col
+        wire is_cur = (fill_sel_reg == buffer);
+        for (lane = FIRST; lane < LAST; lane = lane + 1) begin : g_lane
+          localparam SLOT = lane % BEAT;
+          wire in_cur = (lane >= fill_low_reg) && (lane < fill_high_reg);
+          wire in_next = (lane < fill_spill_reg);
+          wire load = fill_valid_reg && (is_cur ? (in_cur || fill_start_reg) : fill_spill_on_reg);
+          wire [CH_W-1:0] value = is_cur ?
+              (in_cur ? fill_cur_data_reg[SLOT*CH_W+:CH_W] : {CH_W{1'b0}}) :
+              (in_next ? fill_next_data_reg[SLOT*CH_W+:CH_W] : {CH_W{1'b0}});
+
+          always @(posedge clk) begin
+            if (load) col_reg[buffer][lane*CH_W+:CH_W] <= value;
+          end
         end
       end
     end
@@ -160,19 +215,25 @@ module nrv_dec_input #(
     end
   end
 
-  // Column write, one cycle after the column closes
+  // Column write, two cycles after the column closes and one after its last chunk lands
   always @(posedge clk) begin
     if (!rst_n) begin
-      col_write_reg <= 1'b0;
+      col_write_pend_reg <= 1'b0;
+      col_write_reg      <= 1'b0;
     end else begin
-      col_write_reg <= assemble && col_end;
+      col_write_pend_reg <= assemble && col_end;
+      col_write_reg      <= col_write_pend_reg;
     end
   end
 
   always @(posedge clk) begin
     if (assemble && col_end) begin
-      col_write_sel_reg  <= col_sel_reg;
-      col_write_addr_reg <= col_count_reg;
+      col_write_pend_sel_reg  <= col_sel_reg;
+      col_write_pend_addr_reg <= col_count_reg;
+    end
+    if (col_write_pend_reg) begin
+      col_write_sel_reg  <= col_write_pend_sel_reg;
+      col_write_addr_reg <= col_write_pend_addr_reg;
     end
   end
 
@@ -212,7 +273,7 @@ module nrv_dec_input #(
       case (state_reg)
         ST_IDLE:  if (accept) state_reg <= ST_LOAD;
         ST_LOAD:  if (take_beat && beat_last_reg) state_reg <= ST_DRAIN;
-        ST_DRAIN: state_reg <= ST_HELD;
+        ST_DRAIN: if (!col_write_pend_reg) state_reg <= ST_HELD;
         default:  if (ib_release) state_reg <= ST_IDLE;
       endcase
     end

@@ -3,7 +3,9 @@
 `include "nrv_defs.vh"
 
 module nrv_dec_output #(
-    parameter LANES = `NRV_LANES
+    parameter LANES = `NRV_LANES,
+    // Lanes served by one copy of each lane-wide control register
+    parameter GROUP_LANES = 16
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -40,6 +42,7 @@ module nrv_dec_output #(
   // keeps Zc 64 at one beat per cycle.
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_ADDR_W = 3;
+  localparam GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   localparam ST_IDLE = 2'd0;
   localparam ST_RUN = 2'd1;
@@ -59,8 +62,6 @@ module nrv_dec_output #(
   reg [QUEUE_ADDR_W:0] outstanding_reg;
   reg rd_valid_reg;
   reg prep_valid_reg;
-  reg [LANES-1:0] prep_data_reg;
-  reg [SHIFT_W-1:0] prep_amount_reg;
   reg [2:0] rotate_valid_reg;
   reg [ACC_W-1:0] acc_reg;
   reg [FILL_W-1:0] fill_reg;
@@ -104,24 +105,61 @@ module nrv_dec_output #(
   wire [SHIFT_W-1:0] frame_shift = ram_rd_data[WORD_W-1:LANES];
   wire [SHIFT_W-1:0] back_amount = (frame_shift == {SHIFT_W{1'b0}}) ? {SHIFT_W{1'b0}} : zc - frame_shift;
 
-  always @(posedge clk) begin
-    if (rd_valid_reg) begin
-      prep_data_reg   <= ram_rd_data[LANES-1:0];
-      prep_amount_reg <= back_amount;
+  // Rotator input and controls, one register copy per group of lanes. The zc copy trails the
+  // head slot by a cycle, which is safe because a slot changes only after its last column has
+  // left the rotator.
+  wire [LANES-1:0] prep_data;
+  wire [GROUPS*ZC_W-1:0] prep_zc;
+  wire [GROUPS*SHIFT_W-1:0] prep_amount;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam FIRST = group * GROUP_LANES;
+      localparam LAST = ((group + 1) * GROUP_LANES < LANES) ? (group + 1) * GROUP_LANES : LANES;
+
+      reg                  load_reg;
+      reg [LAST-FIRST-1:0] data_reg;
+      reg [      ZC_W-1:0] zc_copy_reg;
+      reg [   SHIFT_W-1:0] amount_reg;
+
+      // Register the load flag and the group copies
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          load_reg <= 1'b0;
+        end else begin
+          load_reg <= rd_issue;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        zc_copy_reg <= zc;
+        if (load_reg) begin
+          data_reg   <= ram_rd_data[LAST-1:FIRST];
+          amount_reg <= back_amount;
+        end
+      end
+
+      assign prep_data[LAST-1:FIRST] = data_reg;
+      assign prep_zc[group*ZC_W+:ZC_W] = zc_copy_reg;
+      assign prep_amount[group*SHIFT_W+:SHIFT_W] = amount_reg;
     end
-  end
+  endgenerate
 
   wire [LANES-1:0] natural_col;
 
   nrv_cyclic_shift #(
-      .LANES (LANES),
-      .LANE_W(1)
+      .LANES      (LANES),
+      .LANE_W     (1),
+      .GROUP_LANES(GROUP_LANES)
   ) u_rotate (
       .clk     (clk),
       .en      (1'b1),
-      .in_data (prep_data_reg),
-      .zc      (zc),
-      .shift   (prep_amount_reg),
+      .in_data (prep_data),
+      .zc      (prep_zc),
+      .shift   (prep_amount),
       .out_data(natural_col)
   );
 

@@ -143,6 +143,15 @@ module nrv_sched_issue #(
   reg r0_valid_reg;
   reg [ITEM_W-1:0] r0_item_reg;
 
+  // Copies of the issue stage for the memory read ports and the side information
+  reg post_rd_en_reg;
+  reg sign_rd_en_reg;
+  reg ib_rd_en_reg;
+  reg [6:0] post_rd_col_reg;
+  reg [8:0] sign_rd_edge_reg;
+  reg [6:0] ib_rd_col_reg;
+  reg [6:0] side_col_reg;
+
   wire [SH_W-1:0] value_raw;
   wire [SH_W-1:0] prev_raw;
   wire [SH_W-1:0] pipe_vmod;
@@ -328,9 +337,46 @@ module nrv_sched_issue #(
   end
 
   // Queue and issue stage
+  wire [ITEM_W-1:0] r0_item_next = queue_empty ? pipe_out : queue_reg[queue_rd_reg];
+
   always @(posedge clk) begin
     if (pipe_out_valid) queue_reg[queue_wr_reg] <= pipe_out;
-    if (r0_load) r0_item_reg <= queue_empty ? pipe_out : queue_reg[queue_rd_reg];
+    if (r0_load) r0_item_reg <= r0_item_next;
+  end
+
+  // Next issue stage state, for the read port copies
+  wire r0_valid_next = (pf_start || pf_stop) ? 1'b0 :
+      r0_load ? (!queue_empty || pipe_out_valid) : r0_valid_reg;
+  wire [ITEM_W-1:0] r0_hold_next = r0_load ? r0_item_next : r0_item_reg;
+  wire [ITER_W-1:0] rd_iter_next = block_start ? {ITER_W{1'b0}} :
+      (fire && r0_iter_first) ? rd_iter_reg + 5'd1 : rd_iter_reg;
+  wire [ITER_W-1:0] eff_iter_next = (r0_hold_next[F_INDEX+:9] == 9'd0) ? rd_iter_next + 5'd1 :
+      rd_iter_next;
+  wire from_ib_next = r0_hold_next[F_FIRST_READ] && (eff_iter_next == 5'd1);
+
+  // Register the read port copies. Each drives the macros of one memory only, and the keep
+  // attribute stops synthesis from merging them with the issue stage.
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      post_rd_en_reg <= 1'b0;
+      sign_rd_en_reg <= 1'b0;
+      ib_rd_en_reg   <= 1'b0;
+    end else begin
+      post_rd_en_reg <= r0_valid_next;
+      sign_rd_en_reg <= r0_valid_next;
+      ib_rd_en_reg   <= r0_valid_next && from_ib_next;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (r0_load) begin
+      post_rd_col_reg  <= r0_item_next[F_COL+:7];
+      sign_rd_edge_reg <= r0_item_next[F_EDGE+:9];
+      ib_rd_col_reg    <= r0_item_next[F_COL+:7];
+      side_col_reg     <= r0_item_next[F_COL+:7];
+    end
   end
 
   nrv_dec_shift_calc u_shift_calc (
@@ -415,7 +461,7 @@ module nrv_sched_issue #(
   // drive the enables of the whole array. A slot is only read after the read that fills it.
   assign side_wr_en = !q_stall;
   assign side_wr_slot = alloc_reg;
-  assign side_wr_col = r0_col;
+  assign side_wr_col = side_col_reg;
   assign side_wr_vmod = r0_vmod;
   assign side_wr_edge = r0_edge;
   assign side_wr_sys = (r0_col < (cur_bg2 ? SYS_BG2 : SYS_BG1));
@@ -429,12 +475,12 @@ module nrv_sched_issue #(
   // Read the memories whenever the issue stage holds an edge, the input buffer only for a first
   // read while it is held. A read that does not issue is repeated, and the enables of the memory
   // macros stay off the issue decision.
-  assign ib_rd_en = r0_valid_reg && from_ib;
-  assign ib_rd_col = r0_col;
-  assign p_rd_en = r0_valid_reg;
-  assign p_rd_col = r0_col;
-  assign sign_rd_en = r0_valid_reg;
-  assign sign_rd_edge = r0_edge;
+  assign ib_rd_en = ib_rd_en_reg;
+  assign ib_rd_col = ib_rd_col_reg;
+  assign p_rd_en = post_rd_en_reg;
+  assign p_rd_col = post_rd_col_reg;
+  assign sign_rd_en = sign_rd_en_reg;
+  assign sign_rd_edge = sign_rd_edge_reg;
   // Lane-wide controls, one stage ahead of the lanes
   assign r0_from_ib = from_ib;
   assign r0_fwd_new = !from_ib && clear_hit;

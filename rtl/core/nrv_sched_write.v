@@ -151,10 +151,14 @@ module nrv_sched_write (
   reg dec_valid_reg;
   reg dec_slot_reg;
   reg [ITER_W-1:0] dec_iter_reg;
+  reg min_rd_reg;
   reg min_wr_pend_reg;
   reg [5:0] min_wr_row_reg;
   reg min_wr_slot_reg;
   reg min_wr_fin_reg;
+  reg min_en_reg;
+  reg min_wr_en_reg;
+  reg [5:0] min_addr_reg;
 
   // Head of the layer records, or the layer being written
   wire [8:0] ws_index_now = ws_active_reg ? ws_index_reg : lf_start_reg[lf_head_reg];
@@ -296,18 +300,28 @@ module nrv_sched_write (
   end
 
   // Give the minimum memory port to the layer read and write a finalized layer in the next free
-  // cycle. Layer reads are at least three cycles apart, so a write waits one cycle at most.
+  // cycle. Layer reads are at least three cycles apart, so a write waits one cycle at most. The
+  // read of a layer is performed in the cycle after its first edge issues, so the port controls
+  // leave registers and the issue decision never reaches the macro pins.
+  wire min_wr_pend_next = !finish && (min_capture || (min_wr_pend_reg && min_rd_reg));
+  wire [5:0] min_wr_row_next = min_capture ? min_capture_row : min_wr_row_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      min_rd_reg      <= 1'b0;
       min_wr_pend_reg <= 1'b0;
+      min_en_reg      <= 1'b0;
+      min_wr_en_reg   <= 1'b0;
     end else begin
-      if (min_wr_pend_reg && !min_rd_now) min_wr_pend_reg <= 1'b0;
-      if (min_capture) min_wr_pend_reg <= 1'b1;
-      if (finish) min_wr_pend_reg <= 1'b0;
+      min_rd_reg      <= min_rd_now;
+      min_wr_pend_reg <= min_wr_pend_next;
+      min_en_reg      <= min_rd_now || min_wr_pend_next;
+      min_wr_en_reg   <= !min_rd_now && min_wr_pend_next;
     end
   end
 
   always @(posedge clk) begin
+    min_addr_reg <= min_rd_now ? min_rd_row : min_wr_row_next;
     if (min_capture) begin
       min_wr_row_reg  <= min_capture_row;
       min_wr_slot_reg <= min_capture_slot;
@@ -325,7 +339,7 @@ module nrv_sched_write (
       !wb_valid_reg && !wc_valid_reg && !hdb_valid_reg && !hdc_valid_reg && !dec_valid_reg &&
       !min_wr_pend_reg;
 
-  assign min_written = min_wr_pend_reg && !min_rd_now;
+  assign min_written = min_wr_pend_reg && !min_rd_reg;
   assign min_written_slot = min_wr_slot_reg;
   assign min_written_row = min_wr_row_reg;
 
@@ -351,9 +365,9 @@ module nrv_sched_write (
   assign hd_wr_col = hdc_col_reg;
   assign hd_wr_shift = hdc_vmod_reg;
 
-  assign min_en = min_rd_now || min_wr_pend_reg;
-  assign min_wr_en = !min_rd_now && min_wr_pend_reg;
-  assign min_addr = min_rd_now ? min_rd_row : min_wr_row_reg;
+  assign min_en = min_en_reg;
+  assign min_wr_en = min_wr_en_reg;
+  assign min_addr = min_addr_reg;
   assign q_rd_en = wm1_valid_reg;
   assign q_rd_slot = wm1_qslot_reg;
 
