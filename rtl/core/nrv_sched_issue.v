@@ -150,7 +150,7 @@ module nrv_sched_issue #(
   reg [6:0] post_rd_col_reg;
   reg [8:0] sign_rd_edge_reg;
   reg [6:0] ib_rd_col_reg;
-  reg [6:0] side_col_reg;
+  reg [6:0] side_wr_col_reg;
 
   wire [SH_W-1:0] value_raw;
   wire [SH_W-1:0] prev_raw;
@@ -375,7 +375,7 @@ module nrv_sched_issue #(
       post_rd_col_reg  <= r0_item_next[F_COL+:7];
       sign_rd_edge_reg <= r0_item_next[F_EDGE+:9];
       ib_rd_col_reg    <= r0_item_next[F_COL+:7];
-      side_col_reg     <= r0_item_next[F_COL+:7];
+      side_wr_col_reg  <= r0_item_next[F_COL+:7];
     end
   end
 
@@ -461,7 +461,7 @@ module nrv_sched_issue #(
   // drive the enables of the whole array. A slot is only read after the read that fills it.
   assign side_wr_en = !q_stall;
   assign side_wr_slot = alloc_reg;
-  assign side_wr_col = side_col_reg;
+  assign side_wr_col = side_wr_col_reg;
   assign side_wr_vmod = r0_vmod;
   assign side_wr_edge = r0_edge;
   assign side_wr_sys = (r0_col < (cur_bg2 ? SYS_BG2 : SYS_BG1));

@@ -179,12 +179,7 @@ module nrv_sched_write (
   // Layer records
   wire lf_pop = ws_layer_done;
   always @(posedge clk) begin
-    if (!rst_n) begin
-      lf_head_reg   <= 2'd0;
-      lf_tail_reg   <= 2'd0;
-      lf_count_reg  <= 3'd0;
-      fin_ready_reg <= 3'd0;
-    end else if (finish) begin
+    if (!rst_n || finish) begin
       lf_head_reg   <= 2'd0;
       lf_tail_reg   <= 2'd0;
       lf_count_reg  <= 3'd0;
@@ -221,7 +216,7 @@ module nrv_sched_write (
 
   // Write sequencer
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || finish) begin
       ws_active_reg <= 1'b0;
       wm1_valid_reg <= 1'b0;
       w_valid_reg   <= 1'b0;
@@ -240,16 +235,6 @@ module nrv_sched_write (
       hdb_valid_reg <= wb_valid_reg && wb_sys_reg;
       hdc_valid_reg <= hdb_valid_reg;
       dec_valid_reg <= wc_valid_reg && wc_dec_reg;
-      if (finish) begin
-        ws_active_reg <= 1'b0;
-        wm1_valid_reg <= 1'b0;
-        w_valid_reg   <= 1'b0;
-        wb_valid_reg  <= 1'b0;
-        wc_valid_reg  <= 1'b0;
-        hdb_valid_reg <= 1'b0;
-        hdc_valid_reg <= 1'b0;
-        dec_valid_reg <= 1'b0;
-      end
     end
   end
 
