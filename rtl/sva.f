@@ -12,6 +12,7 @@ rtl/sva/nrv_harq_combine_sva.sv
 rtl/sva/nrv_hs_checker.sv
 rtl/sva/nrv_iter_pool_sva.sv
 rtl/sva/nrv_job_queue_sva.sv
+rtl/sva/nrv_job_queue_record_sva.sv
 rtl/sva/nrv_ldpc_encoder_sva.sv
 rtl/sva/nrv_rate_match_sva.sv
 rtl/sva/nrv_rate_recover_sva.sv
@@ -23,3 +24,4 @@ rtl/sva/nrv_cover_dma.sv
 rtl/sva/nrv_cover_dma_burst.sv
 rtl/sva/nrv_cover_job_queue.sv
 rtl/sva/nrv_cover_rate_recover.sv
+rtl/sva/nrv_sys_shell_sva.sv
