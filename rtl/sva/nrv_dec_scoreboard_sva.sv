@@ -94,7 +94,8 @@ module nrv_dec_scoreboard_sva (
       read1_valid   <= 1'b0;
       wb_past_valid <= 1'b0;
     end else begin
-      read1_valid   <= read_fire;
+      // A block finish empties the read pipeline, so a read fired in that cycle goes no further
+      read1_valid   <= read_fire && !block_finish;
       wb_past_valid <= wb_valid;
     end
     read1_from_ib <= read_from_ib;
