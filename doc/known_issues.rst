@@ -28,16 +28,17 @@ data corruption or hang.
      - ``make fer`` took about 75 minutes on two workers on a heavily loaded
        machine, over the 30-minute aim. It has not been timed on an idle
        machine.
-   * - Decoder core timing at 450 MHz, full size
-     - ``make synth`` gives the 384-lane core a worst setup slack of -400.8 ps
-       (total -60,140 ps) at the slow corner before placement, down from
-       -9,830 ps before the lane-wide controls were registered per group of
-       16 lanes. The failing paths run from the issue stage of the scheduler
-       (``u_sched.u_issue.r0_item_reg``) through 16 levels of address logic
-       into the address pins of the 23 minimum-memory macros, which are not
-       yet driven from a register of their own. The 64-lane core passes with
-       +569 ps. Other nets that still grow with the lane count are the parity
-       and changed-sign reductions and the input and output stages.
+   * - Decoder core timing, full size
+     - ``make synth`` gives the 384-lane core +460.4 ps of setup slack at the
+       slow corner before placement, but the full-size core is never placed,
+       so that figure holds no wire delay. Registers that drive many macros
+       with no logic between (the Q-buffer slot to 60 macros, the posterior
+       address and enable to 54) exceed the slew and capacitance limits
+       before placement and rely on buffering in layout. Synthesis merged the
+       column field of the issue stage into its posterior-address copy, so
+       that one register drives both the issue logic and the 54 macros; a
+       keep attribute on the issue stage would separate them. The 64-lane
+       core (+569 ps) was last synthesized before the latest core change.
    * - Layout
      - ``make pnr`` on the 16-lane core has not finished routing. The last
        run passed global routing with no overflow, 635,006 um of wire, +79.1

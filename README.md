@@ -126,10 +126,10 @@ those of the requirements.
 | Coverage of `make test` | 99.7 % of lines, 99.1 % of branches, 41 of 49 cover points hit and 8 per-client DMA points waived | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift and offset (95 % interval) | BG1 R 1/3: 0.29 dB (0.28 to 0.31), BG1 R 2/3: 0.15 dB (0.14 to 0.17), BG2 R 1/5: 0.35 dB (0.32 to 0.38), BG2 R 1/2: 0.19 dB (0.16 to 0.21) | at most 0.3 dB | `make fer` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.6 to 1.3 dB better on all four codes | | `make fer` |
-| Every other unit and the glue of `nrv_dec_path` and both tops, before placement, slow corner | positive slack, +124 ps to +1,029 ps (`nrv_rx_front` and `nrv_dma` from an earlier version of the tree) | 2,222 ps | `make synth` |
+| Every other unit at 384 lanes, before placement, slow corner | positive slack, +124 ps to +1,013 ps (the glue levels timed with port budgets for some units, see `syn/README.md`) | 2,222 ps | `make synth` |
 | Job queue before placement, slow corner | +229.7 ps slack (18 levels) | 2,222 ps | `make synth` |
-| Decoder core at 384 lanes before placement, slow corner | -401 ps slack (was -9,830 ps), on the address of the minimum-memory macros | 2,222 ps | `make synth` |
-| Decoder core at 64 lanes before placement, slow corner | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
+| Decoder core at 384 lanes before placement, slow corner | +460 ps slack, total negative slack 0 (was -401 ps), 325,029 cells and 198 macros | 2,222 ps | `make synth` |
+| Decoder core at 64 lanes before placement, slow corner (before the latest core change) | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
 | CI on two cores | about 61 minutes: 7,306 processor seconds over two cores (lint 208, test about 3,030, elab 527, formal 1,892, mutants 1,649), on a shared machine under full load | half an hour | processor time of each `make ci` step, see Running |
 
 `make pnr` runs the decoder core at a reduced lane count (16 lanes by

@@ -100,8 +100,8 @@ bottom up, from the same configuration.
    in `synth/models`). It holds the setup arcs from each input, the delays
    from the clock to each output and the combinational arcs from inputs to
    outputs, with output delays as a function of load.
-3. The levels above the units, `nrv_dec_path`, `nrv_ldpc_lookaside_top` and
-   `nrv_ldpc_inline_top`, are synthesized with their units as black boxes
+3. The levels above the units, `nrv_dec_path`, `nrv_sys_shell` in both
+   builds, `nrv_ldpc_lookaside_top` and `nrv_ldpc_inline_top`, are synthesized with their units as black boxes
    and timed with the units' models in their place. A path that leaves one
    unit, passes the glue and enters another is therefore timed end to end
    with the delays of both units. The decoder core reads the model of its
@@ -144,51 +144,54 @@ The units below were synthesized and timed from this version of the tree with
 
 | Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_job_queue` | 42,095 | 8 | 7,393 | 199 | `s_enc_cpl_valid` to `rec_err_reg`, 18 levels |
-| `nrv_regfile` | 12,593 | 0 | 1,564 | 986 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
-| `nrv_regfile_inline` | 15,656 | 0 | 1,981 | 1,029 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
-| `nrv_cmd_fifo` | 10,748 | 12 | 2,484 | 815 | `push` to `drop`, 2 levels |
-| `nrv_inline_in` | 2,004 | 0 | 196 | 305 | `s_cmd_data` to `s_axis_tready`, 13 levels |
-| `nrv_inline_out` | 5,052 | 0 | 699 | 530 | `s_cpl_record` to `m_axis_tuser`, 9 levels |
+| `nrv_job_queue` | 42,376 | 8 | 7,421 | 230 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 18 levels |
+| `nrv_regfile` | 12,832 | 0 | 1,604 | 993 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
+| `nrv_regfile_inline` | 15,654 | 0 | 1,993 | 1,013 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
+| `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 815 | `push` to `drop`, 2 levels |
+| `nrv_inline_in` | 2,025 | 0 | 197 | 323 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
+| `nrv_inline_out` | 5,217 | 0 | 721 | 554 | `s_cpl_record` to `m_axis_tuser`, 7 levels |
 | `nrv_dispatch` | 27,273 | 0 | 3,668 | 466 | `abort_ring` to `pool_job_valid`, 11 levels |
 | `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
 | `nrv_reassembly` | 11,065 | 0 | 1,471 | 274 | `s_order_data` to `s_order_ready`, 14 levels |
 | `nrv_enc_path` | 142,903 | 14 | 21,354 | 505 | `abort_ring` to `u_encoder.in_buf_reg`, 25 levels |
-| `nrv_dec_core` (lanes as 384 instances of the lane run) | 312,677 | 198 | 119,987 | -401 | `u_sched.u_issue.r0_item_reg` to the address pins of the minimum-memory macros, 16 levels |
-| `nrv_dec_cnu` (one lane) | 822 | 0 | 112 | 733 | `min_fin_sel` to `min_word`, 4 levels |
+| `nrv_dec_core` (lanes as 384 instances of the lane run) | 325,029 | 198 | 121,704 | 460 | `u_sched.u_issue.p_rd_col` to `u_sched.u_issue.ib_rd_en_reg`, 23 levels |
+| `nrv_dec_cnu` (one lane) | 848 | 0 | 115 | 202 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
+| `nrv_rx_front` | 163,381 | 48 | 34,371 | 365 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
+| `nrv_dma` | 239,934 | 72 | 46,078 | 622 | `rd_req_len` to a read command FIFO entry, 15 levels |
 
-The glue levels were timed with the models of the units above and with port
-budget models for the three large units that were not synthesized again in
-this version (`BUDGET="nrv_dec_core nrv_rx_front nrv_dma"`). Their boundaries
-are therefore timed against the port budget only, and each report says so.
+The glue levels were last timed before the units above were all synthesized
+again, so the DMA engine, the decode path, the job queue and the encode path
+entered them as port budget models, and their boundaries are timed against
+the port budget only. Each report names its models.
 
 | Glue level | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
 | `nrv_dec_path` | 23 | 6 | 124 | core clock through `nrv_iter_pool` (`pool_req_tag` to `pool_req_ready`) back into the same core |
-| `nrv_ldpc_lookaside_top` | 24 | 5 | 378 | `u_dma` output (port budget) into `u_job_queue/s_desc_valid` |
-| `nrv_ldpc_inline_top` | 29 | 6 | 288 | `s_axis_soft_tuser` through `u_inline_in` to `s_axis_soft_tready` |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 801 | `m_axi_arready` into `u_dma` (port budget) |
+| `nrv_ldpc_lookaside_top` | 1 | 3 | 801 | `m_axi_arready` into `u_shell` |
+| `nrv_ldpc_inline_top` | 6 | 4 | 349 | `s_axis_soft_tuser` through `u_inline_in` to `s_axis_soft_tready`, 3 levels |
 
-No endpoint of any of these runs is untimed. The glue of both tops holds
-only the port gating register and its gates, and `nrv_dec_path` holds no
-register at all.
-
-The figures below come from an earlier version of the tree and were not
-repeated with this one.
-
-| Unit at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
-| --- | --- | --- | --- | --- | --- |
-| `nrv_rx_front` | 163,477 | 48 | 34,418 | 363 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
-| `nrv_dma` | 239,125 | 72 | 45,922 | 587 | `rd_req_len` to a read command FIFO entry, 16 levels |
+No endpoint of any of these runs is untimed. The shell holds the port gating
+register and its gates, and `nrv_dec_path` holds no register at all.
+`nrv_dec_path` was timed before the shell was introduced.
 
 Two decoder cores and the other units add up to about 1.9 million cells and
 0.44 mm2 of cell and macro area.
 
 Every lane-wide control of the decoder core leaves a register copy per group
-of 16 lanes, which took the core from -9,830 ps to -401 ps. The remaining
-failing paths end on the address pins of the 23 minimum-memory macros, which
-the issue stage still drives through 16 levels of logic without a register
-of their own. Inside one lane the deepest path has 4 levels and 733 ps of
-slack.
+of 16 lanes, the enable, write enable and address of the minimum-memory
+macros come straight from registers of the write sequencer, the read ports
+of the other memories have register copies loaded from the next issue state,
+and the parity and changed-sign reductions are registered per group. This
+took the core from -9,830 ps through -401 ps to +460 ps. The check-node lane
+on its own shows 202 ps, because its changed-sign output is now a
+combinational path that meets the 840 ps budget between unit ports. Inside
+the core that path is timed end to end. Before placement, the registers that
+drive many macros with no logic between (the Q-buffer slot to 60 macros, the
+posterior address and enable to 54) exceed the slew and capacitance limits,
+which buffering in layout is expected to fix. Synthesis merged the column
+field of the issue stage into its posterior-address copy, so that one
+register drives both.
 
 The transmit path has no data net with more than 256 loads at 384 lanes. In
 `nrv_enc_path` the only such nets are the clock and two constant nets that
