@@ -41,14 +41,16 @@ data corruption or hang.
        core (+569 ps) was last synthesized before the latest core change.
    * - Layout
      - ``make pnr`` on the 16-lane core has not finished routing. The last
-       run passed global routing with no overflow, 635,006 um of wire, +79.1
-       ps setup and +0.01 ps hold in the flow's report after timing repair,
-       and no antenna violation. Detailed routing reached 20 % with no
-       violation, and was stopped when the router held 16 GB of the
-       machine's 24 GB while the CI checks ran beside it. No router DRC
+       run, on the present RTL with the flow limited to two threads
+       (``NUM_CORES=2``), passed global routing with no overflow, 650,762 um
+       of wire, +49.6 ps setup and no hold violation in the flow's report
+       after timing repair. Detailed routing reached 20 % with no violation,
+       and the kernel then stopped the router for lack of memory at a peak of
+       18.3 GB of the machine's 23 GB. The router's memory grew from 7.6 GB at
+       10 % to 15.9 GB at 20 %, so fewer threads did not help. No router DRC
        count, routed wire length or routed slack at both corners exists yet.
-       This is the best figure after two attempts. The fast corner was last
-       timed after clock-tree synthesis, with -5.4 ps hold.
+       The fast corner was last timed after clock-tree synthesis of an
+       earlier run, with -5.4 ps hold.
    * - Netlist checks
      - ``make gate`` runs the core tests on the synthesized netlist of the
        layout run (``1_2_yosys.v``), because no final netlist exists yet. The

@@ -135,9 +135,9 @@ those of the requirements.
 `make pnr` runs the decoder core at a reduced lane count (16 lanes by
 default) from the same configuration and constraints as the full design,
 because the 384-lane core is far beyond what the flow routes in an hour. Its
-last run passed global routing with no overflow, +79.1 ps setup and +0.01 ps
-hold, and was stopped in detailed routing (20 % done, no violation) for lack
-of memory beside other jobs, so no routed result exists yet. `make synth` synthesizes each unit at 384
+last run passed global routing with no overflow, +49.6 ps setup and no hold
+violation, and the router was stopped by the kernel for lack of memory in
+detailed routing (20 % done, no violation), so no routed result exists yet. `make synth` synthesizes each unit at 384
 lanes and then the glue of `nrv_dec_path` and both tops with the units as timing models, because a flat
 run of a whole top does not finish in reasonable time. The frame-error-rate
 gap on BG2 rate 1/5, the layout and the other open points are listed in

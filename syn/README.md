@@ -204,19 +204,14 @@ from 34 logic levels and -196 ps to 18 levels and +199 ps.
 
 | Layout of `nrv_dec_core` at 16 lanes | Value |
 | --- | --- |
-| Cells after synthesis | 67,112 (12 macros), 12,998 um2 |
-| Die | 195.4 um x 195.4 um, 35 % utilization |
-| Worst setup slack after detailed placement (WC) | 426 ps |
-| Cells after CTS | 74,081 (12 macros), 13,721 um2, with 4,340 hold buffers |
-| Worst setup slack after CTS (WC and BC) | 4.7 ps and 676 ps |
-| Worst hold slack after CTS (WC and BC) | 37 ps and -5.4 ps |
-| After global routing (flow metrics, with timing repair) | no overflow on any layer, 635,006 um of wire, setup +79.1 ps, hold +0.01 ps, no antenna violation |
-| Detailed routing | stopped at 20 % (no violation so far) after 12.5 minutes, when the router held 16 GB of the machine's 24 GB |
+| Cells after synthesis | 68,155 (12 macros), 13,248 um2 |
+| Design area after CTS | 14,101 um2, 37 % utilization, with 5,919 hold buffers |
+| After global routing (flow metrics, with timing repair) | no overflow on any layer, 650,762 um of wire, setup +49.6 ps, no hold violation |
+| Detailed routing | stopped by the kernel at 20 % (no violation so far) for lack of memory, peak 18.3 GB of the machine's 23 GB with two threads |
 
-The figures come from the last `make pnr` run, started on a copy of the tree on
-a machine shared with other jobs (load average near 40). The synthesis,
-placement and cell counts are the flow's own metrics. The slacks after CTS
-were measured with OpenSTA on the CTS database with placement parasitics,
-because the flow reports hold at the WC corner only at that stage. Hold
-repair in CTS left the BC corner 5.4 ps short, and the repair after global
-routing had not run yet.
+The figures come from the last `make pnr` run (`NUM_CORES=2`), started on a
+copy of the tree on a machine shared with other jobs. They are the flow's own
+metrics and reports. The router's memory grew from 7.6 GB at 10 % to 15.9 GB
+at 20 % of the first pass. An earlier run on the previous RTL timed the
+fast corner after CTS with OpenSTA and found -5.4 ps hold before the repair
+after global routing.
