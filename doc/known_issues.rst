@@ -95,14 +95,12 @@ data corruption or hang.
        command's TLAST beat and its HARQ write response. Earlier states are
        checked through the later combines.
    * - CI time
-     - ``.ci/run`` restricted to two cores takes well over the 60-minute aim:
-       3 minutes to install and lint, 39 for ``make test``, 6 for elab and 23
-       for the proofs, before the mutants (11 minutes on six cores). The
-       longest single items are the 384-lane builds of the two tops (about 17
-       processor minutes each) and the bounded scoreboard proof (about 20
-       minutes on one core). On six cores shared with other jobs the whole
-       run took about 70 minutes. The ring index wrap test is left out of
-       ``make test`` for its run time.
+     - ``.ci/run`` pinned to two cores runs ``make ci`` in 51 minutes, within
+       the 60-minute limit for a two-core machine but over the half-hour aim,
+       which it meets on six cores (25 minutes). The two-core run was made on
+       the tree before the last decoder-core change, and the six-core run on
+       the tree with it. The ring index wrap test and the inline multi-block
+       case run only in ``make test-long``.
    * - Coverage
      - ``make coverage`` passes with 99.7 % of lines and 99.1 % of branches
        and 41 of 49 cover points hit, but eight per-client DMA points (a

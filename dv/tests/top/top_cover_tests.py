@@ -4,20 +4,16 @@ from pathlib import Path
 
 sys.path[:0] = [str(Path(__file__).resolve().parents[2]), str(Path(__file__).resolve().parents[2] / "model")]
 
-import random
-
-import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
-from pyuvm import uvm_component, uvm_sequencer
+from pyuvm import uvm_component
 
 from nrv_model import job as model_job
 from tb.axi_mem import AxiMemoryAgent, AxiMemoryConfig
-from tb.clock import start_clock
 from tb.top_env import (CTRL_ABORT, CTRL_FLUSH, MEMORY_FILL, RING_CPL_HEAD, RING_HEAD, RING_TAIL, MemoryAgent,
-                        RegisterAgent, Scoreboard, ring_register)
-from tb.top_jobs import HarqPredictor, ST_ABORTED, ST_FLUSHED, ST_OK
-from top_queue_base import QueueDriver, QueueEnv, QueueTest
+                        ring_register)
+from tb.top_jobs import ST_ABORTED, ST_FLUSHED, ST_OK
+from top_queue_base import QueueEnv, QueueTest
 
 AXI_IDS = 16
 MAX_BURSTS = 16
@@ -123,29 +119,12 @@ class ClientMemoryAgent(MemoryAgent):
 
 
 class CoverEnv(QueueEnv):
-    def build_phase(self):
-        self.registers = RegisterAgent("registers", self, self.dut, self.clk, random.Random(self.rng.random()))
-        self.memory = ClientMemoryAgent("memory", self, self.dut, self.clk, random.Random(self.rng.random()))
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = QueueDriver("driver", self, self)
-        self.scoreboard = Scoreboard("scoreboard", self, self)
-        self.predictor = HarqPredictor(self.lanes, random.Random(self.rng.random()))
+    memory_agent = ClientMemoryAgent
 
 
 class CoverTest(QueueTest):
     """Queue test on the memory with a latency per client."""
-
-    def build_phase(self):
-        self.dut = cocotb.top
-        self.clk = start_clock(self.dut)
-        self.lanes = 0
-        self.env = CoverEnv("env", self, self.dut, self.clk, self.lanes, self.seed)
-        self.rng = random.Random(self.seed * 7919 + 13)
-        self.tag = 0
-        self.write_addresses = []
-        self.irq_rises = []
-        self.irq_falls = []
-        self.register_writes = []
+    env_class = CoverEnv
 
     @property
     def memory(self):

@@ -54,9 +54,11 @@ class QueueDriver(RingDriver):
 
 
 class QueueEnv(TopEnv):
+    memory_agent = MemoryAgent
+
     def build_phase(self):
         self.registers = RegisterAgent("registers", self, self.dut, self.clk, random.Random(self.rng.random()))
-        self.memory = MemoryAgent("memory", self, self.dut, self.clk, random.Random(self.rng.random()))
+        self.memory = self.memory_agent("memory", self, self.dut, self.clk, random.Random(self.rng.random()))
         self.sequencer = uvm_sequencer("sequencer", self)
         self.driver = QueueDriver("driver", self, self)
         self.scoreboard = Scoreboard("scoreboard", self, self)
@@ -65,12 +67,13 @@ class QueueEnv(TopEnv):
 
 class QueueTest(TopTest):
     """Top test with ring control helpers and a monitor of write addresses."""
+    env_class = QueueEnv
 
     def build_phase(self):
         self.dut = cocotb.top
         self.clk = start_clock(self.dut)
         self.lanes = 0
-        self.env = QueueEnv("env", self, self.dut, self.clk, self.lanes, self.seed)
+        self.env = self.env_class("env", self, self.dut, self.clk, self.lanes, self.seed)
         self.rng = random.Random(self.seed * 7919 + 13)
         self.tag = 0
         self.write_addresses = []

@@ -83,14 +83,11 @@ line and branch figures without the two top builds equal those with them
 coverage at `-O0`, one make job each, and run side by side, each against the
 test named in its row of `dv/mutants/mutants.tsv`.
 
-The two-core figure under Results is the sum of the processor time of the steps
-divided by two, because the machine it was measured on was shared and fully
-loaded, so wall time meant little. Lint, elab and mutants were timed in a clean
-clone with an empty `HOME` and compiler cache. The test figure adds the build
-and run times that the test builds record in `build/sim/timing.tsv` to the time
-of the Python model tests, and the formal figure adds the process times that
-SymbiYosys reports per proof. Processor time on a loaded machine runs higher
-than on an idle one.
+The CI figures under Results come from `bash .ci/run` in a clean clone with an
+empty `HOME` and compiler cache, pinned with `taskset` to two and to six cores
+while other jobs of the machine were kept off those cores. The packages were
+already installed on that machine, so a fresh one adds the time of `apt-get`
+and `pip`.
 
 | Target | What it runs |
 | --- | --- |
@@ -130,7 +127,8 @@ those of the requirements.
 | Job queue before placement, slow corner | +229.7 ps slack (18 levels) | 2,222 ps | `make synth` |
 | Decoder core at 384 lanes before placement, slow corner | +460 ps slack, total negative slack 0 (was -401 ps), 325,029 cells and 198 macros | 2,222 ps | `make synth` |
 | Decoder core at 64 lanes before placement, slow corner (before the latest core change) | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
-| CI on two cores | about 61 minutes: 7,306 processor seconds over two cores (lint 208, test about 3,030, elab 527, formal 1,892, mutants 1,649), on a shared machine under full load | half an hour | processor time of each `make ci` step, see Running |
+| CI on two cores | 51 minutes for `make ci`: lint 274 s, test 1,980 s, coverage 3 s, elab 237 s, mutants 539 s, with the proofs (1,349 s) beside them | half an hour | `taskset -c 0,1 bash .ci/run` |
+| CI on six cores | 25 minutes for `make ci`: test 740 s, mutants 291 s, proofs 588 s beside the other steps | half an hour | `taskset -c 2-7 bash .ci/run` |
 
 `make pnr` runs the decoder core at a reduced lane count (16 lanes by
 default) from the same configuration and constraints as the full design,
