@@ -87,6 +87,38 @@ Base graph  Code rate   shift  offset
 2           1/2         2      1
 ==========  ==========  =====  ======
 
+Offset per layer
+----------------
+
+Each check node can take its own offset. The offset of the layer of
+base-graph row r is ``min(max(offset + adj[r], 0), 15)``, where offset is the
+descriptor's and ``adj[r]`` is a signed 4-bit entry (-8 to 7) of the table of
+the job's base graph. BG1 has 46 entries and BG2 42. Both tables reset to
+zero, so a block whose tables are never written decodes with the
+descriptor's offset in every layer. Row r is the row of the base-graph table
+in TS 38.212, not the position of the layer in the processing order. The
+message magnitude stays at 5 bits whatever the entry.
+
+Entry r of a table lies in word ``r / 8``, bits ``4 (r mod 8) + 3`` to
+``4 (r mod 8)``. BG1 uses OFFSET_BG1_0 to OFFSET_BG1_5 and BG2 uses
+OFFSET_BG2_0 to OFFSET_BG2_5. Bits of entries past the last row (BG1 entries
+46 and 47, BG2 entries 42 to 47) read as zero and ignore writes.
+
+You can write a table only while the decode path holds no job, which
+DEC_STATUS bit 0 shows. A table write at any other time gets SLVERR and
+changes nothing. The decode path holds a job in these cases:
+
+* lookaside: a ring of type decode is running (state 1), or a descriptor it
+  took has no completion record written yet (STATUS bit 4);
+* inline: CMD_STATUS counts a command, or a command that the decode path took
+  has not sent its TLAST beat;
+* either build: a code block is still in rate recovery, in a core or in
+  reassembly, which can hold for some cycles after an abort.
+
+Every code block therefore decodes with the tables that were in place when its
+job was posted. The settings table below lists the recommended entries next
+to the shift and offset.
+
 Derived parameters
 ------------------
 
@@ -261,7 +293,8 @@ Registers
 ---------
 
 The register port is 32 bits wide. Read-only fields ignore writes, and writes
-to unmapped addresses are ignored.
+to unmapped addresses are ignored. Every access gets OKAY except a refused
+offset-table write, which gets SLVERR.
 
 ======  =================  ======  ===================================================
 Offset  Register           Access  Contents
@@ -274,11 +307,16 @@ Offset  Register           Access  Contents
                                    [15:8] ring n entered the error state,
                                    [16] inline command dropped on a full FIFO
 0x014   IRQ_ENABLE         RW      same layout as IRQ_STATUS
+0x018   DEC_STATUS         RO      [0] decode path idle, so the offset tables can be
+                                   written
 0x020   STAT_JOBS          RO      completed jobs
 0x024   STAT_CBS           RO      decoded code blocks
 0x028   STAT_CB_FAIL       RO      decoded code blocks that did not converge
 0x02C   STAT_ITERS         RO      iterations of all decoded code blocks
 0x030   STAT_ERRORS        RO      jobs completed with a status other than ok
+0x300   OFFSET_BG1_0..5    RW      BG1 offset adjustments, eight 4-bit entries a word,
+                                   at 0x300 + 4 w for word w (0 to 5)
+0x320   OFFSET_BG2_0..5    RW      BG2 offset adjustments, at 0x320 + 4 w
 ======  =================  ======  ===================================================
 
 Statistics counters are 32 bits, wrap, and clear on reset. Every job counts
@@ -416,6 +454,11 @@ Where requests meet
 
 * When a register read and a register write are accepted in the same cycle,
   the read returns the value from before the write.
+* A write to an offset table is accepted or refused as a whole from the
+  state in the cycle the write is accepted. A CTRL write that enables a decode
+  ring, a HEAD write or a CMD_PUSH accepted before the table write makes the
+  table write get SLVERR. One accepted after it finds the new table in place,
+  and its jobs decode with it.
 * An interrupt event in the same cycle as a write-1-to-clear of its
   IRQ_STATUS bit leaves the bit set.
 * A HEAD write that races with a descriptor fetch is safe, because the block

@@ -11,11 +11,22 @@
 #define NRV_REG_CAPS            0x008u
 #define NRV_REG_IRQ_STATUS      0x010u
 #define NRV_REG_IRQ_ENABLE      0x014u
+#define NRV_REG_DEC_STATUS      0x018u
 #define NRV_REG_STAT_JOBS       0x020u
 #define NRV_REG_STAT_CBS        0x024u
 #define NRV_REG_STAT_CB_FAIL    0x028u
 #define NRV_REG_STAT_ITERS      0x02Cu
 #define NRV_REG_STAT_ERRORS     0x030u
+
+/* Offset adjustment tables: entry r of a graph in word r / 8, 4 signed bits each */
+#define NRV_REG_OFFSET_BG1(word) (0x300u + 4u * (word))
+#define NRV_REG_OFFSET_BG2(word) (0x320u + 4u * (word))
+#define NRV_OFFSET_WORDS        6
+#define NRV_OFFSET_BG1_ROWS     46
+#define NRV_OFFSET_BG2_ROWS     42
+#define NRV_OFFSET_ENTRY_SHIFT(row) (4u * ((row) % 8u))
+#define NRV_OFFSET_ENTRY_MASK   0xFu
+#define NRV_DEC_STATUS_IDLE     (1u << 0)
 
 #define NRV_ID_VALUE            0x4E52564Cu
 #define NRV_VERSION_VALUE       0x00010000u

@@ -18,6 +18,14 @@
 `define NRV_POST_W 9
 `define NRV_MAG_W 5
 
+// Offset adjustment tables, one signed entry per base-graph row
+`define NRV_ADJ_W 4
+`define NRV_ADJ_WORDS 6
+`define NRV_BG1_ROWS 46
+`define NRV_BG2_ROWS 42
+`define NRV_ADJ_BG1_W 184
+`define NRV_ADJ_BG2_W 168
+
 // Memory bus
 `define NRV_AXI_DATA_W 512
 `define NRV_AXI_ADDR_W 64
@@ -160,6 +168,7 @@
 `define NRV_REG_CAPS 12'h008
 `define NRV_REG_IRQ_STATUS 12'h010
 `define NRV_REG_IRQ_ENABLE 12'h014
+`define NRV_REG_DEC_STATUS 12'h018
 `define NRV_REG_STAT_JOBS 12'h020
 `define NRV_REG_STAT_CBS 12'h024
 `define NRV_REG_STAT_CB_FAIL 12'h028
@@ -180,6 +189,8 @@
 `define NRV_RING_STATUS 6'h28
 `define NRV_RING_ERR_SLOT 6'h2C
 `define NRV_RING_ERR_INFO 6'h30
+`define NRV_REG_OFFSET_BG1 12'h300
+`define NRV_REG_OFFSET_BG2 12'h320
 `define NRV_REG_CMD_BASE 12'h400
 `define NRV_REG_CMD_PUSH 12'h440
 `define NRV_REG_CMD_STATUS 12'h444
