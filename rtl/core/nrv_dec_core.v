@@ -15,6 +15,9 @@ module nrv_dec_core #(
     input  wire [           63:0] s_load_filler,
     input  wire                   s_load_last,
     output wire                   load_free,
+    // Offset adjustment per base-graph row, held while the core has work
+    input  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    input  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
     // Abort
     input  wire                   abort_valid,
     input  wire [`NRV_RING_W-1:0] abort_ring,
