@@ -7,7 +7,8 @@ through it and reported faults they could show. A second reading of the plan
 added the inline and restart cases (rows 10 to 12). A third reading covered
 the later changes to the plan: the response code of DMA errors, the inline
 command-queue abort and flush, the flush end, the registered ring pick and the
-lane-group control registers of the decoder core (rows 13 to 19). Each row gives
+lane-group control registers of the decoder core (rows 13 to 19). A fourth
+reading covered the offset per layer (rows 20 to 22). Each row gives
 the failing case, its severity, the fix made in the plan and the test or run
 that covers it.
 
@@ -172,3 +173,34 @@ that covers it.
        order among rings written in those two cycles is free.
      - ``top`` cases PickOrder (descriptors posted before the rings are
        enabled) and HeadWriteRace
+   * - 20
+     - Software writes a BG1 table entry while core 0 is in iteration 3 and
+       core 1 in iteration 6 of back-to-back blocks. A live table mixes old
+       and new offsets within one block, and holding the write until both
+       cores are between blocks may never happen, which stalls the in-order
+       AXI4-Lite write channel.
+     - high
+     - A table write is accepted only while the decode path holds no job.
+       Otherwise it gets SLVERR and the table is unchanged.
+     - ``top`` case TableWriteWhileDecoding, ``inline`` case
+       table_write_while_decoding, register-file unit tests
+   * - 21
+     - Blocks r and r + 1 of one TB wait on both cores, core 1 starts r + 1
+       first, and a table write lands between the two starts. The blocks use
+       different tables, the model cannot know which, and the iteration
+       pool's credits then depend on timing. A table of several words can
+       also be half written when a block starts.
+     - high
+     - Same rule as row 20. DEC_STATUS bit 0 shows that the decode path is
+       idle, and a HEAD write, CTRL enable or CMD_PUSH accepted before a
+       table write makes it get SLVERR.
+     - ``top`` cases TableRaceWithHead and DecStatusThroughJobLife,
+       ``inline`` cases table_race_with_push and
+       dec_status_through_command_life
+   * - 22
+     - A study picks a 6-bit message magnitude, but the 15-bit minimum-memory
+       word and the unchanged check node fix the magnitude at 5 bits.
+     - low
+     - The magnitude stays at 5 bits. The study chooses only the entry
+       width, its range and the recommended tables.
+     - ``make fer`` with the recommended tables on the evaluation seeds
