@@ -304,6 +304,13 @@ class PortWatch:
             await RisingEdge(self.env.clk)
         raise AssertionError(f"no output beat presented within {limit} cycles")
 
+    async def wait_first_beat(self, tag, limit=50_000):
+        for _ in range(limit):
+            if tag in self.first_beats:
+                return self.first_beats[tag]
+            await RisingEdge(self.env.clk)
+        raise AssertionError(f"no first beat of tag {tag} taken within {limit} cycles")
+
     async def wait_last_beat(self, tag, limit=50_000):
         for _ in range(limit):
             if tag in self.last_beats:
@@ -527,3 +534,132 @@ async def abort_after_flush(dut):
     env.source.send(after["tag"], after_soft)
     await env.check(expected + [expect_decode(after, after_soft)])
     dut._log.info("abort after a flush ended %d commands aborted, the next command decoded", len(expected))
+
+
+async def behind_round(env, watch, rng, tag, offset):
+    """Send two TBs back to back and write a flush offset cycles after the first one's TLAST beat is due.
+
+    Returns the status of the second command and the cycles of the flush write, the first TB's TLAST taken and
+    the second TB's first beat presented, its first beat taken and its TLAST taken.
+    """
+    running = command(tag, 1000, 2400, Qm=4)
+    racing, queued, later = (command(tag + n, **SMALL) for n in (1, 2, 3))
+    streams = {desc["tag"]: transmit(desc, rng)[1] for desc in (running, racing, queued, later)}
+    base = len(env.sink.done)
+    for desc in (running, racing, queued):
+        await env.push(command_word(desc))
+
+    # Queue the racing TB right behind the running one, so that its first beat follows the TLAST beat
+    env.source.send(running["tag"], streams[running["tag"]])
+    env.source.send(racing["tag"], streams[racing["tag"]])
+    first = await watch.wait_first_beat(running["tag"])
+    beats = -(-running["G"] // 64)
+    await write_at(env, watch, CMD_FLUSH, first + beats - 1 + offset)
+
+    # Push a command after the flush, then send the TBs of the queued and the later command
+    await env.push(command_word(later))
+    env.source.send(queued["tag"], streams[queued["tag"]])
+    env.source.send(later["tag"], streams[later["tag"]])
+    expected = [expect_decode(running, streams[running["tag"]]),
+                either(expect_decode(racing, streams[racing["tag"]]), expect_empty(racing["tag"], ST_FLUSHED, C=0)),
+                expect_empty(queued["tag"], ST_FLUSHED, C=0), expect_decode(later, streams[later["tag"]])]
+    await env.check(expected, base=base)
+    return (env.sink.done[base + 1]["status"], watch.written[-1], watch.last_beats[running["tag"]],
+            watch.first_offered[racing["tag"]], watch.first_beats[racing["tag"]], watch.last_beats[racing["tag"]])
+
+
+@cocotb.test()
+async def flush_behind_tb(dut):
+    """A flush that meets a TB presented right behind the previous TB ends its command as flushed until the
+    decode path takes it, and the TB is then dropped as an older tag."""
+    env = InlineEnv(dut, seed=70, soft_gap=0.0, dec_ready=1.0)
+    start_watchdog(env.clk, 600_000, "flush_behind_tb")
+    rng = np.random.default_rng(70)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x1000
+    rounds = []
+    for offset in list(range(-3, 12)) + [16, 24, 40, 80]:
+        status, written, end, offered, taken, last = await behind_round(env, watch, rng, tag, offset)
+        tag += 4
+        rounds.append((written - offered, written, offered, last, status))
+        dut._log.info("flush accepted %+d cycles from the racing TB's first beat presented (TLAST of the TB ahead "
+                      "taken %+d, first beat taken %+d): status %d", written - offered, end - offered,
+                      taken - offered, status)
+
+    # Check the rule: flushed when presented after the flush acts, run when the whole TB was taken before it acts.
+    # A TB taken in full before the flush acts cannot have been dropped as an older tag, so its command ran.
+    problems = []
+    for distance, written, offered, last, status in rounds:
+        if offered > written + 2 and status != ST_FLUSHED:
+            problems.append(f"TB presented {offered - written} cycles after the flush write: status {status}")
+        if last < written + 2 and status != ST_OK:
+            problems.append(f"TLAST taken {written - last} cycles before the flush write: status {status}")
+
+    # One cycle of take decides every round, so the outcome is flushed up to a point and runs after it
+    ordered = sorted(rounds)
+    flushed = [distance for distance, _, _, _, status in ordered if status == ST_FLUSHED]
+    ran = [distance for distance, _, _, _, status in ordered if status == ST_OK]
+    if flushed and ran and max(flushed) > min(ran):
+        problems.append(f"flushed at {max(flushed):+d} cycles from the TB presented but ran at {min(ran):+d}")
+    for problem in problems:
+        dut._log.error(problem)
+    met = [distance for distance in flushed if distance >= -2]
+    dut._log.info("flushed with the TB presented when the flush acted at %s cycles, ran from %s", met,
+                  min(ran) if ran else None)
+    assert met, f"no flush met a presented TB before its command was taken: {ordered}"
+    assert ran, "no flush of the sweep came after the racing command was taken"
+    assert not problems, f"{len(problems)} flushes broke the rule, first: {problems[0]}"
+
+
+@cocotb.test()
+async def flush_busy_dispatcher(dut):
+    """A flush while the output stream is stalled and the decode path cannot take the next command ends every
+    command that CMD_STATUS counts, including the one whose TB is presented, and drops those TBs as older tags."""
+    env = InlineEnv(dut, seed=71, soft_gap=0.0, dec_ready=1.0)
+    start_watchdog(env.clk, 400_000, "flush_busy_dispatcher")
+    rng = np.random.default_rng(71)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x1100
+
+    # Fill the command FIFO and the stream with the output stalled
+    env.sink.ready = 0.0
+    commands = [command(tag + n, **SMALL) for n in range(CMD_DEPTH)]
+    streams = [transmit(desc, rng)[1] for desc in commands]
+    for desc in commands:
+        await env.push(command_word(desc))
+    for desc, soft in zip(commands, streams):
+        env.source.send(desc["tag"], soft)
+
+    # Wait until the stream has stopped for a long time
+    quiet, sent = 0, -1
+    while quiet < 3000:
+        await env.cycles(100)
+        quiet = quiet + 100 if env.source.sent_beats == sent else 0
+        sent = env.source.sent_beats
+    count, _ = await command_status(env)
+    presented = int(dut.s_axis_soft_tuser.value) if int(dut.s_axis_soft_tvalid.value) else None
+    counted = commands[CMD_DEPTH - count:]
+    dut._log.info("stream stopped after %d beats with the output stalled, %d commands counted, tag %s presented",
+                  sent, count, presented)
+    assert counted, "every command was taken with the output stalled, so nothing is left to flush"
+    assert presented == counted[0]["tag"] and presented not in watch.first_beats, \
+        f"the TB presented (tag {presented}) is not the first beat of the oldest counted command {counted[0]['tag']}"
+
+    # Flush with the path still blocked, then let the output go
+    await env.axil.write(REG_CMD_CTRL, CMD_FLUSH)
+    await env.cycles(50)
+    assert env.source.sent_beats == sent, "the stream moved while the output was stalled"
+    left, _ = await command_status(env)
+    assert left == 0, f"CMD_STATUS counts {left} commands after the flush"
+    env.sink.ready = 0.7
+    after = command(tag + CMD_DEPTH, **SMALL)
+    after_soft = transmit(after, rng)[1]
+    await env.push(command_word(after))
+    env.source.send(after["tag"], after_soft)
+    expected = [expect_decode(desc, soft) for desc, soft in zip(commands, streams)][:CMD_DEPTH - count]
+    expected += [expect_empty(desc["tag"], ST_FLUSHED, C=0) for desc in counted]
+    await env.check(expected + [expect_decode(after, after_soft)], cycles=100_000)
+    dut._log.info("flush ended the %d counted commands with the first beat of tag %d presented, %d taken commands "
+                  "ran, their TBs were dropped and the next command decoded", count, presented, CMD_DEPTH - count)

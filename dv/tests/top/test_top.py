@@ -12,13 +12,15 @@ FILELISTS = ["rtl/lookaside.f", "rtl/sva.f"]
 TOP = "nrv_ldpc_lookaside_top"
 
 
-# The 384-lane build counts no coverage, because the 64-lane builds and the 384-lane core count the same
-# RTL and the instrumentation more than doubles its compile time. Its C++ is compiled at -O0, which saves
-# more build time than its short run loses.
+# The 384-lane build counts cover points but no lines, because the 64-lane builds and the 384-lane core count
+# the same RTL and line instrumentation more than doubles its compile time. Its cover points are needed for the
+# DMA clients that reach 16 writes in flight only above 64 lanes. Its C++ is compiled at -O0, which saves more
+# build time than its short run loses.
 def build(name, lanes, module):
     wide = lanes > 64
     run(name, TOP, module, filelists=FILELISTS, parameters={"LANES": lanes}, defines={"NRV_LANES": lanes},
-        test_dir=HERE, public_depth=1, coverage=not wide, cxx_opt="-O0" if wide else None)
+        test_dir=HERE, public_depth=1, build_args=["--no-coverage-line"] if wide else [],
+        cxx_opt="-O0" if wide else None)
 
 
 def test_top_lanes64():

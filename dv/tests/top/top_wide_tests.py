@@ -11,9 +11,11 @@ from cocotb.triggers import ClockCycles
 from tb.top_env import CTRL_ABORT, RING_CTRL, STATE_STOPPED, ring_register
 from tb.top_jobs import ST_ABORTED, noisy_llrs, py3gpp_encode
 from top_base import TopTest
+from top_cover_tests import MAX_BURSTS, WRITE_CLIENTS, CoverTest
 
 DECODE_RING, SECOND_RING, ENCODE_RING = 0, 1, 4
 BG1, BG2 = 0, 1
+TARGET_BITS_PER_CYCLE = 4.0
 
 
 @pyuvm.test()
@@ -82,32 +84,87 @@ class Throughput(TopTest):
     memory_ready = 1.0
     register_pause = 0.0
     watchdog_cycles = 600_000
+    memory_name = "memory of 20 cycles"
+    jobs = 18
 
     async def scenario(self):
         env = self.env
-        await env.configure_ring(DECODE_RING)
-        await env.configure_ring(SECOND_RING)
+        await env.configure_ring(DECODE_RING, size_log2=4)
+        await env.configure_ring(SECOND_RING, size_log2=4)
         a, g = 8424, 12672
         items = []
-        for number in range(6):
+        for number in range(self.jobs):
             ring = (DECODE_RING, SECOND_RING)[number % 2]
             items.append(self.decode_job(ring, BG1, a, g, name=f"rate{number}", et_en=0, max_iter=8, harq_en=1,
                                          new_data=0, sigma=11.0))
         start = env.memory.model.cycle
         await self.run_and_wait(items)
-        first = min(item.result_cycle for item in items[:2])
-        last = max(item.result_cycle for item in items)
-        total = last - start
+        done = sorted(item.result_cycle for item in items)
+        total = done[-1] - start
         blocks = sum(item.result["C"] for item in items)
 
-        # Measure the rate after the first pair to leave out the pipeline fill
+        # Measure from the first pair of records to leave out the pipeline fill
         steady_bits = a * (len(items) - 2)
-        steady = last - first
-        self.logger.info("throughput: %d code blocks in %d cycles, %.0f cycles per code block", blocks, total,
-                         total / blocks)
-        self.logger.info("throughput: %.2f decoded bits per cycle over all jobs, %.2f in steady state "
-                         "(%.2f Gb/s at 450 MHz), target 4.0", a * len(items) / total, steady_bits / steady,
-                         steady_bits / steady * 0.45)
+        steady = steady_bits / (done[-1] - done[1])
+        self.logger.info("throughput, %s: %d code blocks in %d cycles, %.0f cycles per code block",
+                         self.memory_name, blocks, total, total / blocks)
+        self.logger.info("throughput, %s: %.2f decoded bits per cycle over all jobs, %.2f over the last %d jobs "
+                         "(%.2f Gb/s at 450 MHz), target %.1f", self.memory_name, a * len(items) / total, steady,
+                         len(items) - 2, steady * 0.45, TARGET_BITS_PER_CYCLE)
+        assert steady >= TARGET_BITS_PER_CYCLE, \
+            f"{steady:.2f} decoded bits per cycle in steady state, target {TARGET_BITS_PER_CYCLE}"
+
+
+@pyuvm.test()
+class ThroughputDdr(Throughput):
+    """The same jobs on a memory with DDR-like read latency and the backpressure of the other top tests."""
+
+    seed = 6
+    memory_latency = ((100, 200), (4, 40))
+    memory_ready = 0.8
+    memory_name = "DDR-like memory"
+
+
+@pyuvm.test()
+class ClientWrites(CoverTest):
+    """Hold the write responses of one client at a time until its bursts alone fill the engine's 16 writes."""
+
+    seed = 24
+    watchdog_cycles = 400_000
+    memory_latency = ((4, 20), (4, 20))
+    memory_ready = 1.0
+    register_pause = 0.0
+
+    async def scenario(self):
+        env = self.env
+        memory = self.memory
+        await env.configure_ring(DECODE_RING)
+        await env.configure_ring(ENCODE_RING, encode=True)
+
+        # One HARQ write-back of Ncb = 25,344 bytes takes 25 bursts
+        harq = [self.decode_job(DECODE_RING, BG1, 8424, 12672, name="harq-writes", harq_en=1, new_data=1)]
+        await self.hold_client(0, harq, 6000)
+
+        # Three TBs of six code blocks write about 6,000 bytes each, as their code blocks are decoded
+        a, g = self.valid_size(False, 44_000, 52_000, 1.5, multiple_blocks=True)
+        outputs = [self.decode_job(DECODE_RING, BG1, a, g, name=f"tb-writes{n}", sigma=6.0) for n in range(3)]
+        self.logger.info("decoded-TB jobs: A %d, G %d, C %d", a, g, outputs[0].tbp["C"])
+        await self.hold_client(1, outputs, 30_000)
+
+        # Six times Ncb of coded bits, 19,008 bytes from one encode job
+        coded = [self.encode_job(ENCODE_RING, BG1, 8424, 6 * 25344, name="coded-writes")]
+        await self.hold_client(2, coded, 6000)
+
+    async def hold_client(self, client, items, cycles):
+        memory = self.memory
+        memory.reset_peaks()
+        memory.write_latency_of[client] = (cycles, cycles)
+        await self.run_and_wait(items)
+        del memory.write_latency_of[client]
+        name = WRITE_CLIENTS[client]
+        self.log_peaks(f"{name} responses held for {cycles} cycles")
+        assert memory.most_writes[client] == MAX_BURSTS, \
+            f"{name}: at most {memory.most_writes[client]} write bursts in flight, the engine allows {MAX_BURSTS}"
 
 
 @pyuvm.test()
