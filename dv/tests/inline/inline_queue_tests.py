@@ -266,6 +266,7 @@ class PortWatch:
         self.first_offered = {}
         self.last_beats = {}
         self.written = []
+        self.read = []
         self.presented = []
         cocotb.start_soon(self._run())
 
@@ -284,6 +285,9 @@ class PortWatch:
                     self.last_beats[int(dut.s_axis_soft_tuser.value)] = self.cycle
             if int(dut.m_axis_dec_tvalid.value):
                 self.presented.append((self.cycle, int(dut.m_axis_dec_tlast.value)))
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.read.append(self.cycle)
+
             # Log CMD_CTRL writes in the cycle their later half was accepted
             if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
                 address = (self.cycle, int(dut.s_axil_awaddr.value))
@@ -536,86 +540,154 @@ async def abort_after_flush(dut):
     dut._log.info("abort after a flush ended %d commands aborted, the next command decoded", len(expected))
 
 
-async def behind_round(env, watch, rng, tag, offset):
-    """Send two TBs back to back and write a flush offset cycles after the first one's TLAST beat is due.
+def behind_commands(rng, tag):
+    """A running command, two behind it and one to push after a flush, with their soft bits."""
+    commands = [command(tag, 1000, 2400, Qm=4)] + [command(tag + n, **SMALL) for n in (1, 2, 3)]
+    return commands, [transmit(desc, rng)[1] for desc in commands]
 
-    Returns the status of the second command and the cycles of the flush write, the first TB's TLAST taken and
-    the second TB's first beat presented, its first beat taken and its TLAST taken.
-    """
-    running = command(tag, 1000, 2400, Qm=4)
-    racing, queued, later = (command(tag + n, **SMALL) for n in (1, 2, 3))
-    streams = {desc["tag"]: transmit(desc, rng)[1] for desc in (running, racing, queued, later)}
-    base = len(env.sink.done)
-    for desc in (running, racing, queued):
+
+def running_expected(commands, streams, short):
+    """The first command decodes its TB, padded with zero LLRs and with a length error when it ends early."""
+    desc = commands[0]
+    if short is None:
+        return expect_decode(desc, streams[0])
+    return expect_decode(desc, padded(streams[0], short, desc["G"]), status=ST_LEN_ERR)
+
+
+async def behind_start(env, watch, commands, streams, short):
+    """Push three commands and send the first two TBs back to back, so that the second TB's first beat follows the
+    TLAST beat of the first, which comes after short bytes when short is set. Returns the cycle the first TB's
+    first beat was taken."""
+    for desc in commands[:3]:
         await env.push(command_word(desc))
+    env.source.send(commands[0]["tag"], streams[0][:short])
+    env.source.send(commands[1]["tag"], streams[1])
+    return await watch.wait_first_beat(commands[0]["tag"])
 
-    # Queue the racing TB right behind the running one, so that its first beat follows the TLAST beat
-    env.source.send(running["tag"], streams[running["tag"]])
-    env.source.send(racing["tag"], streams[racing["tag"]])
-    first = await watch.wait_first_beat(running["tag"])
-    beats = -(-running["G"] // 64)
-    await write_at(env, watch, CMD_FLUSH, first + beats - 1 + offset)
+
+async def behind_probe(env, watch, rng, tag, short):
+    """Run the TBs back to back without a flush and read CMD_STATUS until the second command is taken.
+
+    Returns the cycles from the first TB's first beat taken to the second TB's first beat presented, and the
+    accept cycles of the last read that counted the second command and the first that did not, from that beat.
+    """
+    commands, streams = behind_commands(rng, tag)
+    base = len(env.sink.done)
+    first = await behind_start(env, watch, commands, streams, short)
+    counts = []
+    while len(counts) < 2000:
+        count = await env.axil.read(REG_CMD_STATUS) & 0x1F
+        counts.append((watch.read[-1], count))
+        if count < 2:
+            break
+    racing = commands[1]["tag"]
+    while racing not in watch.first_offered:
+        await env.cycles(1)
+    offered = watch.first_offered[racing]
+    counted = max(cycle for cycle, count in counts if count >= 2) - offered
+    taken = min(cycle for cycle, count in counts if count < 2) - offered
+    env.source.send(commands[2]["tag"], streams[2])
+    expected = [running_expected(commands, streams, short)]
+    expected += [expect_decode(desc, soft) for desc, soft in zip(commands[1:3], streams[1:3])]
+    await env.check(expected, base=base)
+    return offered - first, counted, taken
+
+
+async def behind_round(env, watch, rng, tag, lead, short):
+    """Send two TBs back to back and write a flush lead cycles after the first one's first beat was taken.
+
+    Returns the status of the second command and the cycles of the flush write accepted, the first TB's TLAST
+    taken, and the second TB's first beat presented and TLAST taken.
+    """
+    commands, streams = behind_commands(rng, tag)
+    running, racing, queued, later = commands
+    base = len(env.sink.done)
+    first = await behind_start(env, watch, commands, streams, short)
+    await write_at(env, watch, CMD_FLUSH, first + lead)
 
     # Push a command after the flush, then send the TBs of the queued and the later command
     await env.push(command_word(later))
-    env.source.send(queued["tag"], streams[queued["tag"]])
-    env.source.send(later["tag"], streams[later["tag"]])
-    expected = [expect_decode(running, streams[running["tag"]]),
-                either(expect_decode(racing, streams[racing["tag"]]), expect_empty(racing["tag"], ST_FLUSHED, C=0)),
-                expect_empty(queued["tag"], ST_FLUSHED, C=0), expect_decode(later, streams[later["tag"]])]
+    env.source.send(queued["tag"], streams[2])
+    env.source.send(later["tag"], streams[3])
+    expected = [running_expected(commands, streams, short),
+                either(expect_decode(racing, streams[1]), expect_empty(racing["tag"], ST_FLUSHED, C=0)),
+                expect_empty(queued["tag"], ST_FLUSHED, C=0), expect_decode(later, streams[3])]
     await env.check(expected, base=base)
     return (env.sink.done[base + 1]["status"], watch.written[-1], watch.last_beats[running["tag"]],
-            watch.first_offered[racing["tag"]], watch.first_beats[racing["tag"]], watch.last_beats[racing["tag"]])
+            watch.first_offered[racing["tag"]], watch.last_beats[racing["tag"]])
+
+
+async def behind_sweep(env, watch, rng, tag, short):
+    """Probe when the second command is taken, sweep a flush across that cycle and check each outcome."""
+    log = env.log
+    name = "after a TB that ends early" if short else "after a whole TB"
+
+    # Find when the second command leaves CMD_STATUS, from the cycle its TB's first beat is presented
+    lead, counted, taken = await behind_probe(env, watch, rng, tag, short)
+    tag += 4
+    log.info("%s: second TB presented %d cycles after the first TB started, CMD_STATUS counts its command at %+d "
+             "and no longer at %+d cycles from then", name, lead, counted, taken)
+
+    # Sweep the flush across the TB's presentation and the take, two cycles early, as the flush acts two cycles
+    # after its write
+    rounds = []
+    acting = sorted(set(range(-4, 4)) | set(range(taken - 3, taken + 4)) | {taken // 2, taken + 30})
+    acting = [acts for acts in acting if lead - 2 + acts > 0]
+    for acts in acting:
+        status, written, end, offered, last = await behind_round(env, watch, rng, tag, lead - 2 + acts, short)
+        tag += 4
+        acts = written + 2 - offered
+        rounds.append((acts, last - offered, status))
+        log.info("%s: flush acts %+d cycles from the second TB's first beat presented (TLAST ahead taken at %+d, "
+                 "its own at %+d): status %d", name, acts, end - offered, last - offered, status)
+
+    # Check the rule. A read returns the count of its accept cycle, give or take one cycle, and a TB taken in full
+    # before the flush acts cannot have been dropped as an older tag.
+    problems = []
+    for acts, last, status in rounds:
+        if (acts < counted - 1 or acts < 0) and status != ST_FLUSHED:
+            problems.append(f"{name}: flush acting at {acts:+d} with the command still counted: status {status}")
+        if (acts > taken or last < acts) and status != ST_OK:
+            problems.append(f"{name}: flush acting at {acts:+d} after the command was taken: status {status}")
+    ordered = sorted(rounds)
+    flushed = [acts for acts, _, status in ordered if status == ST_FLUSHED]
+    ran = [acts for acts, _, status in ordered if status == ST_OK]
+    if flushed and ran and max(flushed) > min(ran):
+        problems.append(f"{name}: flushed when acting at {max(flushed):+d} but ran at {min(ran):+d}")
+    if not (flushed and ran):
+        problems.append(f"{name}: the sweep did not cross the cycle the command was taken: {ordered}")
+    met = [acts for acts in flushed if acts >= 0]
+    log.info("%s: flushed up to %s, ran from %s, flushed with the TB presented when acting at %s", name,
+             max(flushed, default=None), min(ran, default=None), met or "no cycle")
+    return tag, problems, met
 
 
 @cocotb.test()
 async def flush_behind_tb(dut):
-    """A flush that meets a TB presented right behind the previous TB ends its command as flushed until the
-    decode path takes it, and the TB is then dropped as an older tag."""
+    """A flush around a TB presented right behind the previous TB ends its command exactly when CMD_STATUS still
+    counts the command as the flush acts, and its TB is then dropped as an older tag. Behind a whole TB the command
+    is taken as its first beat is presented. Behind a TB that ends early the soft-bit adapter pads the missing beats
+    first, and a flush in that window meets the presented TB."""
     env = InlineEnv(dut, seed=70, soft_gap=0.0, dec_ready=1.0)
     start_watchdog(env.clk, 600_000, "flush_behind_tb")
     rng = np.random.default_rng(70)
     await env.start(LANES)
     watch = PortWatch(env)
-    tag = 0x1000
-    rounds = []
-    for offset in list(range(-3, 12)) + [16, 24, 40, 80]:
-        status, written, end, offered, taken, last = await behind_round(env, watch, rng, tag, offset)
-        tag += 4
-        rounds.append((written - offered, written, offered, last, status))
-        dut._log.info("flush accepted %+d cycles from the racing TB's first beat presented (TLAST of the TB ahead "
-                      "taken %+d, first beat taken %+d): status %d", written - offered, end - offered,
-                      taken - offered, status)
-
-    # Check the rule: flushed when presented after the flush acts, run when the whole TB was taken before it acts.
-    # A TB taken in full before the flush acts cannot have been dropped as an older tag, so its command ran.
-    problems = []
-    for distance, written, offered, last, status in rounds:
-        if offered > written + 2 and status != ST_FLUSHED:
-            problems.append(f"TB presented {offered - written} cycles after the flush write: status {status}")
-        if last < written + 2 and status != ST_OK:
-            problems.append(f"TLAST taken {written - last} cycles before the flush write: status {status}")
-
-    # One cycle of take decides every round, so the outcome is flushed up to a point and runs after it
-    ordered = sorted(rounds)
-    flushed = [distance for distance, _, _, _, status in ordered if status == ST_FLUSHED]
-    ran = [distance for distance, _, _, _, status in ordered if status == ST_OK]
-    if flushed and ran and max(flushed) > min(ran):
-        problems.append(f"flushed at {max(flushed):+d} cycles from the TB presented but ran at {min(ran):+d}")
+    tag, problems, _ = await behind_sweep(env, watch, rng, 0x1000, None)
+    tag, more, met = await behind_sweep(env, watch, rng, tag, 128)
+    problems += more
     for problem in problems:
         dut._log.error(problem)
-    met = [distance for distance in flushed if distance >= -2]
-    dut._log.info("flushed with the TB presented when the flush acted at %s cycles, ran from %s", met,
-                  min(ran) if ran else None)
-    assert met, f"no flush met a presented TB before its command was taken: {ordered}"
-    assert ran, "no flush of the sweep came after the racing command was taken"
     assert not problems, f"{len(problems)} flushes broke the rule, first: {problems[0]}"
+    assert met, "no flush met a presented TB whose command was still counted"
+    dut._log.info("flush behind a TB matches the rule, and met a presented TB in %d rounds", len(met))
 
 
 @cocotb.test()
 async def flush_busy_dispatcher(dut):
-    """A flush while the output stream is stalled and the decode path cannot take the next command ends every
-    command that CMD_STATUS counts, including the one whose TB is presented, and drops those TBs as older tags."""
+    """A flush while the output stream is stalled and the decode path is full ends exactly the commands that
+    CMD_STATUS counts, lets the command whose TB is presented and waiting for its read run if it was taken, and
+    drops the TBs queued right behind it as older tags."""
     env = InlineEnv(dut, seed=71, soft_gap=0.0, dec_ready=1.0)
     start_watchdog(env.clk, 400_000, "flush_busy_dispatcher")
     rng = np.random.default_rng(71)
@@ -639,27 +711,27 @@ async def flush_busy_dispatcher(dut):
         quiet = quiet + 100 if env.source.sent_beats == sent else 0
         sent = env.source.sent_beats
     count, _ = await command_status(env)
+    taken = CMD_DEPTH - count
     presented = int(dut.s_axis_soft_tuser.value) if int(dut.s_axis_soft_tvalid.value) else None
-    counted = commands[CMD_DEPTH - count:]
-    dut._log.info("stream stopped after %d beats with the output stalled, %d commands counted, tag %s presented",
-                  sent, count, presented)
-    assert counted, "every command was taken with the output stalled, so nothing is left to flush"
-    assert presented == counted[0]["tag"] and presented not in watch.first_beats, \
-        f"the TB presented (tag {presented}) is not the first beat of the oldest counted command {counted[0]['tag']}"
+    assert count and presented is not None, f"stream stopped with {count} commands counted and TB {presented} presented"
+    assert presented not in watch.first_beats, f"TB {presented} presented after some of its beats were taken"
+    owner = "a counted" if presented - tag >= taken else "a taken"
+    dut._log.info("stream stopped after %d beats with the output stalled, %d commands taken and %d counted, the "
+                  "first beat of tag %d (%s command) presented since cycle %d", sent, taken, count, presented, owner,
+                  watch.first_offered[presented])
 
     # Flush with the path still blocked, then let the output go
     await env.axil.write(REG_CMD_CTRL, CMD_FLUSH)
     await env.cycles(50)
     assert env.source.sent_beats == sent, "the stream moved while the output was stalled"
-    left, _ = await command_status(env)
-    assert left == 0, f"CMD_STATUS counts {left} commands after the flush"
     env.sink.ready = 0.7
     after = command(tag + CMD_DEPTH, **SMALL)
     after_soft = transmit(after, rng)[1]
     await env.push(command_word(after))
     env.source.send(after["tag"], after_soft)
-    expected = [expect_decode(desc, soft) for desc, soft in zip(commands, streams)][:CMD_DEPTH - count]
-    expected += [expect_empty(desc["tag"], ST_FLUSHED, C=0) for desc in counted]
+    expected = [expect_decode(desc, soft) for desc, soft in zip(commands[:taken], streams)]
+    expected += [expect_empty(desc["tag"], ST_FLUSHED, C=0) for desc in commands[taken:]]
     await env.check(expected + [expect_decode(after, after_soft)], cycles=100_000)
-    dut._log.info("flush ended the %d counted commands with the first beat of tag %d presented, %d taken commands "
-                  "ran, their TBs were dropped and the next command decoded", count, presented, CMD_DEPTH - count)
+    assert await command_status(env) == (0, 0), "commands left after the flush"
+    dut._log.info("flush ended the %d counted commands and dropped their TBs, the %d taken ones ran, and the next "
+                  "command decoded", count, taken)
