@@ -683,13 +683,72 @@ async def flush_behind_tb(dut):
     dut._log.info("flush behind a TB matches the rule, and met a presented TB in %d rounds", len(met))
 
 
+async def wait_stream_stopped(env, cycles):
+    """Wait until no soft-bit beat has been taken for the given number of cycles and return the beats sent."""
+    quiet, sent = 0, -1
+    while quiet < cycles:
+        await env.cycles(100)
+        quiet = quiet + 100 if env.source.sent_beats == sent else 0
+        sent = env.source.sent_beats
+    return sent
+
+
 @cocotb.test()
 async def flush_busy_dispatcher(dut):
-    """A flush while the output stream is stalled and the decode path is full ends exactly the commands that
-    CMD_STATUS counts, lets the command whose TB is presented and waiting for its read run if it was taken, and
-    drops the TBs queued right behind it as older tags."""
-    env = InlineEnv(dut, seed=71, soft_gap=0.0, dec_ready=1.0)
+    """A flush while both cores decode long code blocks and the soft-bit adapter pads a TB that ended early ends the
+    command whose TB is presented right behind it, because CMD_STATUS still counts it, and drops that TB as an older
+    tag."""
+    env = InlineEnv(dut, seed=72, soft_gap=0.0, dec_ready=1.0)
     start_watchdog(env.clk, 400_000, "flush_busy_dispatcher")
+    rng = np.random.default_rng(72)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x1200
+
+    # Keep both cores and the rate recovery busy, then end a TB early and queue two short TBs right behind it
+    busy = [command(tag + n, 1000, 2400, Qm=4, et_en=0, max_iter=30) for n in range(5)]
+    short = command(tag + 5, 1000, 2400, Qm=4)
+    racing, queued, later = (command(tag + n, **SMALL) for n in (6, 7, 8))
+    commands = busy + [short, racing, queued]
+    streams = [transmit(desc, rng)[1] for desc in commands + [later]]
+    for desc in commands:
+        await env.push(command_word(desc))
+    for desc, soft in zip(commands[:7], streams):
+        env.source.send(desc["tag"], soft[:128] if desc is short else soft)
+
+    # The racing TB must be presented and its command counted while the path is busy
+    sent = await wait_stream_stopped(env, 1000)
+    count, _ = await command_status(env)
+    presented = int(dut.s_axis_soft_tuser.value) if int(dut.s_axis_soft_tvalid.value) else None
+    dut._log.info("stream stopped after %d beats, %d commands counted, tag %s presented since cycle %s", sent,
+                  count, presented, watch.first_offered.get(presented))
+    assert presented == racing["tag"] and racing["tag"] not in watch.first_beats and count == 2, \
+        f"the path did not hold the racing TB presented with its command counted: tag {presented}, count {count}"
+
+    # Flush, then send the queued TB and a command pushed after the flush
+    await env.axil.write(REG_CMD_CTRL, CMD_FLUSH)
+    dut._log.info("flush accepted in cycle %d, %d cycles after the racing TB was presented", watch.written[-1],
+                  watch.written[-1] - watch.first_offered[racing["tag"]])
+    await env.push(command_word(later))
+    env.source.send(queued["tag"], streams[7])
+    env.source.send(later["tag"], streams[8])
+    expected = [expect_decode(desc, soft) for desc, soft in zip(busy, streams)]
+    expected.append(expect_decode(short, padded(streams[5], 128, short["G"]), status=ST_LEN_ERR))
+    expected += [expect_empty(racing["tag"], ST_FLUSHED, C=0), expect_empty(queued["tag"], ST_FLUSHED, C=0),
+                 expect_decode(later, streams[8])]
+    await env.check(expected, cycles=200_000)
+    assert await command_status(env) == (0, 0), "commands left after the flush"
+    dut._log.info("flush with the path busy ended the presented and the queued command, dropped their TBs, and the "
+                  "next command decoded")
+
+
+@cocotb.test()
+async def flush_output_stalled(dut):
+    """A flush while the output stream is stalled and the decode path is full ends exactly the commands that
+    CMD_STATUS counts, lets the taken command whose TB is presented and waiting for its read run, and drops the TBs
+    queued right behind it as older tags."""
+    env = InlineEnv(dut, seed=71, soft_gap=0.0, dec_ready=1.0)
+    start_watchdog(env.clk, 400_000, "flush_output_stalled")
     rng = np.random.default_rng(71)
     await env.start(LANES)
     watch = PortWatch(env)
@@ -705,11 +764,7 @@ async def flush_busy_dispatcher(dut):
         env.source.send(desc["tag"], soft)
 
     # Wait until the stream has stopped for a long time
-    quiet, sent = 0, -1
-    while quiet < 3000:
-        await env.cycles(100)
-        quiet = quiet + 100 if env.source.sent_beats == sent else 0
-        sent = env.source.sent_beats
+    sent = await wait_stream_stopped(env, 3000)
     count, _ = await command_status(env)
     taken = CMD_DEPTH - count
     presented = int(dut.s_axis_soft_tuser.value) if int(dut.s_axis_soft_tvalid.value) else None
