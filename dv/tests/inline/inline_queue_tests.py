@@ -706,7 +706,7 @@ async def flush_busy_dispatcher(dut):
     tag = 0x1200
 
     # Keep both cores and the rate recovery busy, then end a TB early and queue two short TBs right behind it
-    busy = [command(tag + n, 1000, 2400, Qm=4, et_en=0, max_iter=30) for n in range(5)]
+    busy = [command(tag + n, 1000, 2400, Qm=4, et_en=0, max_iter=15) for n in range(5)]
     short = command(tag + 5, 1000, 2400, Qm=4)
     racing, queued, later = (command(tag + n, **SMALL) for n in (6, 7, 8))
     commands = busy + [short, racing, queued]
@@ -717,7 +717,7 @@ async def flush_busy_dispatcher(dut):
         env.source.send(desc["tag"], soft[:128] if desc is short else soft)
 
     # The racing TB must be presented and its command counted while the path is busy
-    sent = await wait_stream_stopped(env, 1000)
+    sent = await wait_stream_stopped(env, 500)
     count, _ = await command_status(env)
     presented = int(dut.s_axis_soft_tuser.value) if int(dut.s_axis_soft_tvalid.value) else None
     dut._log.info("stream stopped after %d beats, %d commands counted, tag %s presented since cycle %s", sent,

@@ -137,7 +137,6 @@ class ClientWrites(CoverTest):
 
     async def scenario(self):
         env = self.env
-        memory = self.memory
         await env.configure_ring(DECODE_RING)
         await env.configure_ring(ENCODE_RING, encode=True)
 
