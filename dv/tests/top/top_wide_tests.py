@@ -142,18 +142,18 @@ class ClientWrites(CoverTest):
 
         # One HARQ write-back of Ncb = 25,344 bytes takes 25 bursts
         harq = [self.decode_job(DECODE_RING, BG1, 8424, 12672, name="harq-writes", harq_en=1, new_data=1)]
-        await self.hold_client(0, harq, 6000)
+        await self.hold_client(0, harq, 2500)
 
         # Reassembly writes the output of a job while the one ahead waits for its responses in the completion
         # stage, so two TBs of over 8 KB (nine bursts each) are needed
         a, g = self.valid_size(False, 66_000, 70_000, 1.5, multiple_blocks=True)
         outputs = [self.decode_job(DECODE_RING, BG1, a, g, name=f"tb-writes{n}", sigma=6.0) for n in range(2)]
         self.logger.info("decoded-TB jobs: A %d, G %d, C %d", a, g, outputs[0].tbp["C"])
-        await self.hold_client(1, outputs, 15_000)
+        await self.hold_client(1, outputs, 11_000)
 
         # Six times Ncb of coded bits, 19,008 bytes from one encode job
         coded = [self.encode_job(ENCODE_RING, BG1, 8424, 6 * 25344, name="coded-writes")]
-        await self.hold_client(2, coded, 6000)
+        await self.hold_client(2, coded, 4000)
 
     async def hold_client(self, client, items, cycles):
         memory = self.memory
