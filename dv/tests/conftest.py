@@ -21,9 +21,9 @@ BUILDS = {
 
 # Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first
 MINUTES = {
+    "top384": 14,
     "top64": 11,
-    "inline": 9,
-    "top384": 7,
+    "inline": 10,
     "inline_lanes384": 7,
     "dec_core_384": 5,
     "dec_core_64": 2,
