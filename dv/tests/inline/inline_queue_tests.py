@@ -266,6 +266,7 @@ class PortWatch:
         self.first_offered = {}
         self.last_beats = {}
         self.written = []
+        self.read = []
         self.presented = []
         cocotb.start_soon(self._run())
 
@@ -284,6 +285,9 @@ class PortWatch:
                     self.last_beats[int(dut.s_axis_soft_tuser.value)] = self.cycle
             if int(dut.m_axis_dec_tvalid.value):
                 self.presented.append((self.cycle, int(dut.m_axis_dec_tlast.value)))
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.read.append(self.cycle)
+
             # Log CMD_CTRL writes in the cycle their later half was accepted
             if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
                 address = (self.cycle, int(dut.s_axil_awaddr.value))
@@ -303,6 +307,13 @@ class PortWatch:
                 return beats[0]
             await RisingEdge(self.env.clk)
         raise AssertionError(f"no output beat presented within {limit} cycles")
+
+    async def wait_first_beat(self, tag, limit=50_000):
+        for _ in range(limit):
+            if tag in self.first_beats:
+                return self.first_beats[tag]
+            await RisingEdge(self.env.clk)
+        raise AssertionError(f"no first beat of tag {tag} taken within {limit} cycles")
 
     async def wait_last_beat(self, tag, limit=50_000):
         for _ in range(limit):
@@ -527,3 +538,255 @@ async def abort_after_flush(dut):
     env.source.send(after["tag"], after_soft)
     await env.check(expected + [expect_decode(after, after_soft)])
     dut._log.info("abort after a flush ended %d commands aborted, the next command decoded", len(expected))
+
+
+def behind_commands(rng, tag):
+    """A running command, two behind it and one to push after a flush, with their soft bits."""
+    commands = [command(tag, 1000, 2400, Qm=4)] + [command(tag + n, **SMALL) for n in (1, 2, 3)]
+    return commands, [transmit(desc, rng)[1] for desc in commands]
+
+
+def running_expected(commands, streams, short):
+    """The first command decodes its TB, padded with zero LLRs and with a length error when it ends early."""
+    desc = commands[0]
+    if short is None:
+        return expect_decode(desc, streams[0])
+    return expect_decode(desc, padded(streams[0], short, desc["G"]), status=ST_LEN_ERR)
+
+
+async def behind_start(env, watch, commands, streams, short):
+    """Push three commands and send the first two TBs back to back, so that the second TB's first beat follows the
+    TLAST beat of the first, which comes after short bytes when short is set. Returns the cycle the first TB's
+    first beat was taken."""
+    for desc in commands[:3]:
+        await env.push(command_word(desc))
+    env.source.send(commands[0]["tag"], streams[0][:short])
+    env.source.send(commands[1]["tag"], streams[1])
+    return await watch.wait_first_beat(commands[0]["tag"])
+
+
+async def behind_probe(env, watch, rng, tag, short):
+    """Run the TBs back to back without a flush and read CMD_STATUS until the second command is taken.
+
+    Returns the cycles from the first TB's first beat taken to the second TB's first beat presented, and the
+    accept cycles of the last read that counted the second command and the first that did not, from that beat.
+    """
+    commands, streams = behind_commands(rng, tag)
+    base = len(env.sink.done)
+    first = await behind_start(env, watch, commands, streams, short)
+    counts = []
+    while len(counts) < 2000:
+        count = await env.axil.read(REG_CMD_STATUS) & 0x1F
+        counts.append((watch.read[-1], count))
+        if count < 2:
+            break
+    racing = commands[1]["tag"]
+    while racing not in watch.first_offered:
+        await env.cycles(1)
+    offered = watch.first_offered[racing]
+    counted = max(cycle for cycle, count in counts if count >= 2) - offered
+    taken = min(cycle for cycle, count in counts if count < 2) - offered
+    env.source.send(commands[2]["tag"], streams[2])
+    expected = [running_expected(commands, streams, short)]
+    expected += [expect_decode(desc, soft) for desc, soft in zip(commands[1:3], streams[1:3])]
+    await env.check(expected, base=base)
+    return offered - first, counted, taken
+
+
+async def behind_round(env, watch, rng, tag, lead, short):
+    """Send two TBs back to back and write a flush lead cycles after the first one's first beat was taken.
+
+    Returns the status of the second command and the cycles of the flush write accepted, the first TB's TLAST
+    taken, and the second TB's first beat presented and TLAST taken.
+    """
+    commands, streams = behind_commands(rng, tag)
+    running, racing, queued, later = commands
+    base = len(env.sink.done)
+    first = await behind_start(env, watch, commands, streams, short)
+    await write_at(env, watch, CMD_FLUSH, first + lead)
+
+    # Push a command after the flush, then send the TBs of the queued and the later command
+    await env.push(command_word(later))
+    env.source.send(queued["tag"], streams[2])
+    env.source.send(later["tag"], streams[3])
+    expected = [running_expected(commands, streams, short),
+                either(expect_decode(racing, streams[1]), expect_empty(racing["tag"], ST_FLUSHED, C=0)),
+                expect_empty(queued["tag"], ST_FLUSHED, C=0), expect_decode(later, streams[3])]
+    await env.check(expected, base=base)
+    return (env.sink.done[base + 1]["status"], watch.written[-1], watch.last_beats[running["tag"]],
+            watch.first_offered[racing["tag"]], watch.last_beats[racing["tag"]])
+
+
+async def behind_sweep(env, watch, rng, tag, short):
+    """Probe when the second command is taken, sweep a flush across that cycle and check each outcome."""
+    log = env.log
+    name = "after a TB that ends early" if short else "after a whole TB"
+
+    # Find when the second command leaves CMD_STATUS, from the cycle its TB's first beat is presented
+    lead, counted, taken = await behind_probe(env, watch, rng, tag, short)
+    tag += 4
+    log.info("%s: second TB presented %d cycles after the first TB started, CMD_STATUS counts its command at %+d "
+             "and no longer at %+d cycles from then", name, lead, counted, taken)
+
+    # Sweep the flush across the TB's presentation and the take, two cycles early, as the flush acts two cycles
+    # after its write
+    rounds = []
+    acting = sorted(set(range(-4, 4)) | set(range(taken - 3, taken + 4)) | {taken // 2, taken + 30})
+    acting = [acts for acts in acting if lead - 2 + acts > 0]
+    for acts in acting:
+        status, written, end, offered, last = await behind_round(env, watch, rng, tag, lead - 2 + acts, short)
+        tag += 4
+        acts = written + 2 - offered
+        rounds.append((acts, last - offered, status))
+        log.info("%s: flush acts %+d cycles from the second TB's first beat presented (TLAST ahead taken at %+d, "
+                 "its own at %+d): status %d", name, acts, end - offered, last - offered, status)
+
+    # Check the rule. A read returns the count of its accept cycle, give or take one cycle, and a TB taken in full
+    # before the flush acts cannot have been dropped as an older tag.
+    problems = []
+    for acts, last, status in rounds:
+        if (acts < counted - 1 or acts < 0) and status != ST_FLUSHED:
+            problems.append(f"{name}: flush acting at {acts:+d} with the command still counted: status {status}")
+        if (acts > taken or last < acts) and status != ST_OK:
+            problems.append(f"{name}: flush acting at {acts:+d} after the command was taken: status {status}")
+    ordered = sorted(rounds)
+    flushed = [acts for acts, _, status in ordered if status == ST_FLUSHED]
+    ran = [acts for acts, _, status in ordered if status == ST_OK]
+    if flushed and ran and max(flushed) > min(ran):
+        problems.append(f"{name}: flushed when acting at {max(flushed):+d} but ran at {min(ran):+d}")
+    if not (flushed and ran):
+        problems.append(f"{name}: the sweep did not cross the cycle the command was taken: {ordered}")
+    met = [acts for acts in flushed if acts >= 0]
+    log.info("%s: flushed up to %s, ran from %s, flushed with the TB presented when acting at %s", name,
+             max(flushed, default=None), min(ran, default=None), met or "no cycle")
+    return tag, problems, met
+
+
+@cocotb.test()
+async def flush_behind_tb(dut):
+    """A flush around a TB presented right behind the previous TB ends its command exactly when CMD_STATUS still
+    counts the command as the flush acts, and its TB is then dropped as an older tag. Behind a whole TB the command
+    is taken as its first beat is presented. Behind a TB that ends early the soft-bit adapter pads the missing beats
+    first, and a flush in that window meets the presented TB."""
+    env = InlineEnv(dut, seed=70, soft_gap=0.0, dec_ready=1.0)
+    start_watchdog(env.clk, 600_000, "flush_behind_tb")
+    rng = np.random.default_rng(70)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag, problems, _ = await behind_sweep(env, watch, rng, 0x1000, None)
+    tag, more, met = await behind_sweep(env, watch, rng, tag, 128)
+    problems += more
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems, f"{len(problems)} flushes broke the rule, first: {problems[0]}"
+    assert met, "no flush met a presented TB whose command was still counted"
+    dut._log.info("flush behind a TB matches the rule, and met a presented TB in %d rounds", len(met))
+
+
+async def wait_stream_stopped(env, cycles):
+    """Wait until no soft-bit beat has been taken for the given number of cycles and return the beats sent."""
+    quiet, sent = 0, -1
+    while quiet < cycles:
+        await env.cycles(100)
+        quiet = quiet + 100 if env.source.sent_beats == sent else 0
+        sent = env.source.sent_beats
+    return sent
+
+
+@cocotb.test()
+async def flush_busy_dispatcher(dut):
+    """A flush while both cores decode long code blocks and the soft-bit adapter pads a TB that ended early ends the
+    command whose TB is presented right behind it, because CMD_STATUS still counts it, and drops that TB as an older
+    tag."""
+    env = InlineEnv(dut, seed=72, soft_gap=0.0, dec_ready=1.0)
+    start_watchdog(env.clk, 400_000, "flush_busy_dispatcher")
+    rng = np.random.default_rng(72)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x1200
+
+    # Keep both cores and the rate recovery busy, then end a TB early and queue two short TBs right behind it
+    busy = [command(tag + n, 1000, 2400, Qm=4, et_en=0, max_iter=15) for n in range(5)]
+    short = command(tag + 5, 1000, 2400, Qm=4)
+    racing, queued, later = (command(tag + n, **SMALL) for n in (6, 7, 8))
+    commands = busy + [short, racing, queued]
+    streams = [transmit(desc, rng)[1] for desc in commands + [later]]
+    for desc in commands:
+        await env.push(command_word(desc))
+    for desc, soft in zip(commands[:7], streams):
+        env.source.send(desc["tag"], soft[:128] if desc is short else soft)
+
+    # The racing TB must be presented and its command counted while the path is busy
+    sent = await wait_stream_stopped(env, 500)
+    count, _ = await command_status(env)
+    presented = int(dut.s_axis_soft_tuser.value) if int(dut.s_axis_soft_tvalid.value) else None
+    dut._log.info("stream stopped after %d beats, %d commands counted, tag %s presented since cycle %s", sent,
+                  count, presented, watch.first_offered.get(presented))
+    assert presented == racing["tag"] and racing["tag"] not in watch.first_beats and count == 2, \
+        f"the path did not hold the racing TB presented with its command counted: tag {presented}, count {count}"
+
+    # Flush, then send the queued TB and a command pushed after the flush
+    await env.axil.write(REG_CMD_CTRL, CMD_FLUSH)
+    dut._log.info("flush accepted in cycle %d, %d cycles after the racing TB was presented", watch.written[-1],
+                  watch.written[-1] - watch.first_offered[racing["tag"]])
+    await env.push(command_word(later))
+    env.source.send(queued["tag"], streams[7])
+    env.source.send(later["tag"], streams[8])
+    expected = [expect_decode(desc, soft) for desc, soft in zip(busy, streams)]
+    expected.append(expect_decode(short, padded(streams[5], 128, short["G"]), status=ST_LEN_ERR))
+    expected += [expect_empty(racing["tag"], ST_FLUSHED, C=0), expect_empty(queued["tag"], ST_FLUSHED, C=0),
+                 expect_decode(later, streams[8])]
+    await env.check(expected, cycles=200_000)
+    assert await command_status(env) == (0, 0), "commands left after the flush"
+    dut._log.info("flush with the path busy ended the presented and the queued command, dropped their TBs, and the "
+                  "next command decoded")
+
+
+@cocotb.test()
+async def flush_output_stalled(dut):
+    """A flush while the output stream is stalled and the decode path is full ends exactly the commands that
+    CMD_STATUS counts, lets the taken command whose TB is presented and waiting for its read run, and drops the TBs
+    queued right behind it as older tags."""
+    env = InlineEnv(dut, seed=71, soft_gap=0.0, dec_ready=1.0)
+    start_watchdog(env.clk, 400_000, "flush_output_stalled")
+    rng = np.random.default_rng(71)
+    await env.start(LANES)
+    watch = PortWatch(env)
+    tag = 0x1100
+
+    # Fill the command FIFO and the stream with the output stalled
+    env.sink.ready = 0.0
+    commands = [command(tag + n, **SMALL) for n in range(CMD_DEPTH)]
+    streams = [transmit(desc, rng)[1] for desc in commands]
+    for desc in commands:
+        await env.push(command_word(desc))
+    for desc, soft in zip(commands, streams):
+        env.source.send(desc["tag"], soft)
+
+    # Wait until the stream has stopped for a long time
+    sent = await wait_stream_stopped(env, 3000)
+    count, _ = await command_status(env)
+    taken = CMD_DEPTH - count
+    presented = int(dut.s_axis_soft_tuser.value) if int(dut.s_axis_soft_tvalid.value) else None
+    assert count and presented is not None, f"stream stopped with {count} commands counted and TB {presented} presented"
+    assert presented not in watch.first_beats, f"TB {presented} presented after some of its beats were taken"
+    owner = "a counted" if presented - tag >= taken else "a taken"
+    dut._log.info("stream stopped after %d beats with the output stalled, %d commands taken and %d counted, the "
+                  "first beat of tag %d (%s command) presented since cycle %d", sent, taken, count, presented, owner,
+                  watch.first_offered[presented])
+
+    # Flush with the path still blocked, then let the output go
+    await env.axil.write(REG_CMD_CTRL, CMD_FLUSH)
+    await env.cycles(50)
+    assert env.source.sent_beats == sent, "the stream moved while the output was stalled"
+    env.sink.ready = 0.7
+    after = command(tag + CMD_DEPTH, **SMALL)
+    after_soft = transmit(after, rng)[1]
+    await env.push(command_word(after))
+    env.source.send(after["tag"], after_soft)
+    expected = [expect_decode(desc, soft) for desc, soft in zip(commands[:taken], streams)]
+    expected += [expect_empty(desc["tag"], ST_FLUSHED, C=0) for desc in commands[taken:]]
+    await env.check(expected + [expect_decode(after, after_soft)], cycles=100_000)
+    assert await command_status(env) == (0, 0), "commands left after the flush"
+    dut._log.info("flush ended the %d counted commands and dropped their TBs, the %d taken ones ran, and the next "
+                  "command decoded", count, taken)
