@@ -93,6 +93,8 @@ class CoreEnv:
         dut.s_load_last.value = 0
         dut.abort_valid.value = 0
         dut.abort_ring.value = 0
+        dut.offset_adj_bg1.value = 0
+        dut.offset_adj_bg2.value = 0
         dut.pool_req_ready.value = 0
         dut.pool_grant_valid.value = 0
         dut.pool_grant.value = 0
