@@ -42,6 +42,15 @@ SETTINGS = {
     "BG2 R=1/2": {"shift": 2, "offset": 1},
 }
 
+# Offset adjustment per base-graph row, one table per graph for both of its codes, chosen by --tune-table on the
+# tuning seeds. A layer runs at min(max(offset + adjustment, 0), 15).
+ADJUST_MIN, ADJUST_MAX = -8, 7
+LAYER_OFFSET_MAX = 15
+OFFSET_ADJUST = {
+    1: (0,) * 46,
+    2: (0,) * 42,
+}
+
 # Check-node and format changes compared by --variants, each at the listed offsets. An unquantized variant runs
 # at 1/64 LLR steps with no saturation, so its offset of 32 is 0.5. A correction table, indexed by min2 - min1,
 # adds to the offset of every message that carries min1 and approximates ln(1 + exp(-(min2 - min1))).
@@ -66,6 +75,11 @@ VARIANTS = {
 # Candidate settings for --tune
 TUNE_SHIFTS = (0, 1, 2, 3)
 TUNE_OFFSETS = (0, 1, 2, 3, 4, 5, 6)
+TABLE_SHIFTS = (1, 2)
+
+# Rows that the rate-2/3 BG1 code and the rate-1/2 BG2 code reach with at least one coded bit
+HIGH_RATE_ROWS = {1: 13, 2: 11}
+TABLE_OFFSETS = (0, 1, 2, 3, 4)
 
 SEED_SETS = {"tune": 1, "eval": 2}
 CHUNK = 500
@@ -123,16 +137,25 @@ def soft_bits(llr, filler, scale=DEMAPPER_SCALE):
     return soft
 
 
+def layer_offsets(bg, offset, adjust):
+    """Offset of every base-graph row from the job's offset and the graph's adjustment table."""
+    assert len(adjust) == graph.ROWS[bg], f"BG{bg} takes {graph.ROWS[bg]} adjustments"
+    assert all(ADJUST_MIN <= value <= ADJUST_MAX for value in adjust), adjust
+    return [min(max(offset + value, 0), LAYER_OFFSET_MAX) for value in adjust]
+
+
 def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.MAG_MAX, post_max=decoder.POST_MAX,
-                 fraction_bits=0, correction=None):
+                 fraction_bits=0, correction=None, adjust=None):
     """Layered offset min-sum of decoder.decode_batch over frames in the last axis.
 
     With the defaults this is the model's decoder, checked bit-exact by the short FER test. fraction_bits adds
     fractional bits to the messages and posteriors (channel LLRs are scaled up to them), mag_max and post_max
     are in the resulting units, and offset is then in units of the finer LSB. offset may also be a sequence
     indexed by base-graph row. correction, a table indexed by min2 - min1, adds to the offset of the messages
-    that carry min1.
+    that carry min1. adjust is the graph's adjustment table, applied to the job's offset as the core does.
     """
+    if adjust is not None:
+        offset = layer_offsets(bg, offset, adjust)
     channel = np.asarray(channel, dtype=np.int16)
     frames = channel.shape[0]
     rows = graph.row_edges(bg, zc)
@@ -168,7 +191,7 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
                 np.minimum(min2, np.maximum(min1, magnitude[position]), out=min2)
                 np.minimum(min1, magnitude[position], out=min1)
             is_min = magnitude == min1
-            layer_offset = offset[layer] if np.ndim(offset) else offset
+            layer_offset = int(offset[layer]) if np.ndim(offset) else offset
             if correction is not None:
                 layer_offset = layer_offset + correction[np.minimum(min2 - min1, len(correction) - 1)]
             min1 = np.clip(min1 - layer_offset, 0, None)
@@ -207,9 +230,10 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
 
 
 def decode_model(code, llr, filler, shift, offset, scale=DEMAPPER_SCALE, variant=None, unquantized=False,
-                 low_degree_offset=None):
+                 low_degree_offset=None, adjust=None):
     """Hard decisions of the fixed-point decoder on 8-bit soft bits, as a core loads them.
 
+    adjust is an offset adjustment table for the code's graph (none gives one offset in every layer).
     unquantized feeds round(llr * scale) without saturation, for offset min-sum with fine, unbounded values.
     low_degree_offset replaces the offset in rows of degree 4 or less.
     """
@@ -221,7 +245,7 @@ def decode_model(code, llr, filler, shift, offset, scale=DEMAPPER_SCALE, variant
         channel[:, filler] = round(FILLER_FLOAT_LLR * scale)
     else:
         channel = decoder.quantize(soft_bits(llr, filler, scale), filler[None, :], shift)
-    posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, **(variant or {}))
+    posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, adjust=adjust, **(variant or {}))
     return (posterior < 0).astype(np.uint8)
 
 
@@ -426,9 +450,9 @@ def evaluate(args, log):
     rows = []
     with Pool(args.workers) as pool:
         for code in [code_by_name(name) for name in args.codes]:
-            setting = dict(SETTINGS[code["name"]])
+            setting = dict(SETTINGS[code["name"]], adjust=OFFSET_ADJUST[code["bg"]])
             log(f"fer: {code['name']}, A={code['a']}, E={code['e']}, Zc={ZC}, shift {setting['shift']}, "
-                f"offset {setting['offset']}, demapper scale {DEMAPPER_SCALE:g}")
+                f"offset {setting['offset']}, BG{code['bg']} adjustment table, demapper scale {DEMAPPER_SCALE:g}")
             curves = {}
             brackets = {}
             start = round(code["sum_product_db"], 1) - args.step
@@ -456,22 +480,27 @@ def evaluate(args, log):
 
 
 def report(rows, log):
+    """Print the figures and return whether every gap to sum-product and its whole interval meet the limit."""
     print()
+    for bg in sorted({code_by_name(row["code"])["bg"] for row in rows}):
+        print(f"BG{bg} offset adjustments by row: {' '.join(str(value) for value in OFFSET_ADJUST[bg])}")
     print("Es/N0 in dB at FER 1e-2, gaps of the model with 95 % bootstrap intervals")
     print(f"{'Code':10s} {'shift':>5s} {'off':>4s} {'model':>7s} {'sum-prod':>8s} {'gap':>6s} {'interval':>16s} "
           f"{'py3gpp':>7s} {'gap':>6s} {'interval':>16s}")
-    worst = -math.inf
+    passed = True
     for row in rows:
         gap, low, high = row["sum-product"]
         peer_gap, peer_low, peer_high = row["py3gpp"]
-        worst = max(worst, gap)
+        passed &= bool(gap <= GAP_LIMIT_DB and high <= GAP_LIMIT_DB)
         print(f"{row['code']:10s} {row['setting']['shift']:5d} {row['setting']['offset']:4d} "
               f"{row['model snr']:7.3f} {row['sum-product snr']:8.3f} {gap:6.3f} "
               f"{f'{low:.3f} to {high:.3f}':>16s} {row['py3gpp snr']:7.3f} {peer_gap:6.3f} "
               f"{f'{peer_low:.3f} to {peer_high:.3f}':>16s}")
     print()
-    log(f"fer: largest gap to sum-product {worst:.3f} dB, limit {GAP_LIMIT_DB} dB")
-    return worst
+    worst = max(row["sum-product"][2] for row in rows)
+    log(f"fer: largest upper bound of a gap to sum-product {worst:.3f} dB, limit {GAP_LIMIT_DB} dB: "
+        f"{'pass' if passed else 'FAIL'}")
+    return passed
 
 
 def tune(args, log):
@@ -492,6 +521,108 @@ def tune(args, log):
             results.sort()
             best = ", ".join(f"shift {s} offset {o}: {e}" for e, s, o in results[:5])
             log(f"tune: {code['name']} best {best}")
+
+
+def row_classes(bg, fine=False):
+    """Rows tuned together by --tune-table: core rows 0 to 3, then the other rows by degree, 7 and up as one.
+
+    fine gives every core row a class of its own and splits each degree between the rows that the high-rate
+    code uses and the rest.
+    """
+    degrees = [len(edges) for edges, _, _ in graph.row_edges(bg, ZC)]
+    classes = {f"row {row}": [row] for row in range(4)} if fine else {"core": [0, 1, 2, 3]}
+    for row in range(4, graph.ROWS[bg]):
+        name = "degree 7 and up" if degrees[row] >= 7 else f"degree {degrees[row]}"
+        if fine:
+            name += " early" if row < HIGH_RATE_ROWS[bg] else " late"
+        classes.setdefault(name, []).append(row)
+    return classes
+
+
+def class_table(bg, classes, values):
+    adjust = [0] * graph.ROWS[bg]
+    for name, rows in classes.items():
+        for row in rows:
+            adjust[row] = values[name]
+    return tuple(adjust)
+
+
+def screen(pool, code, setting, snr_db, frames, cache):
+    """Frame errors of one setting at one SNR on the tuning seeds."""
+    key = (code["name"], round(snr_db, 2), frames, tuple(sorted((k, str(v)) for k, v in setting.items())))
+    if key not in cache:
+        jobs = [(code, "model", setting, "tune", round(snr_db, 2), chunk, CHUNK) for chunk in range(frames // CHUNK)]
+        cache[key] = sum(len(e) for e in pool.map(run_chunk, jobs))
+    return cache[key]
+
+
+def tune_table(args, log):
+    """Adjustment table per graph by coordinate descent over row classes on the low-rate code, then shift and
+    offset of the other code with that table, all at one SNR per code on the tuning seeds."""
+    frames = args.tune_frames
+    cache = {}
+    with Pool(args.workers) as pool:
+        for bg in args.graphs:
+            codes = [code for code in CODES if code["bg"] == bg]
+            low_rate, high_rate = sorted(codes, key=lambda code: code["e"], reverse=True)
+            snr_db = low_rate["sum_product_db"] + args.tune_offset_db
+            classes = row_classes(bg, args.fine_classes)
+            log(f"tune-table: BG{bg} classes " + "; ".join(f"{name}: rows {rows}" for name, rows in classes.items()))
+
+            # Descend one coordinate at a time, the job offset included
+            values = {name: 0 for name in classes}
+            values["offset"] = SETTINGS[low_rate["name"]]["offset"]
+            shift = SETTINGS[low_rate["name"]]["shift"]
+            if args.tune_start:
+                shift, values["offset"] = args.tune_start
+
+            def errors_of(point):
+                table = class_table(bg, classes, point)
+                setting = {"shift": shift, "offset": point["offset"], "adjust": table}
+                return screen(pool, low_rate, setting, snr_db, frames, cache)
+
+            best = errors_of(values)
+            log(f"  {low_rate['name']} at {snr_db:.2f} dB, shift {shift}, one offset {values['offset']}: "
+                f"FER {best}/{frames}")
+            for sweep in range(args.tune_sweeps):
+                moved = False
+                for name in list(values):
+                    for step in (-1, 1):
+                        while True:
+                            trial = dict(values, **{name: values[name] + step})
+                            if name != "offset" and not ADJUST_MIN <= trial[name] <= ADJUST_MAX:
+                                break
+                            if name == "offset" and not 0 <= trial[name] <= LAYER_OFFSET_MAX:
+                                break
+                            errors = errors_of(trial)
+                            log(f"  sweep {sweep + 1} {name} {trial[name]:+d}: FER {errors}/{frames}"
+                                f"{' (kept)' if errors < best else ''}")
+                            if errors >= best:
+                                break
+                            values, best, moved = trial, errors, True
+                if not moved:
+                    break
+            table = class_table(bg, classes, values)
+            log(f"tune-table: BG{bg} {low_rate['name']} shift {shift} offset {values['offset']}, "
+                + ", ".join(f"{name} {values[name]:+d}" for name in classes) + f": FER {best}/{frames}")
+            log(f"tune-table: BG{bg} table {list(table)}")
+
+            # Shift and offset of the other code, with and without the table
+            snr_db = high_rate["sum_product_db"] + args.tune_offset_db
+            setting = SETTINGS[high_rate["name"]]
+            errors = screen(pool, high_rate, setting, snr_db, frames, cache)
+            log(f"  {high_rate['name']} at {snr_db:.2f} dB, shift {setting['shift']}, one offset "
+                f"{setting['offset']}: FER {errors}/{frames}")
+            results = []
+            for shift in TABLE_SHIFTS:
+                for offset in TABLE_OFFSETS:
+                    setting = {"shift": shift, "offset": offset, "adjust": table}
+                    errors = screen(pool, high_rate, setting, snr_db, frames, cache)
+                    log(f"  {high_rate['name']} with the table, shift {shift} offset {offset}: FER {errors}/{frames}")
+                    results.append((errors, shift, offset))
+            results.sort()
+            log(f"tune-table: {high_rate['name']} with the table, best "
+                + ", ".join(f"shift {s} offset {o}: {e}" for e, s, o in results[:4]) + f" of {frames}")
 
 
 def compare_variants(args, log):
@@ -524,6 +655,13 @@ def main():
                         help="codes to run, by name (\"BG1 R=1/3\")")
     parser.add_argument("--tune", action="store_true", help="rank the candidate settings on the tuning seeds")
     parser.add_argument("--variants", action="store_true", help="compare check-node and format variants")
+    parser.add_argument("--tune-table", action="store_true", help="choose the offset adjustment table per graph")
+    parser.add_argument("--graphs", type=int, nargs="+", default=[1, 2], help="graphs for --tune-table")
+    parser.add_argument("--tune-sweeps", type=int, default=3)
+    parser.add_argument("--fine-classes", action="store_true", help="tune the core rows one by one and split "
+                        "each degree by the rows that the high-rate code uses")
+    parser.add_argument("--tune-start", type=int, nargs=2, metavar=("SHIFT", "OFFSET"),
+                        help="shift and first job offset of the low-rate code for --tune-table")
     parser.add_argument("--tune-frames", type=int, default=3000)
     parser.add_argument("--tune-offset-db", type=float, default=0.25)
     args = parser.parse_args()
@@ -536,13 +674,15 @@ def main():
     if args.tune:
         tune(args, log)
         return 0
+    if args.tune_table:
+        tune_table(args, log)
+        return 0
     if args.variants:
         compare_variants(args, log)
         return 0
     log(f"fer: {MAX_ITER} iterations, model layer order, {args.errors} errors per bracket point, "
         f"{args.step} dB steps, {args.workers} workers")
-    worst = report(evaluate(args, log), log)
-    return 0 if worst <= GAP_LIMIT_DB else 1
+    return 0 if report(evaluate(args, log), log) else 1
 
 
 if __name__ == "__main__":

@@ -7,7 +7,7 @@ import numpy as np
 import pytest
 from py3gpp.nrLDPCDecode import nrLDPCDecode
 
-from nrv_model import decoder
+from nrv_model import decoder, graph
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 import fer  # noqa: E402
@@ -44,6 +44,61 @@ def test_fast_decoder_matches_model(code):
         seen = fer.fast_min_sum(channel, code["bg"], fer.ZC, fer.MAX_ITER, offset, et_en=et_en)
         log.info("%s shift %d offset %d et_en %d: %d frames, mean iterations %.2f, %d converged", code["name"],
                  shift, offset, et_en, frames, expected[1].mean(), expected[2].sum())
+        for name, want, got in zip(("posteriors", "iterations", "converged"), expected, seen):
+            assert np.array_equal(want, got), f"{code['name']} shift {shift} offset {offset}: {name} differ"
+
+
+def layer_reference(channel, bg, zc, max_iter, offset, adjust):
+    """Layered offset min-sum one frame and one layer at a time, each layer at sat(offset + adj[row], 0, 15)."""
+    rows = graph.row_edges(bg, zc)
+    index = graph.row_index(bg, zc)
+    results = []
+    for frame in np.asarray(channel, dtype=np.int64):
+        posterior = frame.copy()
+        messages = {row: np.zeros(index[row].shape, dtype=np.int64) for row in range(graph.ROWS[bg])}
+        for iteration in range(1, max_iter + 1):
+            clean = True
+            for row in decoder.layer_order(bg):
+                layer_offset = min(max(offset + adjust[row], 0), 15)
+                variables = index[row]
+                read = posterior[variables]
+                q = np.clip(read - messages[row], -decoder.POST_MAX, decoder.POST_MAX)
+                magnitude = np.minimum(np.abs(q), decoder.MAG_MAX)
+                new_message = np.zeros_like(q)
+                for edge in range(len(variables)):
+                    others = np.delete(magnitude, edge, axis=0).min(axis=0)
+                    odd = (np.delete(q, edge, axis=0) < 0).sum(axis=0) % 2
+                    value = np.maximum(others - layer_offset, 0)
+                    new_message[edge] = np.where(odd, -value, value)
+                written = np.clip(q + new_message, -decoder.POST_MAX, decoder.POST_MAX)
+                messages[row] = new_message
+                posterior[variables] = written
+                parity_bad = (np.sum(read < 0, axis=0) % 2).any()
+                clean &= not parity_bad and not ((written < 0) != (read < 0)).any()
+            if clean:
+                break
+        results.append((posterior, iteration, clean))
+    return [np.array(values) for values in zip(*results)]
+
+
+@pytest.mark.parametrize("code", [fer.CODES[0], fer.CODES[2]], ids=lambda code: code["name"])
+def test_layer_offsets_follow_rule(code):
+    """With an adjustment table the vectorized decoder applies sat(offset + adj[row], 0, 15) in every layer."""
+    bg = code["bg"]
+    tbp, _, llr, filler = frames_of(code, code["sum_product_db"] + 0.2, 6)
+    rng = np.random.default_rng(5)
+    tables = [tuple(int(v) for v in rng.integers(fer.ADJUST_MIN, fer.ADJUST_MAX + 1, graph.ROWS[bg])),
+              fer.OFFSET_ADJUST[bg]]
+    cases = [(1, 2, tables[0]), (1, 9, tables[0]), (fer.SETTINGS[code["name"]]["shift"],
+                                                    fer.SETTINGS[code["name"]]["offset"], tables[1])]
+    for shift, offset, adjust in cases:
+        offsets = [min(max(offset + value, 0), 15) for value in adjust]
+        channel = decoder.quantize(fer.soft_bits(llr, filler), filler[None, :], shift)
+        expected = layer_reference(channel, bg, fer.ZC, fer.MAX_ITER, offset, adjust)
+        seen = fer.fast_min_sum(channel, bg, fer.ZC, fer.MAX_ITER, offset, adjust=adjust)
+        log.info("%s shift %d offset %d, layer offsets %d to %d: mean iterations %.2f, %d of %d converged",
+                 code["name"], shift, offset, min(offsets), max(offsets), expected[1].mean(), expected[2].sum(),
+                 len(llr))
         for name, want, got in zip(("posteriors", "iterations", "converged"), expected, seen):
             assert np.array_equal(want, got), f"{code['name']} shift {shift} offset {offset}: {name} differ"
 
