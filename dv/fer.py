@@ -34,12 +34,13 @@ CODES = [
 # ln(1 + exp(-d / 64)) * 64 for the corrected check node at 1/64 LLR steps
 CORRECTION_64 = np.round(np.log1p(np.exp(-np.arange(384) / 64)) * 64).astype(np.int64)
 
-# Recommended LLR shift and min-sum offset per code, chosen by --tune on the tuning seeds
+# Recommended LLR shift and job offset per code, used with the adjustment table of the code's graph. BG2 rate 1/2
+# moved from shift 2 offset 1 to shift 1 offset 2 once the table was in place (--tune-table).
 SETTINGS = {
     "BG1 R=1/3": {"shift": 1, "offset": 2},
     "BG1 R=2/3": {"shift": 1, "offset": 2},
     "BG2 R=1/5": {"shift": 1, "offset": 2},
-    "BG2 R=1/2": {"shift": 2, "offset": 1},
+    "BG2 R=1/2": {"shift": 1, "offset": 2},
 }
 
 # Offset adjustment per base-graph row, one table per graph for both of its codes, chosen by --tune-table on the
@@ -47,8 +48,10 @@ SETTINGS = {
 ADJUST_MIN, ADJUST_MAX = -8, 7
 LAYER_OFFSET_MAX = 15
 OFFSET_ADJUST = {
-    1: (0,) * 46,
-    2: (0,) * 42,
+    1: (1, 1, 1, 1, -2, 1, 1, 1, 1, 1, 1, 1, 1, 0, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0,
+        0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+    2: (1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0,
+        0, -1, 0, -1, 0, -1, 0, -1, 0, 0, 0, 0, 0, -1, 0, 0, 0, 0),
 }
 
 # Check-node and format changes compared by --variants, each at the listed offsets. An unquantized variant runs

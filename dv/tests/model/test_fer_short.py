@@ -115,17 +115,18 @@ def test_py3gpp_copy_matches_py3gpp(code):
 
 @pytest.mark.parametrize("code", fer.CODES, ids=lambda code: code["name"])
 def test_fer_at_gap_limit(code):
-    """With its recommended setting the model stays near FER 1e-2 at the gap limit above sum-product."""
+    """With its recommended setting and table the model stays near FER 1e-2 at the gap limit above sum-product."""
     snr_db = code["sum_product_db"] + fer.GAP_LIMIT_DB
     tbp, codewords, llr, filler = frames_of(code, snr_db, BOUND_FRAMES)
-    errors = frame_errors(tbp, codewords, fer.decode_model(code, llr, filler, **fer.SETTINGS[code["name"]]))
+    setting = dict(fer.SETTINGS[code["name"]], adjust=fer.OFFSET_ADJUST[code["bg"]])
+    errors = frame_errors(tbp, codewords, fer.decode_model(code, llr, filler, **setting))
     log.info("%s at %.2f dB: %d frame errors in %d", code["name"], snr_db, errors, BOUND_FRAMES)
     assert errors <= BOUND_ERRORS, code["name"]
 
 
 def test_fer_falls_with_snr():
     code = fer.code_by_name("BG2 R=1/2")
-    setting = fer.SETTINGS[code["name"]]
+    setting = dict(fer.SETTINGS[code["name"]], adjust=fer.OFFSET_ADJUST[code["bg"]])
     rates = []
     for snr_db in (code["sum_product_db"] - 1.0, code["sum_product_db"] - 0.5, code["sum_product_db"] + 1.0):
         tbp, codewords, llr, filler = frames_of(code, snr_db, 200)
