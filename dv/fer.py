@@ -43,8 +43,9 @@ SETTINGS = {
     "BG2 R=1/2": {"shift": 1, "offset": 2},
 }
 
-# Offset adjustment per base-graph row, one table per graph for both of its codes, chosen by --tune-table on the
-# tuning seeds. A layer runs at min(max(offset + adjustment, 0), 15).
+# Offset adjustment per base-graph row, one table per graph for both of its codes. A layer runs at
+# min(max(offset + adjustment, 0), 15). Both were chosen on the tuning seeds by --tune-table --tune-frames 8000
+# --tune-offset-db 0.2, with --fine-classes for BG2.
 ADJUST_MIN, ADJUST_MAX = -8, 7
 LAYER_OFFSET_MAX = 15
 OFFSET_ADJUST = {
@@ -75,14 +76,14 @@ VARIANTS = {
                                     "variant": dict(UNBOUNDED, correction=CORRECTION_64)},
 }
 
-# Candidate settings for --tune
+# Candidate settings for --tune, and for the high-rate code of each graph in --tune-table
 TUNE_SHIFTS = (0, 1, 2, 3)
 TUNE_OFFSETS = (0, 1, 2, 3, 4, 5, 6)
 TABLE_SHIFTS = (1, 2)
+TABLE_OFFSETS = (0, 1, 2, 3, 4)
 
 # Rows that the rate-2/3 BG1 code and the rate-1/2 BG2 code reach with at least one coded bit
 HIGH_RATE_ROWS = {1: 13, 2: 11}
-TABLE_OFFSETS = (0, 1, 2, 3, 4)
 
 SEED_SETS = {"tune": 1, "eval": 2}
 CHUNK = 500
@@ -610,7 +611,7 @@ def tune_table(args, log):
                 + ", ".join(f"{name} {values[name]:+d}" for name in classes) + f": FER {best}/{frames}")
             log(f"tune-table: BG{bg} table {list(table)}")
 
-            # Shift and offset of the other code, with and without the table
+            # Rank shift and offset of the other code with the table
             snr_db = high_rate["sum_product_db"] + args.tune_offset_db
             setting = SETTINGS[high_rate["name"]]
             errors = screen(pool, high_rate, setting, snr_db, frames, cache)
