@@ -45,7 +45,7 @@ SETTINGS = {
 
 # Offset adjustment per base-graph row, one table per graph for both of its codes. A layer runs at
 # min(max(offset + adjustment, 0), 15). Both were chosen on the tuning seeds by --tune-table --tune-frames 8000
-# --tune-offset-db 0.2, with --fine-classes for BG2.
+# --tune-offset-db 0.2, with --tune-classes fine for BG2.
 ADJUST_MIN, ADJUST_MAX = -8, 7
 LAYER_OFFSET_MAX = 15
 OFFSET_ADJUST = {
@@ -82,8 +82,6 @@ TUNE_OFFSETS = (0, 1, 2, 3, 4, 5, 6)
 TABLE_SHIFTS = (1, 2)
 TABLE_OFFSETS = (0, 1, 2, 3, 4)
 
-# Rows that the rate-2/3 BG1 code and the rate-1/2 BG2 code reach with at least one coded bit
-HIGH_RATE_ROWS = {1: 13, 2: 11}
 
 SEED_SETS = {"tune": 1, "eval": 2}
 CHUNK = 500
@@ -527,24 +525,40 @@ def tune(args, log):
             log(f"tune: {code['name']} best {best}")
 
 
-def row_classes(bg, fine=False):
-    """Rows tuned together by --tune-table: core rows 0 to 3, then the other rows by degree, 7 and up as one.
+def reached_rows(code):
+    """Rows whose degree-1 parity column carries at least one coded bit, so their offset matters."""
+    tbp = code_params(code)
+    order = ratematch.selection(code["e"], tbp["K0"], tbp["NCB"], ratematch.filler_range(tbp)) + 2 * ZC
+    bg = code["bg"]
+    last_row = int(order.max()) // ZC - graph.COLUMNS[bg] + graph.ROWS[bg]
+    return list(range(max(last_row + 1, 4)))
 
-    fine gives every core row a class of its own and splits each degree between the rows that the high-rate
-    code uses and the rest.
+
+def row_classes(code, other, grouping):
+    """Rows of the low-rate code that --tune-table moves together.
+
+    degree: core rows 0 to 3, then the other rows by degree, 7 and up as one. fine: every core row alone, and
+    each degree split by whether the high-rate code reaches the row. rows: every row alone.
     """
+    bg = code["bg"]
     degrees = [len(edges) for edges, _, _ in graph.row_edges(bg, ZC)]
-    classes = {f"row {row}": [row] for row in range(4)} if fine else {"core": [0, 1, 2, 3]}
-    for row in range(4, graph.ROWS[bg]):
-        name = "degree 7 and up" if degrees[row] >= 7 else f"degree {degrees[row]}"
-        if fine:
-            name += " early" if row < HIGH_RATE_ROWS[bg] else " late"
+    shared = set(reached_rows(other))
+    classes = {}
+    for row in reached_rows(code):
+        if grouping == "rows" or (grouping == "fine" and row < 4):
+            name = f"row {row}"
+        elif row < 4:
+            name = "core"
+        else:
+            name = "degree 7 and up" if degrees[row] >= 7 else f"degree {degrees[row]}"
+            if grouping == "fine":
+                name += " early" if row in shared else " late"
         classes.setdefault(name, []).append(row)
     return classes
 
 
-def class_table(bg, classes, values):
-    adjust = [0] * graph.ROWS[bg]
+def class_table(bg, classes, values, start):
+    adjust = list(start)
     for name, rows in classes.items():
         for row in rows:
             adjust[row] = values[name]
@@ -570,18 +584,19 @@ def tune_table(args, log):
             codes = [code for code in CODES if code["bg"] == bg]
             low_rate, high_rate = sorted(codes, key=lambda code: code["e"], reverse=True)
             snr_db = low_rate["sum_product_db"] + args.tune_offset_db
-            classes = row_classes(bg, args.fine_classes)
+            classes = row_classes(low_rate, high_rate, args.tune_classes)
             log(f"tune-table: BG{bg} classes " + "; ".join(f"{name}: rows {rows}" for name, rows in classes.items()))
 
             # Descend one coordinate at a time, the job offset included
-            values = {name: 0 for name in classes}
+            start = OFFSET_ADJUST[bg] if args.tune_from_table else (0,) * graph.ROWS[bg]
+            values = {name: start[rows[0]] for name, rows in classes.items()}
             values["offset"] = SETTINGS[low_rate["name"]]["offset"]
             shift = SETTINGS[low_rate["name"]]["shift"]
             if args.tune_start:
                 shift, values["offset"] = args.tune_start
 
             def errors_of(point):
-                table = class_table(bg, classes, point)
+                table = class_table(bg, classes, point, start)
                 setting = {"shift": shift, "offset": point["offset"], "adjust": table}
                 return screen(pool, low_rate, setting, snr_db, frames, cache)
 
@@ -606,7 +621,7 @@ def tune_table(args, log):
                             values, best, moved = trial, errors, True
                 if not moved:
                     break
-            table = class_table(bg, classes, values)
+            table = class_table(bg, classes, values, start)
             log(f"tune-table: BG{bg} {low_rate['name']} shift {shift} offset {values['offset']}, "
                 + ", ".join(f"{name} {values[name]:+d}" for name in classes) + f": FER {best}/{frames}")
             log(f"tune-table: BG{bg} table {list(table)}")
@@ -662,8 +677,10 @@ def main():
     parser.add_argument("--tune-table", action="store_true", help="choose the offset adjustment table per graph")
     parser.add_argument("--graphs", type=int, nargs="+", default=[1, 2], help="graphs for --tune-table")
     parser.add_argument("--tune-sweeps", type=int, default=3)
-    parser.add_argument("--fine-classes", action="store_true", help="tune the core rows one by one and split "
-                        "each degree by the rows that the high-rate code uses")
+    parser.add_argument("--tune-classes", choices=("degree", "fine", "rows"), default="degree",
+                        help="rows that --tune-table moves together")
+    parser.add_argument("--tune-from-table", action="store_true",
+                        help="start --tune-table from the recommended table instead of zeros")
     parser.add_argument("--tune-start", type=int, nargs=2, metavar=("SHIFT", "OFFSET"),
                         help="shift and first job offset of the low-rate code for --tune-table")
     parser.add_argument("--tune-frames", type=int, default=3000)
