@@ -45,14 +45,15 @@ SETTINGS = {
 
 # Offset adjustment per base-graph row, one table per graph for both of its codes. A layer runs at
 # min(max(offset + adjustment, 0), 15). Both were chosen on the tuning seeds by --tune-table --tune-frames 8000
-# --tune-offset-db 0.2, with --tune-classes fine for BG2.
+# --tune-offset-db 0.2. BG2 then took --tune-classes fine, and from that table one sweep of --tune-classes rows
+# --tune-from-table.
 ADJUST_MIN, ADJUST_MAX = -8, 7
 LAYER_OFFSET_MAX = 15
 OFFSET_ADJUST = {
     1: (1, 1, 1, 1, -2, 1, 1, 1, 1, 1, 1, 1, 1, 0, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0,
         0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
-    2: (1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0,
-        0, -1, 0, -1, 0, -1, 0, -1, 0, 0, 0, 0, 0, -1, 0, 0, 0, 0),
+    2: (1, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0,
+        0, -1, 0, -1, 0, -1, 0, -1, 0, 0, 0, -1, 0, -1, 0, 0, 0, 0),
 }
 
 # Check-node and format changes compared by --variants, each at the listed offsets. An unquantized variant runs
