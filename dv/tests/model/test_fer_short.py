@@ -91,6 +91,9 @@ def test_layer_offsets_follow_rule(code):
               fer.OFFSET_ADJUST[bg]]
     cases = [(1, 2, tables[0]), (1, 9, tables[0]), (fer.SETTINGS[code["name"]]["shift"],
                                                     fer.SETTINGS[code["name"]]["offset"], tables[1])]
+
+    # Make sure the random table drives both ends of the saturation
+    assert 2 + min(tables[0]) < 0 and 9 + max(tables[0]) > 15
     for shift, offset, adjust in cases:
         offsets = [min(max(offset + value, 0), 15) for value in adjust]
         channel = decoder.quantize(fer.soft_bits(llr, filler), filler[None, :], shift)
