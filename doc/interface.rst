@@ -71,12 +71,11 @@ per job.
 
 The settings below gave the lowest frame error rate near FER 1e-2 with QPSK
 on AWGN, 8 iterations and Zc 64, when the soft bits carry the channel LLR
-times 8, rounded and saturated to -127..127. They were chosen from shifts 0
-to 3 and offsets 0 to 6 on one set of frames and measured on another. The
-best offset is near 0.5 in LLR units for every code, with a channel LLR step
-of 1/4 (shift 1) or 1/2 (shift 2). If your demapper uses another scale,
-change the shift by one for every factor of two. Plain min-sum (offset 0)
-loses more than 1 dB at these rates.
+times 8, rounded and saturated to -127..127. They were chosen on one set of
+frames and measured on another. Every code runs at shift 1, where the channel
+LLR step is 1/4, with offset 2, which is 0.5 in LLR units. If your demapper
+uses another scale, change the shift by one for every factor of two. Plain
+min-sum (offset 0) loses more than 1 dB at these rates.
 
 ==========  ==========  =====  ======
 Base graph  Code rate   shift  offset
@@ -84,8 +83,34 @@ Base graph  Code rate   shift  offset
 1           1/3         1      2
 1           2/3         1      2
 2           1/5         1      2
-2           1/2         2      1
+2           1/2         1      2
 ==========  ==========  =====  ======
+
+The adjustment tables below (see the next section) go with these settings,
+and one table serves both code rates of its graph. Every row not listed has
+an adjustment of 0.
+
+==========  ==============================  ==========
+Base graph  Rows                            Adjustment
+==========  ==============================  ==========
+1           0 to 3, 5 to 12, 14 and 15      1
+1           4                               -2
+2           0 and 6                         1
+2           22, 25, 27, 29, 31, 35 and 37   -1
+==========  ==============================  ==========
+
+As register values:
+
+==================  ============  ==================  ============
+Register            Value         Register            Value
+==================  ============  ==================  ============
+OFFSET_BG1_0        0x111E1111    OFFSET_BG2_0        0x01000001
+OFFSET_BG1_1        0x11011111    OFFSET_BG2_1        0x00000000
+OFFSET_BG1_2        0x00000000    OFFSET_BG2_2        0x0F000000
+OFFSET_BG1_3        0x00000000    OFFSET_BG2_3        0xF0F0F0F0
+OFFSET_BG1_4        0x00000000    OFFSET_BG2_4        0x00F0F000
+OFFSET_BG1_5        0x00000000    OFFSET_BG2_5        0x00000000
+==================  ============  ==================  ============
 
 Offset per layer
 ----------------
