@@ -25,3 +25,5 @@ rtl/sva/nrv_cover_dma_burst.sv
 rtl/sva/nrv_cover_job_queue.sv
 rtl/sva/nrv_cover_rate_recover.sv
 rtl/sva/nrv_sys_shell_sva.sv
+rtl/sva/nrv_regfile_sva.sv
+rtl/sva/nrv_dec_path_sva.sv

@@ -60,13 +60,17 @@ module nrv_dec_path #(
     output wire [     `NRV_CPL_W-1:0] m_cpl_record,
     output wire                       stat_cb_valid,
     output wire                       stat_cb_good,
-    output wire [    `NRV_ITER_W-1:0] stat_cb_iters
+    output wire [    `NRV_ITER_W-1:0] stat_cb_iters,
+    input  wire [ `NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    input  wire [ `NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    output wire                       idle
 );
 
   localparam ADDR_W = `NRV_AXI_ADDR_W;
   localparam DATA_W = `NRV_AXI_DATA_W;
   localparam ORDER_W = 23;
   localparam INFO_W = 216;
+  localparam OPEN_W = 5;
 
   // Decode command path
   wire                          cmd_valid;
@@ -287,6 +291,8 @@ module nrv_dec_path #(
           .s_load_filler   (core_load_filler[core*64+:64]),
           .s_load_last     (core_load_last[core]),
           .load_free       (core_load_free[core]),
+          .offset_adj_bg1  (offset_adj_bg1),
+          .offset_adj_bg2  (offset_adj_bg2),
           .abort_valid     (abort_valid),
           .abort_ring      (abort_ring),
           .pool_req_valid  (pool_req_valid[core]),
@@ -382,5 +388,26 @@ module nrv_dec_path #(
       .m_cpl_ready        (m_cpl_ready),
       .m_cpl_record       (m_cpl_record)
   );
+
+  // Count jobs from the job port to their completion. A job completes only
+  // after every code block it dispatched has left rate recovery, the cores
+  // and reassembly, so no job open means no code block anywhere.
+  reg  [OPEN_W-1:0] jobs_open_reg;
+  reg               idle_reg;
+
+  wire [OPEN_W-1:0] jobs_open_next = jobs_open_reg + {{(OPEN_W - 1) {1'b0}}, s_job_valid && s_job_ready}
+                                     - {{(OPEN_W - 1) {1'b0}}, m_cpl_valid && m_cpl_ready};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_open_reg <= {OPEN_W{1'b0}};
+      idle_reg      <= 1'b1;
+    end else begin
+      jobs_open_reg <= jobs_open_next;
+      idle_reg      <= (jobs_open_next == {OPEN_W{1'b0}});
+    end
+  end
+
+  assign idle = idle_reg;
 
 endmodule

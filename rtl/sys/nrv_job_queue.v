@@ -73,6 +73,7 @@ module nrv_job_queue #(
     input  wire                   s_dec_cpl_valid,
     output wire                   s_dec_cpl_ready,
     input  wire [ `NRV_CPL_W-1:0] s_dec_cpl_record,
+    output wire                   dec_queued,
 
     // Encode path
     output wire                   m_enc_job_valid,
@@ -633,6 +634,9 @@ module nrv_job_queue #(
       end
     end
   end
+
+  // Decode jobs fetched and not yet taken by the path, whatever the ring type is by now
+  assign dec_queued = (pre_cnt_reg[0] != {PRE_W{1'b0}});
 
   // Outputs to the register file
   generate

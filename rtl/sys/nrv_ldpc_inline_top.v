@@ -246,6 +246,8 @@ module nrv_ldpc_inline_top #(
       .cmd_abort          (cmd_abort),
       .cmd_flush          (cmd_flush),
       .cmd_status         (cmd_status),
+      .cmd_take           (cmd_valid && cmd_ready),
+      .dec_queued         (1'b0),
       .s_rd_req_valid     (3'b000),
       .s_rd_req_ready     (rd_req_ready_unused),
       .s_rd_req_addr      ({(3 * ADDR_W) {1'b0}}),

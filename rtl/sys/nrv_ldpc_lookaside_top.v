@@ -144,6 +144,7 @@ module nrv_ldpc_lookaside_top #(
   wire                   abort_valid;
   wire [            2:0] abort_ring;
   wire                   soft_skip_unused;
+  wire                   dec_queued;
 
   // Register file, DMA engine and decode path
   nrv_sys_shell #(
@@ -236,6 +237,8 @@ module nrv_ldpc_lookaside_top #(
       .cmd_abort          (cmd_abort_unused),
       .cmd_flush          (cmd_flush_unused),
       .cmd_status         (32'd0),
+      .cmd_take           (1'b0),
+      .dec_queued         (dec_queued),
       .s_rd_req_valid     (rd_req_valid),
       .s_rd_req_ready     (rd_req_ready),
       .s_rd_req_addr      (rd_req_addr),
@@ -344,6 +347,7 @@ module nrv_ldpc_lookaside_top #(
       .s_dec_cpl_valid (dec_cpl_valid),
       .s_dec_cpl_ready (dec_cpl_ready),
       .s_dec_cpl_record(dec_cpl_record),
+      .dec_queued      (dec_queued),
       .m_enc_job_valid (enc_job_valid),
       .m_enc_job_ready (enc_job_ready),
       .m_enc_job_desc  (enc_job_desc),

@@ -75,7 +75,14 @@ module nrv_regfile #(
     output reg          cmd_push,
     output reg          cmd_abort,
     output reg          cmd_flush,
-    input  wire [ 31:0] cmd_status
+    input  wire [ 31:0] cmd_status,
+    input  wire         cmd_take,
+
+    // Decode path occupancy and the offset tables
+    input  wire                      dec_queued,
+    input  wire                      dec_path_idle,
+    output wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    output wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2
 );
 
   localparam RINGS = 8;
@@ -83,6 +90,17 @@ module nrv_regfile #(
   localparam IRQ_W = 17;
   localparam [11:0] RING_END = `NRV_REG_RING_BASE + 8 * `NRV_REG_RING_STRIDE;
   localparam [11:0] CMD_END = `NRV_REG_CMD_BASE + 12'h040;
+  localparam ADJ_W = `NRV_ADJ_W;
+  localparam ADJ_WORDS = `NRV_ADJ_WORDS;
+  localparam BG1_ROWS = `NRV_BG1_ROWS;
+  localparam BG2_ROWS = `NRV_BG2_ROWS;
+  localparam OPEN_W = 6;
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [1:0] RING_RUNNING = 2'd1;
+  localparam [2:0] ADJ_LAST_WORD = ADJ_WORDS - 1;
+  localparam [11:0] ADJ_BG1_BASE = `NRV_REG_OFFSET_BG1;
+  localparam [11:0] ADJ_BG2_BASE = `NRV_REG_OFFSET_BG2;
 
   // Merge a write under its byte strobes
   function [31:0] merge;
@@ -110,13 +128,14 @@ module nrv_regfile #(
   reg  [31:0] w_data_reg;
   reg  [ 3:0] w_strb_reg;
   reg         b_valid_reg;
+  reg  [ 1:0] b_resp_reg;
 
   wire        do_write = aw_held_reg && w_held_reg && (!b_valid_reg || s_axil_bready);
 
   assign s_axil_awready = run_reg && !aw_held_reg;
   assign s_axil_wready  = run_reg && !w_held_reg;
   assign s_axil_bvalid  = b_valid_reg;
-  assign s_axil_bresp   = 2'b00;
+  assign s_axil_bresp   = b_resp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,6 +343,83 @@ module nrv_regfile #(
     end
   endgenerate
 
+  // Commands taken by the decode path whose TLAST beat has not been sent
+  reg [OPEN_W-1:0] cmd_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cmd_open_reg <= {OPEN_W{1'b0}};
+    else if (INLINE != 0)
+      cmd_open_reg <= cmd_open_reg + {{(OPEN_W - 1) {1'b0}}, cmd_take}
+                      - {{(OPEN_W - 1) {1'b0}}, stat_job_valid};
+  end
+
+  // Decode path holding a job
+  //
+  // Every term is taken from registers that an accepted write updates in the
+  // cycle after it, and the CTRL and CMD_PUSH pulses stand in for the queue
+  // state until that state has followed them, so a table write sees every
+  // write accepted before it.
+  wire [RINGS-1:0] ring_running;
+  wire [RINGS-1:0] ring_starting = ring_ctrl_write & ring_enable & ~ring_abort;
+
+  generate
+    for (g = 0; g < RINGS; g = g + 1) begin : g_running
+      assign ring_running[g] = (ring_state[g*2+:2] == RING_RUNNING);
+    end
+  endgenerate
+
+  wire ring_hold = (INLINE == 0) && |(~ring_type & (ring_running | ring_busy | ring_starting));
+  wire cmd_hold = (INLINE != 0) && (cmd_push || (cmd_status[4:0] != 5'd0) ||
+                                    (cmd_open_reg != {OPEN_W{1'b0}}));
+  wire dec_hold = ring_hold || cmd_hold || dec_queued || !dec_path_idle;
+
+  // Offset tables
+  reg  [`NRV_ADJ_BG1_W-1:0] adj_bg1_reg;
+  reg  [`NRV_ADJ_BG2_W-1:0] adj_bg2_reg;
+  wire [              31:0] bg1_word    [0:ADJ_WORDS-1];
+  wire [              31:0] bg2_word    [0:ADJ_WORDS-1];
+
+  // Entries past the last row read as zero
+  wire [32*ADJ_WORDS-1:0] bg1_padded = {{(32 * ADJ_WORDS - `NRV_ADJ_BG1_W) {1'b0}}, adj_bg1_reg};
+  wire [32*ADJ_WORDS-1:0] bg2_padded = {{(32 * ADJ_WORDS - `NRV_ADJ_BG2_W) {1'b0}}, adj_bg2_reg};
+
+  generate
+    for (g = 0; g < ADJ_WORDS; g = g + 1) begin : g_adj_word
+      assign bg1_word[g] = bg1_padded[g*32+:32];
+      assign bg2_word[g] = bg2_padded[g*32+:32];
+    end
+  endgenerate
+
+  wire wr_adj_bg1 = (aw_addr_reg[11:5] == ADJ_BG1_BASE[11:5]);
+  wire wr_adj_bg2 = (aw_addr_reg[11:5] == ADJ_BG2_BASE[11:5]);
+  wire [2:0] wr_adj_word = aw_addr_reg[4:2];
+  wire wr_adj_hit = (wr_adj_bg1 || wr_adj_bg2) && (wr_adj_word <= ADJ_LAST_WORD);
+  wire adj_write = do_write && wr_adj_hit && !dec_hold;
+  wire [31:0] adj_old = wr_adj_bg2 ? bg2_word[wr_adj_word] : bg1_word[wr_adj_word];
+  wire [31:0] adj_value = merge(adj_old, w_data_reg, w_strb_reg);
+
+  integer e;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adj_bg1_reg <= {`NRV_ADJ_BG1_W{1'b0}};
+      adj_bg2_reg <= {`NRV_ADJ_BG2_W{1'b0}};
+    end else if (adj_write) begin
+      for (e = 0; e < BG1_ROWS; e = e + 1)
+      if (wr_adj_bg1 && (wr_adj_word == e[5:3])) adj_bg1_reg[e*ADJ_W+:ADJ_W] <= adj_value[e[2:0]*ADJ_W+:ADJ_W];
+      for (e = 0; e < BG2_ROWS; e = e + 1)
+      if (wr_adj_bg2 && (wr_adj_word == e[5:3])) adj_bg2_reg[e*ADJ_W+:ADJ_W] <= adj_value[e[2:0]*ADJ_W+:ADJ_W];
+    end
+  end
+
+  assign offset_adj_bg1 = adj_bg1_reg;
+  assign offset_adj_bg2 = adj_bg2_reg;
+
+  // Refuse a table write while the decode path holds a job
+  always @(posedge clk) begin
+    if (!rst_n) b_resp_reg <= RESP_OKAY;
+    else if (do_write) b_resp_reg <= (wr_adj_hit && dec_hold) ? RESP_SLVERR : RESP_OKAY;
+  end
+
   // Read data is taken from the registers in the cycle the address is accepted
   reg         r_valid_reg;
   reg  [31:0] r_data_reg;
@@ -331,6 +427,8 @@ module nrv_regfile #(
   wire [11:0] rd_addr = {s_axil_araddr[11:2], 2'b00};
   wire        rd_ring_hit = (rd_addr >= `NRV_REG_RING_BASE) && (rd_addr < RING_END);
   wire        rd_cmd_hit = (INLINE != 0) && (rd_addr >= `NRV_REG_CMD_BASE) && (rd_addr < CMD_END);
+  wire        rd_adj_bg1 = (rd_addr[11:5] == ADJ_BG1_BASE[11:5]) && (rd_addr[4:2] <= ADJ_LAST_WORD);
+  wire        rd_adj_bg2 = (rd_addr[11:5] == ADJ_BG2_BASE[11:5]) && (rd_addr[4:2] <= ADJ_LAST_WORD);
   reg  [31:0] rd_value;
 
   always @(*) begin
@@ -339,6 +437,10 @@ module nrv_regfile #(
       rd_value = ring_word(rd_addr[8:6] - 3'd4, rd_addr[5:0]);
     end else if (rd_cmd_hit) begin
       rd_value = cmd_word_reg[rd_addr[5:2]];
+    end else if (rd_adj_bg1) begin
+      rd_value = bg1_word[rd_addr[4:2]];
+    end else if (rd_adj_bg2) begin
+      rd_value = bg2_word[rd_addr[4:2]];
     end else begin
       case (rd_addr)
         `NRV_REG_ID:           rd_value = `NRV_ID_VALUE;
@@ -346,6 +448,7 @@ module nrv_regfile #(
         `NRV_REG_CAPS:         rd_value = CAPS_VALUE;
         `NRV_REG_IRQ_STATUS:   rd_value = {15'd0, irq_status_reg};
         `NRV_REG_IRQ_ENABLE:   rd_value = {15'd0, irq_enable_reg};
+        `NRV_REG_DEC_STATUS:   rd_value = {31'd0, !dec_hold};
         `NRV_REG_STAT_JOBS:    rd_value = stat_jobs_reg;
         `NRV_REG_STAT_CBS:     rd_value = stat_cbs_reg;
         `NRV_REG_STAT_CB_FAIL: rd_value = stat_cb_fail_reg;

@@ -105,6 +105,10 @@ module nrv_sys_shell #(
     output wire                   cmd_abort,
     output wire                   cmd_flush,
     input  wire [           31:0] cmd_status,
+    input  wire                   cmd_take,
+
+    // Decode jobs fetched and not yet taken by the decode path
+    input  wire                   dec_queued,
 
     // DMA read clients of the top (descriptors, soft bits, TB)
     input  wire [                  2:0] s_rd_req_valid,
@@ -219,6 +223,11 @@ module nrv_sys_shell #(
   wire                   harq_wr_last;
   wire                   harq_wr_resp_ready;
 
+  // Offset tables and decode path occupancy
+  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1;
+  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2;
+  wire                      dec_path_idle;
+
   // Decode statistics
   wire                   stat_cb_valid;
   wire                   stat_cb_good;
@@ -316,7 +325,12 @@ module nrv_sys_shell #(
       .cmd_push       (cmd_push),
       .cmd_abort      (cmd_abort),
       .cmd_flush      (cmd_flush),
-      .cmd_status     (cmd_status)
+      .cmd_status     (cmd_status),
+      .cmd_take       (cmd_take),
+      .dec_queued     (dec_queued),
+      .dec_path_idle  (dec_path_idle),
+      .offset_adj_bg1 (offset_adj_bg1),
+      .offset_adj_bg2 (offset_adj_bg2)
   );
 
   assign s_axil_awready = s_axil_awready_int && port_enable;
@@ -455,7 +469,10 @@ module nrv_sys_shell #(
       .m_cpl_record        (m_cpl_record),
       .stat_cb_valid       (stat_cb_valid),
       .stat_cb_good        (stat_cb_good),
-      .stat_cb_iters       (stat_cb_iters)
+      .stat_cb_iters       (stat_cb_iters),
+      .offset_adj_bg1      (offset_adj_bg1),
+      .offset_adj_bg2      (offset_adj_bg2),
+      .idle                (dec_path_idle)
   );
 
 endmodule
