@@ -12,6 +12,9 @@ from dma_tb import AxiMemoryModel, Memory  # noqa: E402
 REG_ID, REG_VERSION, REG_CAPS = 0x000, 0x004, 0x008
 REG_IRQ_STATUS, REG_IRQ_ENABLE = 0x010, 0x014
 REG_STAT_JOBS, REG_STAT_CBS, REG_STAT_CB_FAIL, REG_STAT_ITERS, REG_STAT_ERRORS = 0x020, 0x024, 0x028, 0x02C, 0x030
+REG_DEC_STATUS, REG_OFFSET_BG1, REG_OFFSET_BG2 = 0x018, 0x300, 0x320
+OKAY, SLVERR_RESP = 0, 2
+OFFSET_WORDS, BG1_ROWS, BG2_ROWS = 6, 46, 42
 RING_DESC_LO, RING_DESC_HI, RING_SIZE, RING_HEAD, RING_TAIL = 0x00, 0x04, 0x08, 0x0C, 0x10
 RING_CPL_LO, RING_CPL_HI, RING_CPL_HEAD, RING_CPL_TAIL = 0x14, 0x18, 0x1C, 0x20
 RING_CTRL, RING_STATUS, RING_ERR_SLOT, RING_ERR_INFO = 0x24, 0x28, 0x2C, 0x30
@@ -26,6 +29,12 @@ CPL_AREA = 0x0400_0000
 
 def ring_reg(ring, offset):
     return 0x100 + 0x40 * ring + offset
+
+
+def table_mask(word, rows):
+    """Bits of a table word that hold entries: four per row, rows past the last read as zero."""
+    entries = max(0, min(8, rows - 8 * word))
+    return (1 << (4 * entries)) - 1
 
 
 def make_desc(tag, opcode, cookie):
@@ -51,7 +60,13 @@ def parse_record(raw):
 
 
 class LiteDriver:
-    """AXI4-Lite manager that runs one access at a time from a queue."""
+    """AXI4-Lite manager that runs accesses in order from a queue.
+
+    A write whose op has "follow" set is presented as soon as the address and data of the write before it have
+    been taken, without waiting for its B response, which gives the closest spacing the port allows. Every other
+    access starts once the one before it has ended. A write op's BRESP is kept in op["resp"] and must be OKAY
+    unless the op has "check" cleared.
+    """
 
     def __init__(self, dut):
         self.dut = dut
@@ -60,6 +75,7 @@ class LiteDriver:
     def reset(self):
         self.ops = deque()
         self.current = None
+        self.waiting_b = deque()
         self.aw_done = self.w_done = self.ar_done = False
 
     def submit(self, op):
@@ -67,7 +83,7 @@ class LiteDriver:
 
     def drive(self):
         dut = self.dut
-        if self.current is None and self.ops:
+        if self.current is None and self.ops and (not self.waiting_b or self.ops[0].get("follow")):
             self.current = self.ops.popleft()
             self.aw_done = self.w_done = self.ar_done = False
         op = self.current
@@ -75,7 +91,7 @@ class LiteDriver:
         is_read = op is not None and op["kind"] == "read"
         dut.s_axil_awvalid.value = int(is_write and not self.aw_done)
         dut.s_axil_wvalid.value = int(is_write and not self.w_done)
-        dut.s_axil_bready.value = int(is_write)
+        dut.s_axil_bready.value = int(is_write or bool(self.waiting_b))
         dut.s_axil_arvalid.value = int(is_read and not self.ar_done)
         dut.s_axil_rready.value = int(is_read)
         if is_write:
@@ -87,6 +103,12 @@ class LiteDriver:
 
     def sample(self):
         dut, op = self.dut, self.current
+        if self.waiting_b and dut.s_axil_bvalid.value:
+            done = self.waiting_b.popleft()
+            done["resp"] = int(dut.s_axil_bresp.value)
+            if done.get("check", True):
+                assert done["resp"] == 0, f"write to {done['addr']:#x} answered {done['resp']}"
+            done["event"].set()
         if op is None:
             return
         if op["kind"] == "write":
@@ -94,10 +116,9 @@ class LiteDriver:
                 self.aw_done = True
             if dut.s_axil_wvalid.value and dut.s_axil_wready.value:
                 self.w_done = True
-            if dut.s_axil_bvalid.value:
-                assert int(dut.s_axil_bresp.value) == 0
+            if self.aw_done and self.w_done:
+                self.waiting_b.append(op)
                 self.current = None
-                op["event"].set()
         else:
             if dut.s_axil_arvalid.value and dut.s_axil_arready.value:
                 self.ar_done = True
@@ -135,6 +156,8 @@ class PathStandIn:
 
     def drive(self):
         dut = self.dut
+        if self.job == "m_dec_job":
+            dut.dec_path_idle.value = int(not self.inflight)
         getattr(dut, self.job + "_ready").value = int(not self.stalled and self.rng.random() < self.p_ready)
         if not self.presented and self.inflight and self.inflight[0]["due"] <= self.cycle and not self.stalled:
             self.presented = True
@@ -192,6 +215,7 @@ class JobQueueBench:
                      "s_dec_cpl_valid", "s_enc_cpl_valid", "s_dec_cpl_record", "s_enc_cpl_record", "stat_cb_valid",
                      "stat_cb_good", "stat_cb_iters"):
             getattr(dut, name).value = 0
+        dut.dec_path_idle.value = 1
 
     def reset_models(self):
         self.axi.reset()
@@ -246,13 +270,34 @@ class JobQueueBench:
         assert cycle > self.cycle, f"cycle {cycle} is already past"
         self.actions.setdefault(cycle, []).append(action)
 
-    def write_op(self, addr, data, strb=0xF):
-        return {"kind": "write", "addr": addr, "data": data & 0xFFFFFFFF, "strb": strb, "event": Event()}
+    def write_op(self, addr, data, strb=0xF, check=True, follow=False):
+        return {"kind": "write", "addr": addr, "data": data & 0xFFFFFFFF, "strb": strb, "event": Event(),
+                "check": check, "follow": follow}
 
-    async def write(self, addr, data, strb=0xF):
-        op = self.write_op(addr, data, strb)
+    async def write(self, addr, data, strb=0xF, check=True):
+        """Write one register and return its BRESP."""
+        op = self.write_op(addr, data, strb, check)
         self.lite.submit(op)
         await op["event"].wait()
+        return op["resp"]
+
+    async def write_pair(self, first, second):
+        """Two writes back to back, the second presented as soon as the first is taken; returns both BRESPs."""
+        ops = [self.write_op(*first, check=False), self.write_op(*second, check=False, follow=True)]
+        performed = []
+
+        def watch(cycle):
+            if self.dut.u_regfile.do_write.value:
+                performed.append(cycle)
+
+        self.watchers.append(watch)
+        for op in ops:
+            self.lite.submit(op)
+        for op in ops:
+            await op["event"].wait()
+        self.watchers.remove(watch)
+        assert len(performed) == 2 and performed[1] - performed[0] == 2, f"writes performed in cycles {performed}"
+        return [op["resp"] for op in ops]
 
     async def read(self, addr):
         op = {"kind": "read", "addr": addr, "event": Event()}
@@ -315,6 +360,11 @@ class RingSoftware:
         return self.size - (self.head - self.cpl_tail)
 
     async def post(self, count, opcode=None):
+        self.stage(count, opcode)
+        await self.bench.write(ring_reg(self.ring, RING_HEAD), self.head & 0xFFFF)
+
+    def stage(self, count, opcode=None):
+        """Write descriptors to memory and advance the software HEAD without writing the register."""
         for _ in range(count):
             assert self.room() > 0
             index = self.head
@@ -328,7 +378,6 @@ class RingSoftware:
             page[offset:offset + 64] = raw
             self.expected[index] = {"tag": tag, "opcode": op, "cookie": cookie}
             self.head += 1
-        await self.bench.write(ring_reg(self.ring, RING_HEAD), self.head & 0xFFFF)
 
     async def read(self, offset):
         return await self.bench.read(ring_reg(self.ring, offset))

@@ -76,7 +76,8 @@ module nrv_job_queue_tb (
 
     input wire                   stat_cb_valid,
     input wire                   stat_cb_good,
-    input wire [`NRV_ITER_W-1:0] stat_cb_iters
+    input wire [`NRV_ITER_W-1:0] stat_cb_iters,
+    input wire                   dec_path_idle
 );
 
   wire [8*64-1:0] ring_desc_base;
@@ -102,6 +103,7 @@ module nrv_job_queue_tb (
   wire [     7:0] irq_err_set;
   wire            stat_job_valid;
   wire            stat_job_err;
+  wire            dec_queued;
 
   wire [     3:0] rd_req_valid;
   wire [     3:0] rd_req_ready;
@@ -190,7 +192,12 @@ module nrv_job_queue_tb (
       .cmd_push       (),
       .cmd_abort      (),
       .cmd_flush      (),
-      .cmd_status     (32'd0)
+      .cmd_status     (32'd0),
+      .cmd_take       (1'b0),
+      .dec_queued     (dec_queued),
+      .dec_path_idle  (dec_path_idle),
+      .offset_adj_bg1 (),
+      .offset_adj_bg2 ()
   );
 
   nrv_job_queue u_job_queue (
@@ -247,6 +254,7 @@ module nrv_job_queue_tb (
       .s_dec_cpl_valid (s_dec_cpl_valid),
       .s_dec_cpl_ready (s_dec_cpl_ready),
       .s_dec_cpl_record(s_dec_cpl_record),
+      .dec_queued      (dec_queued),
       .m_enc_job_valid (m_enc_job_valid),
       .m_enc_job_ready (m_enc_job_ready),
       .m_enc_job_desc  (m_enc_job_desc),

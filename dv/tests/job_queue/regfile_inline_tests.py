@@ -4,7 +4,8 @@ import random
 import cocotb
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 
-from jq_tb import REG_CAPS, REG_IRQ_ENABLE, REG_IRQ_STATUS, LiteDriver
+from jq_tb import (BG1_ROWS, OFFSET_WORDS, OKAY, REG_CAPS, REG_DEC_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS,
+                   REG_OFFSET_BG1, REG_OFFSET_BG2, SLVERR_RESP, LiteDriver, table_mask)
 from tb.clock import reset, start_clock, start_watchdog
 
 REG_CMD_WORD = 0x400
@@ -25,6 +26,12 @@ class RegfileBench:
         self.pulses = {}
         self.actions = {}
         self.w1c_cycles = []
+        self.write_cycles = []
+        self.fifo_model = False
+        self.queued = 0
+        self.take_pulses = 0
+        self.tlast_pulses = 0
+        self.path_idle = 1
 
     def idle_inputs(self):
         dut = self.dut
@@ -32,9 +39,11 @@ class RegfileBench:
                      "s_axil_awaddr", "s_axil_awprot", "s_axil_wdata", "s_axil_wstrb", "s_axil_araddr",
                      "s_axil_arprot", "ring_tail", "ring_cpl_head", "ring_state", "ring_busy", "ring_err_cause",
                      "ring_err_slot", "ring_err_info", "irq_cpl_set", "irq_cpl_ring", "irq_err_set", "irq_cmd_drop",
-                     "stat_job_valid", "stat_job_err", "stat_cb_valid", "stat_cb_good", "stat_cb_iters"):
+                     "stat_job_valid", "stat_job_err", "stat_cb_valid", "stat_cb_good", "stat_cb_iters",
+                     "cmd_take", "dec_queued"):
             getattr(dut, name).value = 0
         dut.cmd_status.value = 0x105
+        dut.dec_path_idle.value = 1
 
     async def run(self):
         dut = self.dut
@@ -49,19 +58,57 @@ class RegfileBench:
             dut.irq_err_set.value = pulse.get("err", 0)
             dut.irq_cpl_set.value = int("cpl" in pulse)
             dut.irq_cpl_ring.value = pulse.get("cpl", 0)
+
+            # Command FIFO count: a push counts from the cycle after its pulse, a take leaves at once
+            take = self.fifo_model and self.take_pulses > 0 and self.queued > 0
+            if take:
+                self.take_pulses -= 1
+            dut.cmd_take.value = int(take)
+            dut.dec_path_idle.value = self.path_idle
+            dut.stat_job_valid.value = int(self.tlast_pulses > 0)
+            if self.tlast_pulses:
+                self.tlast_pulses -= 1
+            if self.fifo_model:
+                dut.cmd_status.value = ((self.queued == 16) << 8) | self.queued
             await ReadOnly()
             self.lite.sample()
+            if take:
+                self.queued -= 1
             if dut.cmd_push.value:
                 self.pushes.append(int(dut.cmd_desc.value))
+                self.queued = min(16, self.queued + 1)
+            if dut.do_write.value:
+                self.write_cycles.append(self.cycle)
             if dut.do_write.value and int(dut.aw_addr_reg.value) == REG_IRQ_STATUS:
                 self.w1c_cycles.append(self.cycle)
             await RisingEdge(self.clk)
             self.cycle += 1
 
-    async def write(self, addr, data, strb=0xF):
-        op = {"kind": "write", "addr": addr, "data": data & 0xFFFFFFFF, "strb": strb, "event": Event()}
+    def write_op(self, addr, data, strb=0xF, check=True, follow=False):
+        return {"kind": "write", "addr": addr, "data": data & 0xFFFFFFFF, "strb": strb, "event": Event(),
+                "check": check, "follow": follow}
+
+    async def write(self, addr, data, strb=0xF, check=True):
+        op = self.write_op(addr, data, strb, check)
         self.lite.submit(op)
         await op["event"].wait()
+        return op["resp"]
+
+    async def write_pair(self, first, second):
+        """Two writes back to back, the second presented as soon as the first is taken; returns both BRESPs."""
+        ops = [self.write_op(*first, check=False), self.write_op(*second, check=False, follow=True)]
+        start = len(self.write_cycles)
+        for op in ops:
+            self.lite.submit(op)
+        for op in ops:
+            await op["event"].wait()
+        performed = self.write_cycles[start:]
+        assert len(performed) == 2 and performed[1] - performed[0] == 2, f"writes performed in cycles {performed}"
+        return [op["resp"] for op in ops]
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.clk)
 
     async def read(self, addr):
         op = {"kind": "read", "addr": addr, "event": Event()}
@@ -146,3 +193,93 @@ async def regfile_irq_clear_race(dut):
             await bench.write(REG_IRQ_STATUS, 0x1FFFF)
             dut._log.info("irq race: %s, W1C at offset %+d leaves the bit %s", name, offset,
                           "set" if want else "clear")
+
+
+class TableImage:
+    """Expected BG1 and BG2 words from the writes that the specification accepts."""
+
+    def __init__(self):
+        self.words = {REG_OFFSET_BG1: [0] * OFFSET_WORDS, REG_OFFSET_BG2: [0] * OFFSET_WORDS}
+
+    def accept(self, base, word, data):
+        rows = BG1_ROWS if base == REG_OFFSET_BG1 else 42
+        self.words[base][word] = data & table_mask(word, rows)
+
+    async def check(self, bench, what):
+        for base, words in self.words.items():
+            for word, want in enumerate(words):
+                got = await bench.read(base + 4 * word)
+                assert got == want, f"{what}: word {base + 4 * word:#x} reads {got:#x}, expected {want:#x}"
+
+
+async def table_write(bench, image, word, want_resp, what):
+    value = random.getrandbits(32)
+    status = await bench.read(REG_DEC_STATUS)
+    assert status == int(want_resp == OKAY), f"{what}: DEC_STATUS {status:#x}"
+    resp = await bench.write(REG_OFFSET_BG1 + 4 * word, value, check=False)
+    assert resp == want_resp, f"{what}: table write answered {resp}, expected {want_resp}"
+    if resp == OKAY:
+        image.accept(REG_OFFSET_BG1, word, value)
+    await image.check(bench, what)
+    bench.dut._log.info("inline tables: %s, DEC_STATUS %d, write %s", what, status,
+                        "accepted" if resp == OKAY else "refused with SLVERR")
+
+
+@cocotb.test()
+async def regfile_inline_offset_tables(dut):
+    """Tables in the inline build: reset value, refusal while a command is queued or open, and push races."""
+    clk = start_clock(dut)
+    start_watchdog(clk, 40000, "regfile_inline_offset_tables")
+    random.seed(32)
+    bench = RegfileBench(dut, clk)
+    bench.idle_inputs()
+    bench.fifo_model = True
+    await reset(dut, clk)
+    cocotb.start_soon(bench.run())
+    image = TableImage()
+    await image.check(bench, "after reset")
+    last = [(await bench.write(base + 20, 0xFFFFFFFF)) for base in (REG_OFFSET_BG1, REG_OFFSET_BG2)]
+    assert last == [OKAY, OKAY]
+    image.accept(REG_OFFSET_BG1, 5, 0xFFFFFFFF)
+    image.accept(REG_OFFSET_BG2, 5, 0xFFFFFFFF)
+    await image.check(bench, "last words written with ones")
+    await table_write(bench, image, 0, OKAY, "idle after reset")
+
+    # A queued command, then one taken whose TLAST has not been sent
+    await bench.write(0x440, 0)
+    await bench.idle(2)
+    await table_write(bench, image, 1, SLVERR_RESP, "one command queued")
+    bench.take_pulses = 1
+    await bench.idle(2)
+    assert bench.queued == 0
+    await table_write(bench, image, 1, SLVERR_RESP, "command taken, TLAST not sent")
+    bench.path_idle = 0
+    bench.tlast_pulses = 1
+    await bench.idle(2)
+    await table_write(bench, image, 1, SLVERR_RESP, "TLAST sent, code blocks still in the decode path")
+    bench.path_idle = 1
+    await bench.idle(1)
+    await table_write(bench, image, 1, OKAY, "decode path drained")
+
+    # CMD_PUSH right ahead of a table write, and a table write right ahead of CMD_PUSH
+    value = random.getrandbits(32)
+    resps = await bench.write_pair((0x440, 0), (REG_OFFSET_BG2 + 8, value))
+    assert resps == [OKAY, SLVERR_RESP], f"push then table write answered {resps}"
+    await image.check(bench, "table write right behind a push")
+    dut._log.info("inline tables: a table write right behind CMD_PUSH gets SLVERR")
+    bench.take_pulses = 1
+    bench.tlast_pulses = 1
+    await bench.idle(4)
+    resps = await bench.write_pair((REG_OFFSET_BG2 + 12, value), (0x440, 0))
+    assert resps == [OKAY, OKAY], f"table write then push answered {resps}"
+    image.accept(REG_OFFSET_BG2, 3, value)
+    await image.check(bench, "table write right ahead of a push")
+    dut._log.info("inline tables: a table write right ahead of CMD_PUSH is accepted")
+
+    # A push on a full FIFO is dropped, and the full FIFO still holds the path
+    bench.queued = 16
+    await bench.idle(2)
+    await table_write(bench, image, 2, SLVERR_RESP, "full command FIFO")
+    bench.queued = 0
+    await bench.idle(2)
+    await table_write(bench, image, 2, OKAY, "command FIFO emptied")

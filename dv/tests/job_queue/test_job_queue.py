@@ -10,11 +10,13 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from nrv_sim import run  # noqa: E402
 from tb.clock import reset, start_clock, start_watchdog  # noqa: E402
 
-from jq_tb import (OP_DECODE, OP_ENCODE, REG_CAPS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STAT_CB_FAIL,  # noqa: E402
-                   REG_STAT_CBS, REG_STAT_ERRORS, REG_STAT_ITERS, REG_STAT_JOBS, REG_VERSION, RING_CPL_HEAD,
-                   RING_CPL_TAIL, RING_CTRL, RING_DESC_LO, RING_ERR_INFO, RING_ERR_SLOT, RING_HEAD, RING_SIZE,
-                   RING_STATUS, RING_TAIL, ST_ABORTED, ST_DMA_RD_ERR, ST_FLUSHED, ST_OK, ST_PARAM_ERR,
-                   STATE_ERROR, STATE_RUNNING, STATE_STOPPED, JobQueueBench, RingSoftware, ring_reg)
+from jq_tb import (BG1_ROWS, BG2_ROWS, OFFSET_WORDS, OKAY, OP_DECODE, OP_ENCODE, REG_CAPS,  # noqa: E402
+                   REG_DEC_STATUS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET_BG1, REG_OFFSET_BG2,
+                   REG_STAT_CB_FAIL, REG_STAT_CBS, REG_STAT_ERRORS, REG_STAT_ITERS, REG_STAT_JOBS, REG_VERSION,
+                   RING_CPL_HEAD, RING_CPL_TAIL, RING_CTRL, RING_DESC_LO, RING_ERR_INFO, RING_ERR_SLOT, RING_HEAD,
+                   RING_SIZE, RING_STATUS, RING_TAIL, SLVERR_RESP, ST_ABORTED, ST_DMA_RD_ERR, ST_FLUSHED, ST_OK,
+                   ST_PARAM_ERR, STATE_ERROR, STATE_RUNNING, STATE_STOPPED, JobQueueBench, RingSoftware, ring_reg,
+                   table_mask)
 from dma_tb import DECERR, SLVERR  # noqa: E402  (found through jq_tb)
 
 
@@ -513,13 +515,228 @@ async def jq_reset(dut):
     dut._log.info("reset: ring ran three jobs after reset")
 
 
+class OffsetTables:
+    """Expected content of both offset tables, kept from the writes that the specification accepts."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.words = {REG_OFFSET_BG1: [0] * OFFSET_WORDS, REG_OFFSET_BG2: [0] * OFFSET_WORDS}
+
+    @staticmethod
+    def rows(base):
+        return BG1_ROWS if base == REG_OFFSET_BG1 else BG2_ROWS
+
+    def accept(self, base, word, data, strb=0xF):
+        mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1) & table_mask(word, self.rows(base))
+        self.words[base][word] = (self.words[base][word] & ~mask) | (data & mask)
+
+    async def write(self, base, word, data, strb=0xF):
+        """Write one table word, update the expectation if the answer is OKAY, and return BRESP."""
+        resp = await self.bench.write(base + 4 * word, data, strb, check=False)
+        if resp == OKAY:
+            self.accept(base, word, data, strb)
+        return resp
+
+    async def check(self, what):
+        for base, words in self.words.items():
+            for word, want in enumerate(words):
+                got = await self.bench.read(base + 4 * word)
+                assert got == want, f"{what}: table word {base + 4 * word:#x} reads {got:#010x}, expected {want:#010x}"
+
+
+async def dec_status(bench):
+    return await bench.read(REG_DEC_STATUS)
+
+
+async def expect_refused(bench, tables, what, word=2):
+    """DEC_STATUS shows a job held, and a table write gets SLVERR and changes nothing."""
+    status = await dec_status(bench)
+    assert status == 0, f"{what}: DEC_STATUS {status:#x} with the decode path holding a job"
+    resp = await tables.write(REG_OFFSET_BG2, word, bench.rng.getrandbits(32))
+    assert resp == SLVERR_RESP, f"{what}: table write answered {resp}, expected SLVERR"
+    await tables.check(what)
+    bench.dut._log.info("offset tables: %s, write refused with SLVERR and the tables unchanged", what)
+
+
+async def expect_accepted(bench, tables, what, word=1):
+    status = await dec_status(bench)
+    assert status == 1, f"{what}: DEC_STATUS {status:#x} with the decode path idle"
+    resp = await tables.write(REG_OFFSET_BG1, word, bench.rng.getrandbits(32))
+    assert resp == OKAY, f"{what}: table write answered {resp}, expected OKAY"
+    await tables.check(what)
+    bench.dut._log.info("offset tables: %s, write accepted", what)
+
+
+@cocotb.test()
+async def jq_offset_tables(dut):
+    """Offset tables reset to zero, read back under strobes, unused entries read zero, neighbours unmapped."""
+    bench = await start(dut, 41, 30000, "jq_offset_tables")
+    tables = OffsetTables(bench)
+    assert await dec_status(bench) == 1, "DEC_STATUS does not show an idle decode path after reset"
+    await tables.check("after reset")
+    dut._log.info("offset tables: every word reads zero after reset and DEC_STATUS shows idle")
+    for base in (REG_OFFSET_BG1, REG_OFFSET_BG2):
+        for word in range(OFFSET_WORDS):
+            assert await tables.write(base, word, bench.rng.getrandbits(32)) == OKAY
+        await tables.check(f"full words of {base:#x}")
+        for word in (0, 3, 5):
+            for strb in (0x1, 0x6, 0x8):
+                assert await tables.write(base, word, bench.rng.getrandbits(32), strb) == OKAY
+        assert await tables.write(base, 5, 0xFFFFFFFF) == OKAY
+    await tables.check("after strobed writes")
+    last1 = await bench.read(REG_OFFSET_BG1 + 20)
+    last2 = await bench.read(REG_OFFSET_BG2 + 20)
+    assert last1 == 0x00FFFFFF and last2 == 0x000000FF, f"last words {last1:#x} {last2:#x}"
+    dut._log.info("offset tables: strobes honoured, entries past rows 45 and 41 read zero")
+    for addr in (0x318, 0x31C, 0x338, 0x33C):
+        assert await bench.write(addr, 0xFFFFFFFF) == OKAY
+        assert await bench.read(addr) == 0, f"{addr:#x} reads non-zero"
+    await tables.check("after writes to the unmapped neighbours")
+    dut._log.info("offset tables: 0x318, 0x31C, 0x338 and 0x33C are unmapped")
+
+
+@cocotb.test()
+async def jq_offset_refused(dut):
+    """Table writes are refused while a decode ring runs or holds jobs, and accepted once it is idle."""
+    bench = await start(dut, 42, 120000, "jq_offset_refused")
+    tables = OffsetTables(bench)
+    dec = RingSoftware(bench, 3, 4, OP_DECODE, 1)
+    enc = RingSoftware(bench, 6, 4, OP_ENCODE, 1)
+    await dec.setup()
+    await expect_refused(bench, tables, "decode ring running with nothing posted")
+    await dec.stop()
+    await expect_accepted(bench, tables, "decode ring stopped with nothing posted")
+
+    # An encode ring never holds the decode path
+    await enc.setup()
+    await enc.post(6)
+    await expect_accepted(bench, tables, "encode ring running with jobs")
+    await drain(bench, [enc], 20000)
+
+    # Jobs in flight hold the path after their ring stops
+    bench.dec.latency = (1500, 1600)
+    await dec.enable()
+    await dec.post(4)
+    await bench.wait_until(lambda: len(bench.dec.seen) >= 2, 5000, "decode jobs in the path")
+    await dec.stop()
+    await expect_refused(bench, tables, "decode ring stopped with jobs in flight")
+    taken = await dec.read(RING_TAIL)
+    for _ in range(200):
+        await dec.consume()
+        if dec.cpl_tail == taken:
+            break
+        for _ in range(50):
+            await RisingEdge(bench.clk)
+    assert taken < dec.head and dec.cpl_tail == taken
+    await expect_accepted(bench, tables, "decode ring stopped, its taken jobs completed, descriptors still posted",
+                          word=4)
+
+    # A ring retyped to encode still holds the path while its decode jobs run
+    bench.dec.latency = (800, 900)
+    before = len(bench.dec.seen)
+    await dec.enable()
+    await dec.post(3)
+    await bench.wait_until(lambda: len(bench.dec.seen) >= before + dec.head - taken, 5000, "decode jobs in the path")
+    await bench.write(ring_reg(dec.ring, RING_CTRL), 0x2 | (dec.prio << 4))
+    await expect_refused(bench, tables, "ring retyped to encode while its decode jobs run")
+    await bench.wait_until(lambda: not bench.dec.inflight, 5000, "decode jobs to complete")
+    for _ in range(50):
+        await RisingEdge(bench.clk)
+    await expect_accepted(bench, tables, "retyped ring after its decode jobs completed", word=0)
+    await drain(bench, [dec], 20000)
+    await bench.write(ring_reg(dec.ring, RING_CTRL), dec.prio << 4)
+
+    # The same with decode jobs still waiting in the queue for the path
+    bench.dec.stalled = True
+    bench.dec.latency = (5, 40)
+    await dec.enable()
+    dec.stage(2)
+    await bench.write(ring_reg(dec.ring, RING_HEAD), dec.head)
+    for _ in range(200):
+        await RisingEdge(bench.clk)
+    assert not bench.dec.inflight and int(dut.u_job_queue.dec_queued.value) == 1
+    await bench.write(ring_reg(dec.ring, RING_CTRL), 0x2 | (dec.prio << 4))
+    await expect_refused(bench, tables, "ring retyped to encode with decode jobs waiting for the path")
+    bench.dec.stalled = False
+    await bench.wait_until(lambda: not bench.dec.inflight and int(dut.u_job_queue.dec_queued.value) == 0, 5000,
+                           "waiting jobs")
+    await drain(bench, [dec], 20000)
+    await expect_accepted(bench, tables, "retyped ring idle", word=3)
+
+
+@cocotb.test()
+async def jq_offset_race(dut):
+    """A table write right behind a CTRL enable or a HEAD write, and right ahead of a CTRL enable."""
+    bench = await start(dut, 43, 80000, "jq_offset_race")
+    tables = OffsetTables(bench)
+    dec = RingSoftware(bench, 2, 4, OP_DECODE, 0)
+    enc = RingSoftware(bench, 5, 4, OP_ENCODE, 0)
+    await dec.setup(enable=False)
+    await enc.setup(enable=False)
+    ctrl = ring_reg(dec.ring, RING_CTRL)
+    head = ring_reg(dec.ring, RING_HEAD)
+
+    # Enable of a decode ring with descriptors posted, then the table write
+    await dec.post(2)
+    value = bench.rng.getrandbits(32)
+    resps = await bench.write_pair((ctrl, dec.ctrl_value | 1), (REG_OFFSET_BG1, value))
+    assert resps == [OKAY, SLVERR_RESP], f"enable then table write answered {resps}"
+    await tables.check("table write right behind an enable")
+    await drain(bench, [dec], 20000)
+    dut._log.info("offset race: a table write behind a decode ring enable gets SLVERR")
+
+    # Enable of an empty decode ring, then the table write
+    await dec.stop()
+    resps = await bench.write_pair((ctrl, dec.ctrl_value | 1), (REG_OFFSET_BG1 + 4, value))
+    assert resps == [OKAY, SLVERR_RESP], f"enable of an empty ring then table write answered {resps}"
+    await tables.check("table write right behind an enable of an empty ring")
+
+    # HEAD write to a running decode ring, then the table write
+    dec.stage(1)
+    resps = await bench.write_pair((head, dec.head), (REG_OFFSET_BG2, value))
+    assert resps == [OKAY, SLVERR_RESP], f"HEAD write to a running ring then table write answered {resps}"
+    await tables.check("table write right behind a HEAD write to a running ring")
+    await drain(bench, [dec], 20000)
+    dut._log.info("offset race: a table write behind a HEAD write to a running decode ring gets SLVERR")
+
+    # HEAD write to a stopped decode ring posts nothing that runs, so the table write is accepted
+    await dec.stop()
+    dec.stage(2)
+    resps = await bench.write_pair((head, dec.head), (REG_OFFSET_BG2 + 8, value))
+    assert resps == [OKAY, OKAY], f"HEAD write to a stopped ring then table write answered {resps}"
+    tables.accept(REG_OFFSET_BG2, 2, value)
+    await tables.check("table write right behind a HEAD write to a stopped ring")
+    dut._log.info("offset race: a table write behind a HEAD write to a stopped ring is accepted")
+
+    # Table write, then the enable right behind it
+    value = bench.rng.getrandbits(32)
+    resps = await bench.write_pair((REG_OFFSET_BG1 + 12, value), (ctrl, dec.ctrl_value | 1))
+    assert resps == [OKAY, OKAY], f"table write then enable answered {resps}"
+    tables.accept(REG_OFFSET_BG1, 3, value)
+    await tables.check("table write right ahead of an enable")
+    await drain(bench, [dec], 20000)
+    dut._log.info("offset race: a table write right ahead of an enable is accepted")
+
+    # Enable of an encode ring never holds the path
+    await dec.stop()
+    enc.stage(2)
+    await bench.write(ring_reg(enc.ring, RING_HEAD), enc.head)
+    value = bench.rng.getrandbits(32)
+    resps = await bench.write_pair((ring_reg(enc.ring, RING_CTRL), enc.ctrl_value | 1), (REG_OFFSET_BG2 + 20, value))
+    assert resps == [OKAY, OKAY], f"encode ring enable then table write answered {resps}"
+    tables.accept(REG_OFFSET_BG2, 5, value)
+    await tables.check("table write right behind an encode ring enable")
+    await drain(bench, [enc], 20000)
+    dut._log.info("offset race: a table write behind an encode ring enable is accepted")
+
+
 def test_job_queue():
     run("job_queue", "nrv_job_queue_tb", "test_job_queue",
         sources=["rtl/common/nrv_fifo.v", "rtl/common/nrv_ram_1r1w.v", "rtl/common/nrv_fifo_ram.v",
                  "rtl/sys/nrv_dma_burst.v", "rtl/sys/nrv_dma_rd_chan.v", "rtl/sys/nrv_dma_wr_chan.v",
                  "rtl/sys/nrv_dma.v", "rtl/sys/nrv_regfile.v", "rtl/sys/nrv_job_queue.v",
                  "rtl/sys/nrv_job_queue_record.v", "dv/tests/job_queue/nrv_job_queue_tb.v",
-                 "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_dma_sva.sv",
+                 "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_regfile_sva.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_dma_sva.sv",
                  "rtl/sva/nrv_dma_rd_chan_sva.sv", "rtl/sva/nrv_dma_wr_chan_sva.sv", "rtl/sva/nrv_job_queue_sva.sv",
                  "rtl/sva/nrv_job_queue_record_sva.sv", "rtl/sva/nrv_cover_dma.sv",
                  "rtl/sva/nrv_cover_dma_burst.sv", "rtl/sva/nrv_cover_job_queue.sv"],
@@ -528,7 +745,7 @@ def test_job_queue():
 
 def test_regfile_inline():
     run("job_queue_regfile_inline", "nrv_regfile", "regfile_inline_tests",
-        sources=["rtl/sys/nrv_regfile.v"], parameters={"INLINE": 1, "ENCODER": 0},
+        sources=["rtl/sys/nrv_regfile.v", "rtl/sva/nrv_regfile_sva.sv"], parameters={"INLINE": 1, "ENCODER": 0},
         test_dir=Path(__file__).parent)
 
 
