@@ -572,6 +572,43 @@ the bit stays set. The command words and CMD_PUSH exist only in the inline
 build, where a CMD_PUSH write raises ``cmd_push`` for one cycle after the
 write.
 
+The offset tables are held as two flat registers, ``offset_adj_bg1`` (184
+bits) and ``offset_adj_bg2`` (168 bits), with entry r in bits ``4 r + 3`` to
+``4 r``. They leave the register file as they are and reach both cores
+through the shell and ``nrv_dec_path``. A table write stores only the entries
+of its word that exist and that its strobes cover, so the bits past the last
+row have no flip-flops and read as zero.
+
+The decision to take or refuse a table write is made in the cycle the write
+is performed, from the signal ``dec_hold``, which is the inverse of
+DEC_STATUS bit 0. It is the OR of these terms:
+
+======================  =========  =========================================================
+Term                    Build      Source
+======================  =========  =========================================================
+decode ring running     lookaside  ring state 1 from the job queue, type from CTRL
+decode ring busy        lookaside  ``ring_busy`` (STATUS bit 4) of a decode ring
+decode ring enabled     lookaside  the ``ring_ctrl_write`` pulse with enable set and abort
+                                   clear, until the ring state follows it
+decode jobs queued      lookaside  ``dec_queued`` from the job queue, fetches for the
+                                   decode path in flight or waiting in its job FIFO
+command queued          inline     CMD_STATUS count, and the ``cmd_push`` pulse until the
+                                   count follows it
+command open            inline     commands taken from the FIFO (``cmd_take``) less
+                                   TLAST beats sent (``stat_job_valid``)
+decode path busy        both       ``idle`` of ``nrv_dec_path`` low
+======================  =========  =========================================================
+
+Every term is a register or follows from registers, and each one changes in
+the cycle after the register write or the event that sets it, so the
+decision in the cycle of a table write includes every write performed before
+it. Writes are performed at most every second cycle, because the address and
+data holding registers are released only by the write itself. The bound
+checker ``nrv_regfile_sva`` computes the same terms from the specification,
+keeps a shadow copy of both tables, and checks the response of every write,
+that the tables change only through an accepted write and the read-back of
+DEC_STATUS and of the table words.
+
 Job queue
 ~~~~~~~~~
 
@@ -645,6 +682,17 @@ Decode path and tops
 when the last hard-decision beat of a code block leaves a core. Aborted code
 blocks are not counted, and a code block that did not converge counts as
 failed.
+
+``nrv_dec_path`` counts the jobs taken on its job port less the completions
+taken from reassembly, and its output ``idle`` is registered from the next
+value of that count, so it is exact in every cycle. A job completes only after
+every code block it dispatched has been answered by rate recovery and retired
+by reassembly, and a core holds a code block only until reassembly has taken
+its hard decisions, so no open job means no code block anywhere in the path.
+The offset table buses pass through to both cores unchanged. The bound
+checker ``nrv_dec_path_sva`` checks that an idle path presents nothing on its
+internal streams and holds no code block in either core, and that the tables
+change only while the path is idle.
 
 Both tops are built around ``nrv_sys_shell``, which holds the register file,
 the DMA engine, the decode path and the register that keeps the external

@@ -112,11 +112,18 @@ changes nothing. The decode path holds a job in these cases:
   took has no completion record written yet (STATUS bit 4);
 * inline: CMD_STATUS counts a command, or a command that the decode path took
   has not sent its TLAST beat;
-* either build: a code block is still in rate recovery, in a core or in
-  reassembly, which can hold for some cycles after an abort.
+* either build: a job fetched or taken for the decode path has not completed
+  there, so a code block of it can still be in rate recovery, in a core or in
+  reassembly. This also covers the decode jobs of a ring whose type was
+  changed while it held them.
 
-Every code block therefore decodes with the tables that were in place when its
-job was posted. The settings table below lists the recommended entries next
+A write to any of the twelve table words counts as a table write, whatever
+its strobes. DEC_STATUS bit 0 reads one exactly when a table write in the
+cycle of the read would be accepted.
+
+Every code block of a job therefore decodes with the tables of the last table
+write accepted before the CTRL write that enabled its ring (lookaside) or
+before its CMD_PUSH (inline). The settings table below lists the recommended entries next
 to the shift and offset.
 
 Derived parameters
@@ -454,11 +461,17 @@ Where requests meet
 
 * When a register read and a register write are accepted in the same cycle,
   the read returns the value from before the write.
-* A write to an offset table is accepted or refused as a whole from the
-  state in the cycle the write is accepted. A CTRL write that enables a decode
-  ring, a HEAD write or a CMD_PUSH accepted before the table write makes the
-  table write get SLVERR. One accepted after it finds the new table in place,
-  and its jobs decode with it.
+* A write to an offset table is accepted or refused as a whole, from the
+  state that every register write accepted before it has left. A CTRL write
+  that enables a decode ring, or a CMD_PUSH, accepted before the table write
+  makes it get SLVERR, also when the table write follows directly. A HEAD
+  write starts a job only on a running decode ring, which refuses the table
+  write anyway. After a HEAD write to a ring that is not running the table
+  write is accepted, and those descriptors decode with the new table once the
+  ring is enabled. A CTRL write or a CMD_PUSH accepted after the table write
+  finds the new table in place, and its jobs decode with it.
+* A job that completes in the cycle of a table write still holds the decode
+  path, and the write gets SLVERR.
 * An interrupt event in the same cycle as a write-1-to-clear of its
   IRQ_STATUS bit leaves the bit set.
 * A HEAD write that races with a descriptor fetch is safe, because the block
