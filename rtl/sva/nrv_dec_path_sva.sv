@@ -37,7 +37,7 @@ module nrv_dec_path_sva #(
 
   // Code blocks in each core, from the first load beat to the last hard-decision beat
   logic [1:0] loading;
-  logic [3:0] blocks[2];
+  logic [3:0] blocks  [2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,8 +67,13 @@ module nrv_dec_path_sva #(
 
   // The tables change only while the path is idle and stays so
   a_tables_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(offset_adj_bg1) || !$stable(offset_adj_bg2) |-> idle && $past(idle));
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      offset_adj_bg1
+  ) || !$stable(
+      offset_adj_bg2
+  ) |-> idle && $past(
+      idle
+  ));
 
 endmodule
 

@@ -68,8 +68,10 @@ module nrv_regfile_sva #(
   function automatic logic [3:0] table_of(input logic [11:2] addr);
     logic [11:0] word;
     word = {addr, 2'b00};
-    if (word >= BG1_BASE && word < BG1_BASE + 12'(4 * WORDS)) return {1'b1, 3'((word - BG1_BASE) >> 2)};
-    if (word >= BG2_BASE && word < BG2_BASE + 12'(4 * WORDS)) return {1'b1, 3'((word - BG2_BASE) >> 2)};
+    if (word >= BG1_BASE && word < BG1_BASE + 12'(4 * WORDS))
+      return {1'b1, 3'((word - BG1_BASE) >> 2)};
+    if (word >= BG2_BASE && word < BG2_BASE + 12'(4 * WORDS))
+      return {1'b1, 3'((word - BG2_BASE) >> 2)};
     return 4'd0;
   endfunction
 
@@ -109,19 +111,26 @@ module nrv_regfile_sva #(
   a_refused_slverr :
   assert property (@(posedge clk) disable iff (!rst_n) refused |=> s_axil_bvalid && s_axil_bresp == SLVERR);
   a_refused_unchanged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      refused |=> $stable(offset_adj_bg1) && $stable(offset_adj_bg2));
+  assert property (@(posedge clk) disable iff (!rst_n) refused |=> $stable(
+      offset_adj_bg1
+  ) && $stable(
+      offset_adj_bg2
+  ));
   a_other_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
       do_write && !refused |=> s_axil_bvalid && s_axil_bresp == OKAY);
   a_bresp_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> $stable(s_axil_bresp));
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> $stable(
+      s_axil_bresp
+  ));
 
   // Tables change only through an accepted write, to the value written
   a_change_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !accepted |=> $stable(offset_adj_bg1) && $stable(offset_adj_bg2));
+  assert property (@(posedge clk) disable iff (!rst_n) !accepted |=> $stable(
+      offset_adj_bg1
+  ) && $stable(
+      offset_adj_bg2
+  ));
   a_tables_match :
   assert property (@(posedge clk) disable iff (!rst_n)
       offset_adj_bg1 == shadow_bg1 && offset_adj_bg2 == shadow_bg2);
@@ -140,7 +149,7 @@ module nrv_regfile_sva #(
         read_expect  <= {31'd0, !holds};
       end else if (table_of(s_axil_araddr) != 4'd0) begin
         read_checked <= 1'b1;
-        read_expect  <= shadow_word(s_axil_araddr >= BG2_BASE[11:2], table_of(s_axil_araddr)[2:0]);
+        read_expect  <= shadow_word(s_axil_araddr >= BG2_BASE[11:2], table_of(s_axil_araddr) [2:0]);
       end
     end
   end

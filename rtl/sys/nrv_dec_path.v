@@ -392,8 +392,8 @@ module nrv_dec_path #(
   // Count jobs from the job port to their completion. A job completes only
   // after every code block it dispatched has left rate recovery, the cores
   // and reassembly, so no job open means no code block anywhere.
-  reg  [OPEN_W-1:0] jobs_open_reg;
-  reg               idle_reg;
+  reg [OPEN_W-1:0] jobs_open_reg;
+  reg idle_reg;
 
   wire [OPEN_W-1:0] jobs_open_next = jobs_open_reg + {{(OPEN_W - 1) {1'b0}}, s_job_valid && s_job_ready}
                                      - {{(OPEN_W - 1) {1'b0}}, m_cpl_valid && m_cpl_ready};

@@ -374,10 +374,10 @@ module nrv_regfile #(
   wire dec_hold = ring_hold || cmd_hold || dec_queued || !dec_path_idle;
 
   // Offset tables
-  reg  [`NRV_ADJ_BG1_W-1:0] adj_bg1_reg;
-  reg  [`NRV_ADJ_BG2_W-1:0] adj_bg2_reg;
-  wire [              31:0] bg1_word    [0:ADJ_WORDS-1];
-  wire [              31:0] bg2_word    [0:ADJ_WORDS-1];
+  reg [`NRV_ADJ_BG1_W-1:0] adj_bg1_reg;
+  reg [`NRV_ADJ_BG2_W-1:0] adj_bg2_reg;
+  wire [31:0] bg1_word[0:ADJ_WORDS-1];
+  wire [31:0] bg2_word[0:ADJ_WORDS-1];
 
   // Entries past the last row read as zero
   wire [32*ADJ_WORDS-1:0] bg1_padded = {{(32 * ADJ_WORDS - `NRV_ADJ_BG1_W) {1'b0}}, adj_bg1_reg};
@@ -405,9 +405,11 @@ module nrv_regfile #(
       adj_bg2_reg <= {`NRV_ADJ_BG2_W{1'b0}};
     end else if (adj_write) begin
       for (e = 0; e < BG1_ROWS; e = e + 1)
-      if (wr_adj_bg1 && (wr_adj_word == e[5:3])) adj_bg1_reg[e*ADJ_W+:ADJ_W] <= adj_value[e[2:0]*ADJ_W+:ADJ_W];
+      if (wr_adj_bg1 && (wr_adj_word == e[5:3]))
+        adj_bg1_reg[e*ADJ_W+:ADJ_W] <= adj_value[e[2:0]*ADJ_W+:ADJ_W];
       for (e = 0; e < BG2_ROWS; e = e + 1)
-      if (wr_adj_bg2 && (wr_adj_word == e[5:3])) adj_bg2_reg[e*ADJ_W+:ADJ_W] <= adj_value[e[2:0]*ADJ_W+:ADJ_W];
+      if (wr_adj_bg2 && (wr_adj_word == e[5:3]))
+        adj_bg2_reg[e*ADJ_W+:ADJ_W] <= adj_value[e[2:0]*ADJ_W+:ADJ_W];
     end
   end
 
