@@ -148,8 +148,8 @@ cycle of the read would be accepted.
 
 Every code block of a job therefore decodes with the tables of the last table
 write accepted before the CTRL write that enabled its ring (lookaside) or
-before its CMD_PUSH (inline). The settings table below lists the recommended entries next
-to the shift and offset.
+before its CMD_PUSH (inline). The recommended entries are listed above, next
+to the shift and offset of each code.
 
 Derived parameters
 ------------------
@@ -273,7 +273,7 @@ s_axil_wvalid          in     1      write data
 s_axil_wready          out    1
 s_axil_wdata           in     32
 s_axil_wstrb           in     4      a byte lane without its strobe keeps its value
-s_axil_bvalid          out    1      write response, always OKAY
+s_axil_bvalid          out    1      write response, OKAY except a refused offset-table write (SLVERR)
 s_axil_bready          in     1
 s_axil_bresp           out    2
 s_axil_arvalid         in     1      read address
