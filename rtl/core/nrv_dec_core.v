@@ -129,6 +129,8 @@ module nrv_dec_core #(
       .ib_release      (ib_release),
       .ib_rd_en        (ib_rd_en),
       .ib_rd_col       (ib_rd_col),
+      .offset_adj_bg1  (offset_adj_bg1),
+      .offset_adj_bg2  (offset_adj_bg2),
       .abort_valid     (abort_valid),
       .abort_ring      (abort_ring),
       .pool_req_valid  (pool_req_valid),

@@ -22,6 +22,9 @@ module nrv_layer_sched #(
     output wire                    ib_release,
     output wire                    ib_rd_en,
     output wire [             6:0] ib_rd_col,
+    // Offset adjustment per base-graph row
+    input  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    input  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
     // Abort and iteration pool
     input  wire                    abort_valid,
     input  wire [ `NRV_RING_W-1:0] abort_ring,
@@ -99,6 +102,7 @@ module nrv_layer_sched #(
   wire [ `NRV_ITER_W-1:0] allowed;
   wire [ `NRV_ITER_W-1:0] decided;
   wire [             7:0] slot_offsets;
+  wire [             1:0] slot_bg2;
 
   // Read issue to block control
   wire                    r0_valid;
@@ -132,7 +136,8 @@ module nrv_layer_sched #(
   wire                    min_capture_fin;
   wire                    min_rd_now;
   wire [             5:0] min_rd_row;
-  wire                    r4_slot;
+  wire [             5:0] r1_row;
+  wire                    r1_slot;
 
   // Write-back to read issue and block control
   wire                    min_written;
@@ -236,6 +241,7 @@ module nrv_layer_sched #(
       .allowed         (allowed),
       .decided         (decided),
       .slot_offsets    (slot_offsets),
+      .slot_bg2        (slot_bg2),
       .parity_valid    (parity_valid),
       .parity_slot     (parity_slot),
       .parity_iter     (parity_iter),
@@ -332,10 +338,14 @@ module nrv_layer_sched #(
       .r0_old_load     (r0_old_load),
       .r0_old_zero     (r0_old_zero),
       .r1_pos          (r1_pos),
+      .r1_row          (r1_row),
+      .r1_slot         (r1_slot),
       .r4_valid        (r4_valid),
       .r4_first        (r4_first),
       .r4_last         (r4_last),
-      .r4_slot         (r4_slot),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .r4_slot         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .r4_pos          (r4_pos),
       .r4_fin_sel      (r4_fin_sel),
       .r5_valid        (r5_valid),
@@ -407,8 +417,36 @@ module nrv_layer_sched #(
       .wb_edge         (wb_edge)
   );
 
-  // Offset of the slot in the check-node update
-  assign r4_offset = r4_slot ? slot_offsets[7:4] : slot_offsets[3:0];
+  // Offset of each layer. The entry is looked up by the base-graph row of the edge at r1 and
+  // added to the offset of the edge's own block, so back-to-back blocks of different graphs each
+  // keep their own table, and the result reaches r4 with the edge.
+  localparam ADJ_W = `NRV_ADJ_W;
+  localparam ADJ_PAD_W = 64 * ADJ_W;
+
+  reg  [`NRV_ADJ_BG1_W-1:0] adj_bg1_reg;
+  reg  [`NRV_ADJ_BG2_W-1:0] adj_bg2_reg;
+  reg  [         ADJ_W-1:0] r2_adj_reg;
+  reg  [               3:0] r2_base_reg;
+  reg  [               3:0] r3_offset_reg;
+  reg  [               3:0] r4_offset_reg;
+
+  wire [     ADJ_PAD_W-1:0] adj_bg1_pad = {{(ADJ_PAD_W - `NRV_ADJ_BG1_W) {1'b0}}, adj_bg1_reg};
+  wire [     ADJ_PAD_W-1:0] adj_bg2_pad = {{(ADJ_PAD_W - `NRV_ADJ_BG2_W) {1'b0}}, adj_bg2_reg};
+  wire [         ADJ_W-1:0] r1_adj = slot_bg2[r1_slot] ? adj_bg2_pad[r1_row*ADJ_W+:ADJ_W] :
+      adj_bg1_pad[r1_row*ADJ_W+:ADJ_W];
+  wire signed [5:0] r2_sum = $signed({2'b00, r2_base_reg}) + $signed({{2{r2_adj_reg[ADJ_W-1]}}, r2_adj_reg});
+
+  // Register the tables, then look up, add and saturate to 0..15
+  always @(posedge clk) begin
+    adj_bg1_reg   <= offset_adj_bg1;
+    adj_bg2_reg   <= offset_adj_bg2;
+    r2_adj_reg    <= r1_adj;
+    r2_base_reg   <= r1_slot ? slot_offsets[7:4] : slot_offsets[3:0];
+    r3_offset_reg <= r2_sum[5] ? 4'd0 : r2_sum[4] ? 4'd15 : r2_sum[3:0];
+    r4_offset_reg <= r3_offset_reg;
+  end
+
+  assign r4_offset = r4_offset_reg;
   assign pool_req_iters = rd_iter;
 
 endmodule

@@ -60,6 +60,7 @@ module nrv_sched_block (
     output wire [`NRV_ITER_W-1:0] allowed,
     output wire [`NRV_ITER_W-1:0] decided,
     output wire [            7:0] slot_offsets,
+    output wire [            1:0] slot_bg2,
     // Convergence terms
     input  wire                   parity_valid,
     input  wire                   parity_slot,
@@ -118,6 +119,7 @@ module nrv_sched_block (
   reg [13:0] ctx_kprime_reg[0:1];
   reg [ZC_W-1:0] ctx_zc_reg[0:1];
   reg [3:0] ctx_offset_reg[0:1];
+  reg [1:0] ctx_bg2_reg;
   reg [ITER_W-1:0] ctx_final_reg[0:1];
   reg [ITER_W-1:0] ctx_decided_reg[0:1];
   reg [ITER_W-1:0] ctx_iters_reg[0:1];
@@ -263,6 +265,7 @@ module nrv_sched_block (
       ctx_commit_reg  <= 2'b00;
       ctx_conv_reg    <= 2'b00;
       ctx_aborted_reg <= 2'b00;
+      ctx_bg2_reg     <= 2'b00;
       oldest_reg      <= 1'b0;
       for (slot = 0; slot < 2; slot = slot + 1) begin
         ctx_tag_reg[slot]     <= {TAG_W{1'b0}};
@@ -309,6 +312,7 @@ module nrv_sched_block (
         ctx_kprime_reg[next_slot_reg] <= ib_params[`NRV_CBP_KPRIME];
         ctx_zc_reg[next_slot_reg] <= ib_zc;
         ctx_offset_reg[next_slot_reg] <= ib_params[`NRV_CBP_OFFSET];
+        ctx_bg2_reg[next_slot_reg] <= ib_bg2;
         ctx_final_reg[next_slot_reg] <= {ITER_W{1'b0}};
         ctx_decided_reg[next_slot_reg] <= {ITER_W{1'b0}};
         parity_bad_reg[next_slot_reg] <= 2'b00;
@@ -339,6 +343,7 @@ module nrv_sched_block (
   assign allowed = allowed_reg;
   assign decided = ctx_decided_reg[cur_slot_reg];
   assign slot_offsets = {ctx_offset_reg[1], ctx_offset_reg[0]};
+  assign slot_bg2 = ctx_bg2_reg;
 
   // Outputs
   assign ib_release = ib_release_reg;

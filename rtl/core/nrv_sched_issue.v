@@ -88,6 +88,8 @@ module nrv_sched_issue #(
     output wire                    r0_old_load,
     output wire                    r0_old_zero,
     output wire [             4:0] r1_pos,
+    output wire [             5:0] r1_row,
+    output wire                    r1_slot,
     output wire                    r4_valid,
     output wire                    r4_first,
     output wire                    r4_last,
@@ -490,6 +492,8 @@ module nrv_sched_issue #(
   assign r0_old_load = fire && r0_first && !finish;
   assign r0_old_zero = !written_reg[cur_slot][r0_row];
   assign r1_pos = rpos_reg[1];
+  assign r1_row = rrow_reg[1];
+  assign r1_slot = rslot_reg[1];
   assign r4_valid = rv_reg[4] && !finish;
   assign r4_first = rfirst_reg[4];
   assign r4_last = rlast_reg[4];

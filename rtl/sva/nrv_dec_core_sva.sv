@@ -21,7 +21,16 @@ module nrv_dec_core_sva (
     input logic                   pool_grant,
     input logic                   done_valid,
     input logic                   hd_commit_valid,
+    input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
     // Scheduler internals
+    input logic [            3:0] start_offset,
+    input logic                   start_bg2,
+    input logic                   start_slot,
+    input logic                   offset_valid,
+    input logic [            5:0] offset_row,
+    input logic                   offset_slot,
+    input logic [            3:0] offset_seen,
     input logic                   block_start,
     input logic                   block_finish,
     input logic                   read_fire,
@@ -160,6 +169,36 @@ module nrv_dec_core_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_hd_valid && m_hd_ready && m_hd_last |-> hd_pending != 3'd0 || hd_commit_valid);
 
+  // Layer offset of every edge at the check node, from the block's own offset and graph
+  logic [3:0] block_offset[0:1];
+  logic       block_bg2   [0:1];
+
+  always_ff @(posedge clk) begin
+    if (block_start) begin
+      block_offset[start_slot] <= start_offset;
+      block_bg2[start_slot]    <= start_bg2;
+    end
+  end
+
+  function automatic logic [3:0] layer_offset(input logic [3:0] offset, input logic bg2,
+                                              input logic [5:0] row);
+    logic signed [3:0] adj;
+    int sum;
+    adj = bg2 ? (row < `NRV_BG2_ROWS ? offset_adj_bg2[4*row+:4] : 4'd0) :
+        (row < `NRV_BG1_ROWS ? offset_adj_bg1[4*row+:4] : 4'd0);
+    sum = int'(offset) + int'(adj);
+    return (sum < 0) ? 4'd0 : (sum > 15) ? 4'd15 : 4'(sum);
+  endfunction
+
+  a_layer_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offset_valid |-> offset_seen ==
+      layer_offset(block_offset[offset_slot], block_bg2[offset_slot], offset_row));
+
+  a_layer_row_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offset_valid |-> offset_row < (block_bg2[offset_slot] ? `NRV_BG2_ROWS : `NRV_BG1_ROWS));
+
   // One grant per pool request
   logic pool_open;
 
@@ -219,6 +258,15 @@ bind nrv_dec_core nrv_dec_core_sva u_dec_core_sva (
     .pool_grant      (pool_grant),
     .done_valid      (done_valid),
     .hd_commit_valid (hd_commit_valid),
+    .offset_adj_bg1  (offset_adj_bg1),
+    .offset_adj_bg2  (offset_adj_bg2),
+    .start_offset    (ib_params[`NRV_CBP_OFFSET]),
+    .start_bg2       (ib_params[`NRV_CBP_BG2]),
+    .start_slot      (u_sched.u_block.start_slot),
+    .offset_valid    (u_sched.r4_valid),
+    .offset_row      (u_sched.u_issue.rrow_reg[4]),
+    .offset_slot     (u_sched.u_issue.rslot_reg[4]),
+    .offset_seen     (u_sched.r4_offset),
     .block_start     (u_sched.block_start),
     .block_finish    (u_sched.finish),
     .read_fire       (u_sched.r0_fire),
