@@ -5,15 +5,20 @@
 module nrv_ram_1r1w #(
     parameter WIDTH = 64,
     parameter DEPTH = 64,
-    parameter ADDR_W = 6
+    parameter ADDR_W = 6,
+    // Copies of the enables and addresses, each driving an equal share of the macro columns
+    parameter COPIES = 1
 ) (
-    input  wire              clk,
-    input  wire              wr_en,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    input  wire              rd_en,
-    input  wire [ADDR_W-1:0] rd_addr,
-    output wire [ WIDTH-1:0] rd_data
+    input  wire                     clk,
+    // The simulation model reads copy 0 alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [       COPIES-1:0] wr_en,
+    input  wire [COPIES*ADDR_W-1:0] wr_addr,
+    input  wire [        WIDTH-1:0] wr_data,
+    input  wire [       COPIES-1:0] rd_en,
+    input  wire [COPIES*ADDR_W-1:0] rd_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [        WIDTH-1:0] rd_data
 );
 
 `ifdef NRV_ASAP7_MACROS
@@ -35,28 +40,31 @@ module nrv_ram_1r1w #(
       wire [COLS*MACRO_WIDTH-1:0] wr_data_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
       wire [COLS*MACRO_WIDTH-1:0] bank_rd_data[0:BANKS-1];
       reg  [BANK_W-1:0] rd_bank_reg;
-      wire [BANK_W-1:0] wr_bank;
-      wire [BANK_W-1:0] rd_bank;
+      wire [BANK_W-1:0] wr_bank[0:COPIES-1];
+      wire [BANK_W-1:0] rd_bank[0:COPIES-1];
 
-      if (BANKS > 1) begin : g_bank_sel
-        assign wr_bank = wr_addr[ADDR_W-1:MACRO_AW];
-        assign rd_bank = rd_addr[ADDR_W-1:MACRO_AW];
-      end else begin : g_one_bank
-        assign wr_bank = 1'b0;
-        assign rd_bank = 1'b0;
+      genvar bank, col, copy;
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        if (BANKS > 1) begin : g_bank_sel
+          assign wr_bank[copy] = wr_addr[copy*ADDR_W+MACRO_AW+:ADDR_W-MACRO_AW];
+          assign rd_bank[copy] = rd_addr[copy*ADDR_W+MACRO_AW+:ADDR_W-MACRO_AW];
+        end else begin : g_one_bank
+          assign wr_bank[copy] = 1'b0;
+          assign rd_bank[copy] = 1'b0;
+        end
       end
 
       always @(posedge clk) begin
-        if (rd_en) rd_bank_reg <= rd_bank;
+        if (rd_en[0]) rd_bank_reg <= rd_bank[0];
       end
 
-      genvar bank, col;
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          wire [MACRO_AW-1:0] macro_waddr = wr_addr[MACRO_AW-1:0];
-          wire [MACRO_AW-1:0] macro_raddr = rd_addr[MACRO_AW-1:0];
-          wire macro_wen = wr_en && (wr_bank == bank);
-          wire macro_ren = rd_en && (rd_bank == bank);
+          localparam COPY = col * COPIES / COLS;
+          wire [MACRO_AW-1:0] macro_waddr = wr_addr[COPY*ADDR_W+:MACRO_AW];
+          wire [MACRO_AW-1:0] macro_raddr = rd_addr[COPY*ADDR_W+:MACRO_AW];
+          wire macro_wen = wr_en[COPY] && (wr_bank[COPY] == bank);
+          wire macro_ren = rd_en[COPY] && (rd_bank[COPY] == bank);
           if (MACRO_DEPTH == 32) begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (clk),
@@ -104,11 +112,11 @@ module nrv_ram_1r1w #(
       reg [WIDTH-1:0] rd_data_reg;
 
       always @(posedge clk) begin
-        if (wr_en) mem[wr_addr] <= wr_data;
+        if (wr_en[0]) mem[wr_addr[ADDR_W-1:0]] <= wr_data;
       end
 
       always @(posedge clk) begin
-        if (rd_en) rd_data_reg <= mem[rd_addr];
+        if (rd_en[0]) rd_data_reg <= mem[rd_addr[ADDR_W-1:0]];
       end
 
       assign rd_data = rd_data_reg;

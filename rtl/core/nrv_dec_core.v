@@ -43,6 +43,11 @@ module nrv_dec_core #(
 
   localparam CH_W = `NRV_CH_W;
 
+  // Port copies of the posterior memory and Q buffer, one per 16 register-file macros of 64 bits
+  localparam MACRO_GROUP_W = 16 * 64;
+  localparam POST_COPIES = (LANES * `NRV_POST_W + MACRO_GROUP_W - 1) / MACRO_GROUP_W;
+  localparam QBUF_COPIES = (LANES * (`NRV_POST_W + 1) + MACRO_GROUP_W - 1) / MACRO_GROUP_W;
+
   wire                    ib_valid;
   wire [  `NRV_CBP_W-1:0] ib_params;
   wire                    ib_rd_en;
@@ -62,8 +67,14 @@ module nrv_dec_core #(
   wire [            13:0] hd_commit_kprime;
   wire [   `NRV_ZC_W-1:0] hd_commit_zc;
 
-  wire                    p_rd_en;
-  wire [             6:0] p_rd_col;
+  wire [ POST_COPIES-1:0] p_rd_en;
+  wire [POST_COPIES*7-1:0] p_rd_col;
+  wire [ POST_COPIES-1:0] post_wr_en;
+  wire [POST_COPIES*7-1:0] post_wr_col;
+  wire [ QBUF_COPIES-1:0] qbuf_wr_en;
+  wire [QBUF_COPIES*6-1:0] qbuf_wr_slot;
+  wire [ QBUF_COPIES-1:0] qbuf_rd_en;
+  wire [QBUF_COPIES*6-1:0] qbuf_rd_slot;
   wire                    sign_rd_en;
   wire [             8:0] sign_rd_edge;
   wire                    min_en;
@@ -92,7 +103,6 @@ module nrv_dec_core #(
   wire [             4:0] wm1_pos;
   wire                    wm1_fin;
   wire                    wb_valid;
-  wire [             6:0] wb_col;
   wire [             8:0] wb_edge;
   wire                    wb_changed_any;
 
@@ -118,7 +128,10 @@ module nrv_dec_core #(
   );
 
   // Layer scheduler
-  nrv_layer_sched u_sched (
+  nrv_layer_sched #(
+      .POST_COPIES(POST_COPIES),
+      .QBUF_COPIES(QBUF_COPIES)
+  ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_load_valid    (s_load_valid),
@@ -177,20 +190,31 @@ module nrv_dec_core #(
       .r4_fin_sel      (r4_fin_sel),
       .r5_valid        (r5_valid),
       .r5_qslot        (r5_qslot),
+      .qbuf_wr_en      (qbuf_wr_en),
+      .qbuf_wr_slot    (qbuf_wr_slot),
       .r6_parity_any   (r6_parity_any),
       .q_rd_en         (q_rd_en),
       .q_rd_slot       (q_rd_slot),
       .wm1_pos         (wm1_pos),
       .wm1_fin         (wm1_fin),
       .wb_valid        (wb_valid),
-      .wb_col          (wb_col),
+      // The posterior memory takes its write address from the copies below
+      /* verilator lint_off PINCONNECTEMPTY */
+      .wb_col          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .wb_edge         (wb_edge),
+      .qbuf_rd_en      (qbuf_rd_en),
+      .qbuf_rd_slot    (qbuf_rd_slot),
+      .post_wr_en      (post_wr_en),
+      .post_wr_col     (post_wr_col),
       .wb_changed_any  (wb_changed_any)
   );
 
   // Lane datapath
   nrv_dec_datapath #(
-      .LANES(LANES)
+      .LANES      (LANES),
+      .POST_COPIES(POST_COPIES),
+      .QBUF_COPIES(QBUF_COPIES)
   ) u_datapath (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -219,14 +243,19 @@ module nrv_dec_core #(
       .r4_fin_sel    (r4_fin_sel),
       .r5_valid      (r5_valid),
       .r5_qslot      (r5_qslot),
+      .qbuf_wr_en    (qbuf_wr_en),
+      .qbuf_wr_slot  (qbuf_wr_slot),
       .r6_parity_any (r6_parity_any),
       .q_rd_en       (q_rd_en),
       .q_rd_slot     (q_rd_slot),
+      .qbuf_rd_en    (qbuf_rd_en),
+      .qbuf_rd_slot  (qbuf_rd_slot),
       .wm1_pos       (wm1_pos),
       .wm1_fin       (wm1_fin),
       .wb_valid      (wb_valid),
-      .wb_col        (wb_col),
       .wb_edge       (wb_edge),
+      .post_wr_en    (post_wr_en),
+      .post_wr_col   (post_wr_col),
       .wb_changed_any(wb_changed_any),
       .hd_data       (hd_wr_data)
   );

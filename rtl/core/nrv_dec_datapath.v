@@ -5,13 +5,16 @@
 module nrv_dec_datapath #(
     parameter LANES = `NRV_LANES,
     // Lanes served by one copy of each lane-wide control register
-    parameter GROUP_LANES = 16
+    parameter GROUP_LANES = 16,
+    // Copies of the posterior and Q-buffer port controls, one per group of macros
+    parameter POST_COPIES = 1,
+    parameter QBUF_COPIES = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
     // Read issue
-    input  wire                       p_rd_en,
-    input  wire [                6:0] p_rd_col,
+    input  wire [      POST_COPIES-1:0] p_rd_en,
+    input  wire [    POST_COPIES*7-1:0] p_rd_col,
     input  wire                       sign_rd_en,
     input  wire [                8:0] sign_rd_edge,
     input  wire                       min_en,
@@ -37,15 +40,20 @@ module nrv_dec_datapath #(
     input  wire                       r4_fin_sel,
     input  wire                       r5_valid,
     input  wire [                5:0] r5_qslot,
+    input  wire [      QBUF_COPIES-1:0] qbuf_wr_en,
+    input  wire [    QBUF_COPIES*6-1:0] qbuf_wr_slot,
     output wire                       r6_parity_any,
     // Write phase
     input  wire                       q_rd_en,
     input  wire [                5:0] q_rd_slot,
+    input  wire [      QBUF_COPIES-1:0] qbuf_rd_en,
+    input  wire [    QBUF_COPIES*6-1:0] qbuf_rd_slot,
     input  wire [                4:0] wm1_pos,
     input  wire                       wm1_fin,
     input  wire                       wb_valid,
-    input  wire [                6:0] wb_col,
     input  wire [                8:0] wb_edge,
+    input  wire [      POST_COPIES-1:0] post_wr_en,
+    input  wire [    POST_COPIES*7-1:0] post_wr_col,
     output wire                       wb_changed_any,
     output wire [          LANES-1:0] hd_data
 );
@@ -83,11 +91,12 @@ module nrv_dec_datapath #(
   nrv_ram_1r1w #(
       .WIDTH (LANES * POST_W),
       .DEPTH (COLS),
-      .ADDR_W(7)
+      .ADDR_W(7),
+      .COPIES(POST_COPIES)
   ) u_post_mem (
       .clk    (clk),
-      .wr_en  (wb_valid),
-      .wr_addr(wb_col),
+      .wr_en  (post_wr_en),
+      .wr_addr(post_wr_col),
       .wr_data(wb_post),
       .rd_en  (p_rd_en),
       .rd_addr(p_rd_col),
@@ -127,14 +136,15 @@ module nrv_dec_datapath #(
   nrv_ram_1r1w #(
       .WIDTH (LANES * QBUF_W),
       .DEPTH (QBUF_DEPTH),
-      .ADDR_W(6)
+      .ADDR_W(6),
+      .COPIES(QBUF_COPIES)
   ) u_qbuf (
       .clk    (clk),
-      .wr_en  (r5_valid),
-      .wr_addr(r5_qslot),
+      .wr_en  (qbuf_wr_en),
+      .wr_addr(qbuf_wr_slot),
       .wr_data(qbuf_wr_data),
-      .rd_en  (q_rd_en),
-      .rd_addr(q_rd_slot),
+      .rd_en  (qbuf_rd_en),
+      .rd_addr(qbuf_rd_slot),
       .rd_data(qbuf_rd_data)
   );
 

@@ -5,7 +5,10 @@
 module nrv_layer_sched #(
     // Edges per iteration, smaller only in the formal build
     parameter [8:0] EDGES_BG1 = 9'd316,
-    parameter [8:0] EDGES_BG2 = 9'd197
+    parameter [8:0] EDGES_BG2 = 9'd197,
+    // Copies of the posterior and Q-buffer port controls, one per group of macros
+    parameter POST_COPIES = 1,
+    parameter QBUF_COPIES = 1
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -50,8 +53,8 @@ module nrv_layer_sched #(
     output wire [            13:0] hd_commit_kprime,
     output wire [   `NRV_ZC_W-1:0] hd_commit_zc,
     // Datapath read issue
-    output wire                    p_rd_en,
-    output wire [             6:0] p_rd_col,
+    output wire [ POST_COPIES-1:0] p_rd_en,
+    output wire [POST_COPIES*7-1:0] p_rd_col,
     output wire                    sign_rd_en,
     output wire [             8:0] sign_rd_edge,
     output wire                    min_en,
@@ -75,6 +78,8 @@ module nrv_layer_sched #(
     output wire                    r4_fin_sel,
     output wire                    r5_valid,
     output wire [             5:0] r5_qslot,
+    output wire [ QBUF_COPIES-1:0] qbuf_wr_en,
+    output wire [QBUF_COPIES*6-1:0] qbuf_wr_slot,
     input  wire                    r6_parity_any,
     // Datapath write phase
     output wire                    q_rd_en,
@@ -84,6 +89,10 @@ module nrv_layer_sched #(
     output wire                    wb_valid,
     output wire [             6:0] wb_col,
     output wire [             8:0] wb_edge,
+    output wire [ QBUF_COPIES-1:0] qbuf_rd_en,
+    output wire [QBUF_COPIES*6-1:0] qbuf_rd_slot,
+    output wire [ POST_COPIES-1:0] post_wr_en,
+    output wire [POST_COPIES*7-1:0] post_wr_col,
     input  wire                    wb_changed_any
 );
 
@@ -257,8 +266,10 @@ module nrv_layer_sched #(
 
   // Read issue and scoreboard
   nrv_sched_issue #(
-      .EDGES_BG1(EDGES_BG1),
-      .EDGES_BG2(EDGES_BG2)
+      .EDGES_BG1  (EDGES_BG1),
+      .EDGES_BG2  (EDGES_BG2),
+      .POST_COPIES(POST_COPIES),
+      .QBUF_COPIES(QBUF_COPIES)
   ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -349,11 +360,16 @@ module nrv_layer_sched #(
       .r4_pos          (r4_pos),
       .r4_fin_sel      (r4_fin_sel),
       .r5_valid        (r5_valid),
-      .r5_qslot        (r5_qslot)
+      .r5_qslot        (r5_qslot),
+      .qbuf_wr_en      (qbuf_wr_en),
+      .qbuf_wr_slot    (qbuf_wr_slot)
   );
 
   // Write-back and commit
-  nrv_sched_write u_write (
+  nrv_sched_write #(
+      .POST_COPIES(POST_COPIES),
+      .QBUF_COPIES(QBUF_COPIES)
+  ) u_write (
       .clk             (clk),
       .rst_n           (rst_n),
       .finish          (finish),
@@ -414,7 +430,11 @@ module nrv_layer_sched #(
       .wm1_fin         (wm1_fin),
       .wb_valid        (wb_valid),
       .wb_col          (wb_col),
-      .wb_edge         (wb_edge)
+      .wb_edge         (wb_edge),
+      .qbuf_rd_en      (qbuf_rd_en),
+      .qbuf_rd_slot    (qbuf_rd_slot),
+      .post_wr_en      (post_wr_en),
+      .post_wr_col     (post_wr_col)
   );
 
   // Offset of each layer. The entry is looked up by the base-graph row of the edge at r1 and

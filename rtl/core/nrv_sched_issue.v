@@ -4,7 +4,10 @@
 
 module nrv_sched_issue #(
     parameter [8:0] EDGES_BG1 = 9'd316,
-    parameter [8:0] EDGES_BG2 = 9'd197
+    parameter [8:0] EDGES_BG2 = 9'd197,
+    // Copies of the posterior read and Q-buffer write controls, one per group of macros
+    parameter POST_COPIES = 1,
+    parameter QBUF_COPIES = 1
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -76,8 +79,8 @@ module nrv_sched_issue #(
     // Datapath read issue
     output wire                    ib_rd_en,
     output wire [             6:0] ib_rd_col,
-    output wire                    p_rd_en,
-    output wire [             6:0] p_rd_col,
+    output wire [ POST_COPIES-1:0] p_rd_en,
+    output wire [POST_COPIES*7-1:0] p_rd_col,
     output wire                    sign_rd_en,
     output wire [             8:0] sign_rd_edge,
     output wire                    r0_from_ib,
@@ -97,7 +100,9 @@ module nrv_sched_issue #(
     output wire [             4:0] r4_pos,
     output wire                    r4_fin_sel,
     output wire                    r5_valid,
-    output wire [             5:0] r5_qslot
+    output wire [             5:0] r5_qslot,
+    output wire [ QBUF_COPIES-1:0] qbuf_wr_en,
+    output wire [QBUF_COPIES*6-1:0] qbuf_wr_slot
 );
 
   localparam ITER_W = `NRV_ITER_W;
@@ -146,10 +151,8 @@ module nrv_sched_issue #(
   reg [ITEM_W-1:0] r0_item_reg;
 
   // Copies of the issue stage for the memory read ports and the side information
-  reg post_rd_en_reg;
   reg sign_rd_en_reg;
   reg ib_rd_en_reg;
-  reg [6:0] post_rd_col_reg;
   reg [8:0] sign_rd_edge_reg;
   reg [6:0] ib_rd_col_reg;
   reg [6:0] side_wr_col_reg;
@@ -343,6 +346,12 @@ module nrv_sched_issue #(
 
   always @(posedge clk) begin
     if (pipe_out_valid) queue_reg[queue_wr_reg] <= pipe_out;
+  end
+
+  // Keep the issue stage apart from its port copies, which synthesis would otherwise merge into
+  // one register that drives both the issue logic and the macros
+  (* keep *)
+  always @(posedge clk) begin
     if (r0_load) r0_item_reg <= r0_item_next;
   end
 
@@ -361,11 +370,9 @@ module nrv_sched_issue #(
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n) begin
-      post_rd_en_reg <= 1'b0;
       sign_rd_en_reg <= 1'b0;
       ib_rd_en_reg   <= 1'b0;
     end else begin
-      post_rd_en_reg <= r0_valid_next;
       sign_rd_en_reg <= r0_valid_next;
       ib_rd_en_reg   <= r0_valid_next && from_ib_next;
     end
@@ -374,12 +381,34 @@ module nrv_sched_issue #(
   (* keep *)
   always @(posedge clk) begin
     if (r0_load) begin
-      post_rd_col_reg  <= r0_item_next[F_COL+:7];
       sign_rd_edge_reg <= r0_item_next[F_EDGE+:9];
       ib_rd_col_reg    <= r0_item_next[F_COL+:7];
       side_wr_col_reg  <= r0_item_next[F_COL+:7];
     end
   end
+
+  // Register one posterior read port copy per group of macros
+  genvar copy;
+  generate
+    for (copy = 0; copy < POST_COPIES; copy = copy + 1) begin : g_post_rd
+      reg       en_reg;
+      reg [6:0] col_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) en_reg <= 1'b0;
+        else en_reg <= r0_valid_next;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (r0_load) col_reg <= r0_item_next[F_COL+:7];
+      end
+
+      assign p_rd_en[copy] = en_reg;
+      assign p_rd_col[copy*7+:7] = col_reg;
+    end
+  endgenerate
 
   nrv_dec_shift_calc u_shift_calc (
       .clk       (clk),
@@ -419,6 +448,28 @@ module nrv_sched_issue #(
       rrow_reg[rs]   <= rrow_reg[rs-1];
     end
   end
+
+  // Register one Q-buffer write port copy per group of macros, from the same next state as r5
+  generate
+    for (copy = 0; copy < QBUF_COPIES; copy = copy + 1) begin : g_qbuf_wr
+      reg       en_reg;
+      reg [5:0] slot_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || finish) en_reg <= 1'b0;
+        else en_reg <= rv_reg[4];
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        slot_reg <= rqslot_reg[4];
+      end
+
+      assign qbuf_wr_en[copy] = en_reg;
+      assign qbuf_wr_slot[copy*6+:6] = slot_reg;
+    end
+  endgenerate
 
   // Q-buffer slots and the write backlog. The slot taken by a read is marked one cycle later
   // from the read pipeline, which keeps the issue decision off the 64 marks. The next read uses
@@ -479,8 +530,6 @@ module nrv_sched_issue #(
   // macros stay off the issue decision.
   assign ib_rd_en = ib_rd_en_reg;
   assign ib_rd_col = ib_rd_col_reg;
-  assign p_rd_en = post_rd_en_reg;
-  assign p_rd_col = post_rd_col_reg;
   assign sign_rd_en = sign_rd_en_reg;
   assign sign_rd_edge = sign_rd_edge_reg;
   // Lane-wide controls, one stage ahead of the lanes

@@ -2,7 +2,11 @@
 
 `include "nrv_defs.vh"
 
-module nrv_sched_write (
+module nrv_sched_write #(
+    // Copies of the Q-buffer read and posterior write controls, one per group of macros
+    parameter POST_COPIES = 1,
+    parameter QBUF_COPIES = 1
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    finish,
@@ -71,7 +75,11 @@ module nrv_sched_write (
     output wire                    wm1_fin,
     output wire                    wb_valid,
     output wire [             6:0] wb_col,
-    output wire [             8:0] wb_edge
+    output wire [             8:0] wb_edge,
+    output wire [ QBUF_COPIES-1:0] qbuf_rd_en,
+    output wire [QBUF_COPIES*6-1:0] qbuf_rd_slot,
+    output wire [ POST_COPIES-1:0] post_wr_en,
+    output wire [POST_COPIES*7-1:0] post_wr_col
 );
 
   localparam ITER_W = `NRV_ITER_W;
@@ -283,6 +291,49 @@ module nrv_sched_write (
     dec_slot_reg   <= wc_slot_reg;
     dec_iter_reg   <= wc_iter_reg;
   end
+
+  // Register one Q-buffer read and one posterior write port copy per group of macros, from the
+  // same next state as wm1 and wb
+  genvar copy;
+  generate
+    for (copy = 0; copy < QBUF_COPIES; copy = copy + 1) begin : g_qbuf_rd
+      reg       en_reg;
+      reg [5:0] slot_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || finish) en_reg <= 1'b0;
+        else en_reg <= ws_go;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        slot_reg <= ws_base_now + {1'b0, rom_pos};
+      end
+
+      assign qbuf_rd_en[copy] = en_reg;
+      assign qbuf_rd_slot[copy*6+:6] = slot_reg;
+    end
+
+    for (copy = 0; copy < POST_COPIES; copy = copy + 1) begin : g_post_wr
+      reg       en_reg;
+      reg [6:0] col_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || finish) en_reg <= 1'b0;
+        else en_reg <= w_valid_reg;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        col_reg <= w_col_reg;
+      end
+
+      assign post_wr_en[copy] = en_reg;
+      assign post_wr_col[copy*7+:7] = col_reg;
+    end
+  endgenerate
 
   // Give the minimum memory port to the layer read and write a finalized layer in the next free
   // cycle. Layer reads are at least three cycles apart, so a write waits one cycle at most. The
