@@ -5,14 +5,19 @@
 module nrv_ram_1rw #(
     parameter WIDTH = 64,
     parameter DEPTH = 64,
-    parameter ADDR_W = 6
+    parameter ADDR_W = 6,
+    // Copies of the enables and address, each driving an equal share of the macro columns
+    parameter COPIES = 1
 ) (
-    input  wire              clk,
-    input  wire              en,
-    input  wire              wr_en,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    output wire [ WIDTH-1:0] rd_data
+    input  wire                     clk,
+    // The simulation model reads copy 0 alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [       COPIES-1:0] en,
+    input  wire [       COPIES-1:0] wr_en,
+    input  wire [COPIES*ADDR_W-1:0] addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [        WIDTH-1:0] wr_data,
+    output wire [        WIDTH-1:0] rd_data
 );
 
 `ifdef NRV_ASAP7_MACROS
@@ -34,28 +39,31 @@ module nrv_ram_1rw #(
       wire [COLS*MACRO_WIDTH-1:0] wr_data_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
       wire [COLS*MACRO_WIDTH-1:0] bank_rd_data[0:BANKS-1];
       reg  [BANK_W-1:0] rd_bank_reg;
-      wire [BANK_W-1:0] bank_sel;
+      wire [BANK_W-1:0] bank_sel[0:COPIES-1];
 
-      if (BANKS > 1) begin : g_bank_sel
-        assign bank_sel = addr[ADDR_W-1:MACRO_AW];
-      end else begin : g_one_bank
-        assign bank_sel = 1'b0;
+      genvar bank, col, copy;
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        if (BANKS > 1) begin : g_bank_sel
+          assign bank_sel[copy] = addr[copy*ADDR_W+MACRO_AW+:ADDR_W-MACRO_AW];
+        end else begin : g_one_bank
+          assign bank_sel[copy] = 1'b0;
+        end
       end
 
       always @(posedge clk) begin
-        if (en && !wr_en) rd_bank_reg <= bank_sel;
+        if (en[0] && !wr_en[0]) rd_bank_reg <= bank_sel[0];
       end
 
-      genvar bank, col;
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          wire macro_ce = en && (bank_sel == bank);
+          localparam COPY = col * COPIES / COLS;
+          wire macro_ce = en[COPY] && (bank_sel[COPY] == bank);
           if (MACRO_DEPTH == 64) begin : g_64x256
             fakeram7_64x256 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_ce),
-                .we_in  (wr_en),
-                .addr_in(addr[MACRO_AW-1:0]),
+                .we_in  (wr_en[COPY]),
+                .addr_in(addr[COPY*ADDR_W+:MACRO_AW]),
                 .wd_in  (wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out (bank_rd_data[bank][col*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -63,8 +71,8 @@ module nrv_ram_1rw #(
             fakeram7_256x256 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_ce),
-                .we_in  (wr_en),
-                .addr_in(addr[MACRO_AW-1:0]),
+                .we_in  (wr_en[COPY]),
+                .addr_in(addr[COPY*ADDR_W+:MACRO_AW]),
                 .wd_in  (wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out (bank_rd_data[bank][col*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -72,8 +80,8 @@ module nrv_ram_1rw #(
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_ce),
-                .we_in  (wr_en),
-                .addr_in(addr[MACRO_AW-1:0]),
+                .we_in  (wr_en[COPY]),
+                .addr_in(addr[COPY*ADDR_W+:MACRO_AW]),
                 .wd_in  (wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out (bank_rd_data[bank][col*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -88,11 +96,11 @@ module nrv_ram_1rw #(
       reg [WIDTH-1:0] rd_data_reg;
 
       always @(posedge clk) begin
-        if (en && wr_en) mem[addr] <= wr_data;
+        if (en[0] && wr_en[0]) mem[addr[ADDR_W-1:0]] <= wr_data;
       end
 
       always @(posedge clk) begin
-        if (en && !wr_en) rd_data_reg <= mem[addr];
+        if (en[0] && !wr_en[0]) rd_data_reg <= mem[addr[ADDR_W-1:0]];
       end
 
       assign rd_data = rd_data_reg;

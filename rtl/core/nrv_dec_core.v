@@ -48,10 +48,17 @@ module nrv_dec_core #(
   localparam POST_COPIES = (LANES * `NRV_POST_W + MACRO_GROUP_W - 1) / MACRO_GROUP_W;
   localparam QBUF_COPIES = (LANES * (`NRV_POST_W + 1) + MACRO_GROUP_W - 1) / MACRO_GROUP_W;
 
+  // Input-buffer port copies
+  localparam IB_COPIES = (LANES * CH_W + MACRO_GROUP_W - 1) / MACRO_GROUP_W;
+
+  // Minimum-memory port copies, one per 16 single-port macros of 256 bits
+  localparam MIN_GROUP_W = 16 * 256;
+  localparam MIN_COPIES = (LANES * 15 + MIN_GROUP_W - 1) / MIN_GROUP_W;
+
   wire                    ib_valid;
   wire [  `NRV_CBP_W-1:0] ib_params;
-  wire                    ib_rd_en;
-  wire [             6:0] ib_rd_col;
+  wire [   IB_COPIES-1:0] ib_rd_en;
+  wire [ IB_COPIES*7-1:0] ib_rd_col;
   wire [  LANES*CH_W-1:0] ib_rd_data;
   wire                    ib_release;
 
@@ -77,9 +84,9 @@ module nrv_dec_core #(
   wire [QBUF_COPIES*6-1:0] qbuf_rd_slot;
   wire                    sign_rd_en;
   wire [             8:0] sign_rd_edge;
-  wire                    min_en;
-  wire                    min_wr_en;
-  wire [             5:0] min_addr;
+  wire [  MIN_COPIES-1:0] min_en;
+  wire [  MIN_COPIES-1:0] min_wr_en;
+  wire [MIN_COPIES*6-1:0] min_addr;
   wire                    min_fin_next;
   wire                    r0_from_ib;
   wire                    r0_fwd_new;
@@ -108,7 +115,8 @@ module nrv_dec_core #(
 
   // Input buffer
   nrv_dec_input #(
-      .LANES(LANES)
+      .LANES      (LANES),
+      .PORT_COPIES(IB_COPIES)
   ) u_input (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -130,7 +138,9 @@ module nrv_dec_core #(
   // Layer scheduler
   nrv_layer_sched #(
       .POST_COPIES(POST_COPIES),
-      .QBUF_COPIES(QBUF_COPIES)
+      .QBUF_COPIES(QBUF_COPIES),
+      .MIN_COPIES (MIN_COPIES),
+      .IB_COPIES  (IB_COPIES)
   ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -214,7 +224,8 @@ module nrv_dec_core #(
   nrv_dec_datapath #(
       .LANES      (LANES),
       .POST_COPIES(POST_COPIES),
-      .QBUF_COPIES(QBUF_COPIES)
+      .QBUF_COPIES(QBUF_COPIES),
+      .MIN_COPIES (MIN_COPIES)
   ) u_datapath (
       .clk           (clk),
       .rst_n         (rst_n),

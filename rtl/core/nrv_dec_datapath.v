@@ -8,7 +8,8 @@ module nrv_dec_datapath #(
     parameter GROUP_LANES = 16,
     // Copies of the posterior and Q-buffer port controls, one per group of macros
     parameter POST_COPIES = 1,
-    parameter QBUF_COPIES = 1
+    parameter QBUF_COPIES = 1,
+    parameter MIN_COPIES = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -17,9 +18,9 @@ module nrv_dec_datapath #(
     input  wire [    POST_COPIES*7-1:0] p_rd_col,
     input  wire                       sign_rd_en,
     input  wire [                8:0] sign_rd_edge,
-    input  wire                       min_en,
-    input  wire                       min_wr_en,
-    input  wire [                5:0] min_addr,
+    input  wire [       MIN_COPIES-1:0] min_en,
+    input  wire [       MIN_COPIES-1:0] min_wr_en,
+    input  wire [     MIN_COPIES*6-1:0] min_addr,
     input  wire                       min_fin_next,
     // Shifter input
     input  wire [LANES*`NRV_CH_W-1:0] ib_rd_data,
@@ -122,7 +123,8 @@ module nrv_dec_datapath #(
   nrv_ram_1rw #(
       .WIDTH (LANES * MIN_WORD_W),
       .DEPTH (LAYERS),
-      .ADDR_W(6)
+      .ADDR_W(6),
+      .COPIES(MIN_COPIES)
   ) u_min_mem (
       .clk    (clk),
       .en     (min_en),

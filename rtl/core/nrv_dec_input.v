@@ -5,7 +5,9 @@
 module nrv_dec_input #(
     parameter LANES = `NRV_LANES,
     // Lanes served by one copy of each lane-wide control register
-    parameter GROUP_LANES = 16
+    parameter GROUP_LANES = 16,
+    // Copies of the buffer port controls, one per group of macros
+    parameter PORT_COPIES = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -18,8 +20,8 @@ module nrv_dec_input #(
     output wire                       load_free,
     output wire                       ib_valid,
     output wire [     `NRV_CBP_W-1:0] ib_params,
-    input  wire                       ib_rd_en,
-    input  wire [                6:0] ib_rd_col,
+    input  wire [      PORT_COPIES-1:0] ib_rd_en,
+    input  wire [    PORT_COPIES*7-1:0] ib_rd_col,
     output wire [LANES*`NRV_CH_W-1:0] ib_rd_data,
     input  wire                       ib_release
 );
@@ -57,9 +59,9 @@ module nrv_dec_input #(
   reg                   col_write_pend_reg;
   reg                   col_write_pend_sel_reg;
   reg  [COL_ADDR_W-1:0] col_write_pend_addr_reg;
-  reg                   col_write_reg;
   reg                   col_write_sel_reg;
-  reg  [COL_ADDR_W-1:0] col_write_addr_reg;
+  wire [   PORT_COPIES-1:0] col_write_en;
+  wire [PORT_COPIES*COL_ADDR_W-1:0] col_write_addr;
 
   // Quantize the incoming beat
   wire [    BEAT_W-1:0] beat_quant;
@@ -219,10 +221,8 @@ module nrv_dec_input #(
   always @(posedge clk) begin
     if (!rst_n) begin
       col_write_pend_reg <= 1'b0;
-      col_write_reg      <= 1'b0;
     end else begin
       col_write_pend_reg <= assemble && col_end;
-      col_write_reg      <= col_write_pend_reg;
     end
   end
 
@@ -231,11 +231,31 @@ module nrv_dec_input #(
       col_write_pend_sel_reg  <= col_sel_reg;
       col_write_pend_addr_reg <= col_count_reg;
     end
-    if (col_write_pend_reg) begin
-      col_write_sel_reg  <= col_write_pend_sel_reg;
-      col_write_addr_reg <= col_write_pend_addr_reg;
-    end
+    if (col_write_pend_reg) col_write_sel_reg <= col_write_pend_sel_reg;
   end
+
+  // Register one copy of the write enable and address per group of macros
+  genvar copy;
+  generate
+    for (copy = 0; copy < PORT_COPIES; copy = copy + 1) begin : g_col_write
+      reg                  en_reg;
+      reg [COL_ADDR_W-1:0] addr_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) en_reg <= 1'b0;
+        else en_reg <= col_write_pend_reg;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (col_write_pend_reg) addr_reg <= col_write_pend_addr_reg;
+      end
+
+      assign col_write_en[copy] = en_reg;
+      assign col_write_addr[copy*COL_ADDR_W+:COL_ADDR_W] = addr_reg;
+    end
+  endgenerate
 
   // Beat register
   assign s_load_ready = ready_en_reg && (state_reg == ST_IDLE || state_reg == ST_LOAD) &&
@@ -287,11 +307,12 @@ module nrv_dec_input #(
   nrv_ram_1r1w #(
       .WIDTH (COL_W),
       .DEPTH (COLS_BG1),
-      .ADDR_W(COL_ADDR_W)
+      .ADDR_W(COL_ADDR_W),
+      .COPIES(PORT_COPIES)
   ) u_buffer (
       .clk    (clk),
-      .wr_en  (col_write_reg),
-      .wr_addr(col_write_addr_reg),
+      .wr_en  (col_write_en),
+      .wr_addr(col_write_addr),
       .wr_data(col_reg[col_write_sel_reg]),
       .rd_en  (ib_rd_en),
       .rd_addr(ib_rd_col),

@@ -8,7 +8,9 @@ module nrv_layer_sched #(
     parameter [8:0] EDGES_BG2 = 9'd197,
     // Copies of the posterior and Q-buffer port controls, one per group of macros
     parameter POST_COPIES = 1,
-    parameter QBUF_COPIES = 1
+    parameter QBUF_COPIES = 1,
+    parameter MIN_COPIES = 1,
+    parameter IB_COPIES = 1
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -23,8 +25,8 @@ module nrv_layer_sched #(
     input  wire [  `NRV_CBP_W-1:0] ib_params,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                    ib_release,
-    output wire                    ib_rd_en,
-    output wire [             6:0] ib_rd_col,
+    output wire [   IB_COPIES-1:0] ib_rd_en,
+    output wire [ IB_COPIES*7-1:0] ib_rd_col,
     // Offset adjustment per base-graph row
     input  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
@@ -57,9 +59,9 @@ module nrv_layer_sched #(
     output wire [POST_COPIES*7-1:0] p_rd_col,
     output wire                    sign_rd_en,
     output wire [             8:0] sign_rd_edge,
-    output wire                    min_en,
-    output wire                    min_wr_en,
-    output wire [             5:0] min_addr,
+    output wire [  MIN_COPIES-1:0] min_en,
+    output wire [  MIN_COPIES-1:0] min_wr_en,
+    output wire [MIN_COPIES*6-1:0] min_addr,
     output wire                    min_fin_next,
     // Lane-wide controls, registered per group of lanes in the datapath
     output wire                    r0_from_ib,
@@ -269,7 +271,8 @@ module nrv_layer_sched #(
       .EDGES_BG1  (EDGES_BG1),
       .EDGES_BG2  (EDGES_BG2),
       .POST_COPIES(POST_COPIES),
-      .QBUF_COPIES(QBUF_COPIES)
+      .QBUF_COPIES(QBUF_COPIES),
+      .IB_COPIES  (IB_COPIES)
   ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -368,7 +371,8 @@ module nrv_layer_sched #(
   // Write-back and commit
   nrv_sched_write #(
       .POST_COPIES(POST_COPIES),
-      .QBUF_COPIES(QBUF_COPIES)
+      .QBUF_COPIES(QBUF_COPIES),
+      .MIN_COPIES (MIN_COPIES)
   ) u_write (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -7,7 +7,8 @@ module nrv_sched_issue #(
     parameter [8:0] EDGES_BG2 = 9'd197,
     // Copies of the posterior read and Q-buffer write controls, one per group of macros
     parameter POST_COPIES = 1,
-    parameter QBUF_COPIES = 1
+    parameter QBUF_COPIES = 1,
+    parameter IB_COPIES = 1
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -77,8 +78,8 @@ module nrv_sched_issue #(
     output wire                    min_rd_now,
     output wire [             5:0] min_rd_row,
     // Datapath read issue
-    output wire                    ib_rd_en,
-    output wire [             6:0] ib_rd_col,
+    output wire [   IB_COPIES-1:0] ib_rd_en,
+    output wire [ IB_COPIES*7-1:0] ib_rd_col,
     output wire [ POST_COPIES-1:0] p_rd_en,
     output wire [POST_COPIES*7-1:0] p_rd_col,
     output wire                    sign_rd_en,
@@ -152,9 +153,7 @@ module nrv_sched_issue #(
 
   // Copies of the issue stage for the memory read ports and the side information
   reg sign_rd_en_reg;
-  reg ib_rd_en_reg;
   reg [8:0] sign_rd_edge_reg;
-  reg [6:0] ib_rd_col_reg;
   reg [6:0] side_wr_col_reg;
 
   wire [SH_W-1:0] value_raw;
@@ -369,20 +368,14 @@ module nrv_sched_issue #(
   // attribute stops synthesis from merging them with the issue stage.
   (* keep *)
   always @(posedge clk) begin
-    if (!rst_n) begin
-      sign_rd_en_reg <= 1'b0;
-      ib_rd_en_reg   <= 1'b0;
-    end else begin
-      sign_rd_en_reg <= r0_valid_next;
-      ib_rd_en_reg   <= r0_valid_next && from_ib_next;
-    end
+    if (!rst_n) sign_rd_en_reg <= 1'b0;
+    else sign_rd_en_reg <= r0_valid_next;
   end
 
   (* keep *)
   always @(posedge clk) begin
     if (r0_load) begin
       sign_rd_edge_reg <= r0_item_next[F_EDGE+:9];
-      ib_rd_col_reg    <= r0_item_next[F_COL+:7];
       side_wr_col_reg  <= r0_item_next[F_COL+:7];
     end
   end
@@ -407,6 +400,25 @@ module nrv_sched_issue #(
 
       assign p_rd_en[copy] = en_reg;
       assign p_rd_col[copy*7+:7] = col_reg;
+    end
+
+    for (copy = 0; copy < IB_COPIES; copy = copy + 1) begin : g_ib_rd
+      reg       en_reg;
+      reg [6:0] col_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) en_reg <= 1'b0;
+        else en_reg <= r0_valid_next && from_ib_next;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (r0_load) col_reg <= r0_item_next[F_COL+:7];
+      end
+
+      assign ib_rd_en[copy] = en_reg;
+      assign ib_rd_col[copy*7+:7] = col_reg;
     end
   endgenerate
 
@@ -528,8 +540,6 @@ module nrv_sched_issue #(
   // Read the memories whenever the issue stage holds an edge, the input buffer only for a first
   // read while it is held. A read that does not issue is repeated, and the enables of the memory
   // macros stay off the issue decision.
-  assign ib_rd_en = ib_rd_en_reg;
-  assign ib_rd_col = ib_rd_col_reg;
   assign sign_rd_en = sign_rd_en_reg;
   assign sign_rd_edge = sign_rd_edge_reg;
   // Lane-wide controls, one stage ahead of the lanes

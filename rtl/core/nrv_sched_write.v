@@ -5,7 +5,9 @@
 module nrv_sched_write #(
     // Copies of the Q-buffer read and posterior write controls, one per group of macros
     parameter POST_COPIES = 1,
-    parameter QBUF_COPIES = 1
+    parameter QBUF_COPIES = 1,
+    // Copies of the minimum-memory port controls
+    parameter MIN_COPIES = 1
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -65,9 +67,9 @@ module nrv_sched_write #(
     output wire [             4:0] hd_wr_col,
     output wire [`NRV_SHIFT_W-1:0] hd_wr_shift,
     // Datapath
-    output wire                    min_en,
-    output wire                    min_wr_en,
-    output wire [             5:0] min_addr,
+    output wire [  MIN_COPIES-1:0] min_en,
+    output wire [  MIN_COPIES-1:0] min_wr_en,
+    output wire [MIN_COPIES*6-1:0] min_addr,
     output wire                    min_fin_next,
     output wire                    q_rd_en,
     output wire [             5:0] q_rd_slot,
@@ -164,9 +166,6 @@ module nrv_sched_write #(
   reg [5:0] min_wr_row_reg;
   reg min_wr_slot_reg;
   reg min_wr_fin_reg;
-  reg min_en_reg;
-  reg min_wr_en_reg;
-  reg [5:0] min_addr_reg;
 
   // Head of the layer records, or the layer being written
   wire [8:0] ws_index_now = ws_active_reg ? ws_index_reg : lf_start_reg[lf_head_reg];
@@ -346,18 +345,42 @@ module nrv_sched_write #(
     if (!rst_n) begin
       min_rd_reg      <= 1'b0;
       min_wr_pend_reg <= 1'b0;
-      min_en_reg      <= 1'b0;
-      min_wr_en_reg   <= 1'b0;
     end else begin
       min_rd_reg      <= min_rd_now;
       min_wr_pend_reg <= min_wr_pend_next;
-      min_en_reg      <= min_rd_now || min_wr_pend_next;
-      min_wr_en_reg   <= !min_rd_now && min_wr_pend_next;
     end
   end
 
+  // Register one copy of the port controls per group of macros
+  generate
+    for (copy = 0; copy < MIN_COPIES; copy = copy + 1) begin : g_min
+      reg       en_reg;
+      reg       wr_en_reg;
+      reg [5:0] addr_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          en_reg    <= 1'b0;
+          wr_en_reg <= 1'b0;
+        end else begin
+          en_reg    <= min_rd_now || min_wr_pend_next;
+          wr_en_reg <= !min_rd_now && min_wr_pend_next;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        addr_reg <= min_rd_now ? min_rd_row : min_wr_row_next;
+      end
+
+      assign min_en[copy] = en_reg;
+      assign min_wr_en[copy] = wr_en_reg;
+      assign min_addr[copy*6+:6] = addr_reg;
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    min_addr_reg <= min_rd_now ? min_rd_row : min_wr_row_next;
     if (min_capture) begin
       min_wr_row_reg  <= min_capture_row;
       min_wr_slot_reg <= min_capture_slot;
@@ -401,9 +424,6 @@ module nrv_sched_write #(
   assign hd_wr_col = hdc_col_reg;
   assign hd_wr_shift = hdc_vmod_reg;
 
-  assign min_en = min_en_reg;
-  assign min_wr_en = min_wr_en_reg;
-  assign min_addr = min_addr_reg;
   assign q_rd_en = wm1_valid_reg;
   assign q_rd_slot = wm1_qslot_reg;
 

@@ -2,7 +2,12 @@
 
 `include "nrv_defs.vh"
 
-module nrv_dec_core_sva (
+module nrv_dec_core_sva #(
+    parameter POST_COPIES = 1,
+    parameter QBUF_COPIES = 1,
+    parameter MIN_COPIES  = 1,
+    parameter IB_COPIES   = 1
+) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   s_load_valid,
@@ -23,6 +28,26 @@ module nrv_dec_core_sva (
     input logic                   hd_commit_valid,
     input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    // Memory port copies and the registers they stand beside
+    input logic [  POST_COPIES-1:0] post_rd_en,
+    input logic [POST_COPIES*7-1:0] post_rd_col,
+    input logic [  POST_COPIES-1:0] post_wr_en,
+    input logic [POST_COPIES*7-1:0] post_wr_col,
+    input logic [  QBUF_COPIES-1:0] qbuf_wr_en,
+    input logic [QBUF_COPIES*6-1:0] qbuf_wr_slot,
+    input logic [  QBUF_COPIES-1:0] qbuf_rd_en,
+    input logic [QBUF_COPIES*6-1:0] qbuf_rd_slot,
+    input logic [   MIN_COPIES-1:0] min_en,
+    input logic [   MIN_COPIES-1:0] min_wr_en,
+    input logic [ MIN_COPIES*6-1:0] min_addr,
+    input logic [    IB_COPIES-1:0] ib_rd_en,
+    input logic [  IB_COPIES*7-1:0] ib_rd_col,
+    input logic                     wb_valid,
+    input logic [              6:0] wb_col,
+    input logic                     check_write,
+    input logic [              5:0] check_qslot,
+    input logic                     q_rd_en,
+    input logic [              5:0] q_rd_slot,
     // Scheduler internals
     input logic [            3:0] start_offset,
     input logic                   start_bg2,
@@ -199,6 +224,31 @@ module nrv_dec_core_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       offset_valid |-> offset_row < (block_bg2[offset_slot] ? `NRV_BG2_ROWS : `NRV_BG1_ROWS));
 
+  // Every copy of a memory port control equals the first, and the copies of the write-back and
+  // Q-buffer ports equal the registers they were split from
+  a_post_rd_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_rd_en == {POST_COPIES{post_rd_en[0]}} &&
+      (!post_rd_en[0] || post_rd_col == {POST_COPIES{post_rd_col[6:0]}}));
+  a_post_wr_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_wr_en == {POST_COPIES{wb_valid}} && (!wb_valid || post_wr_col == {POST_COPIES{wb_col}}));
+  a_qbuf_wr_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qbuf_wr_en == {QBUF_COPIES{check_write}} &&
+      (!check_write || qbuf_wr_slot == {QBUF_COPIES{check_qslot}}));
+  a_qbuf_rd_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qbuf_rd_en == {QBUF_COPIES{q_rd_en}} && (!q_rd_en || qbuf_rd_slot == {QBUF_COPIES{q_rd_slot}}));
+  a_min_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_en == {MIN_COPIES{min_en[0]}} && min_wr_en == {MIN_COPIES{min_wr_en[0]}} &&
+      (!min_en[0] || min_addr == {MIN_COPIES{min_addr[5:0]}}));
+  a_ib_rd_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ib_rd_en == {IB_COPIES{ib_rd_en[0]}} &&
+      (!ib_rd_en[0] || ib_rd_col == {IB_COPIES{ib_rd_col[6:0]}}));
+
   // One grant per pool request
   logic pool_open;
 
@@ -239,7 +289,12 @@ module nrv_dec_core_sva (
 
 endmodule
 
-bind nrv_dec_core nrv_dec_core_sva u_dec_core_sva (
+bind nrv_dec_core nrv_dec_core_sva #(
+    .POST_COPIES(POST_COPIES),
+    .QBUF_COPIES(QBUF_COPIES),
+    .MIN_COPIES (MIN_COPIES),
+    .IB_COPIES  (IB_COPIES)
+) u_dec_core_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_load_valid    (s_load_valid),
@@ -260,6 +315,25 @@ bind nrv_dec_core nrv_dec_core_sva u_dec_core_sva (
     .hd_commit_valid (hd_commit_valid),
     .offset_adj_bg1  (offset_adj_bg1),
     .offset_adj_bg2  (offset_adj_bg2),
+    .post_rd_en      (p_rd_en),
+    .post_rd_col     (p_rd_col),
+    .post_wr_en      (post_wr_en),
+    .post_wr_col     (post_wr_col),
+    .qbuf_wr_en      (qbuf_wr_en),
+    .qbuf_wr_slot    (qbuf_wr_slot),
+    .qbuf_rd_en      (qbuf_rd_en),
+    .qbuf_rd_slot    (qbuf_rd_slot),
+    .min_en          (min_en),
+    .min_wr_en       (min_wr_en),
+    .min_addr        (min_addr),
+    .ib_rd_en        (ib_rd_en),
+    .ib_rd_col       (ib_rd_col),
+    .wb_valid        (wb_valid),
+    .wb_col          (u_sched.wb_col),
+    .check_write     (r5_valid),
+    .check_qslot     (r5_qslot),
+    .q_rd_en         (q_rd_en),
+    .q_rd_slot       (q_rd_slot),
     .start_offset    (ib_params[`NRV_CBP_OFFSET]),
     .start_bg2       (ib_params[`NRV_CBP_BG2]),
     .start_slot      (u_sched.u_block.start_slot),

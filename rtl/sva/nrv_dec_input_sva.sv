@@ -77,10 +77,10 @@ bind nrv_dec_input nrv_dec_input_sva u_dec_input_sva (
     .load_free     (load_free),
     .ib_valid      (ib_valid),
     .ib_params     (ib_params),
-    .ib_rd_en      (ib_rd_en),
+    .ib_rd_en      (ib_rd_en[0]),
     .ib_release    (ib_release),
     .state         (state_reg),
     .col_count     (col_count_reg),
     .col_total     (col_total),
-    .col_write     (col_write_reg)
+    .col_write     (col_write_en[0])
 );
