@@ -92,6 +92,8 @@ s_load_llr          in     512             64 combined LLRs, 8-bit, -127 to 127
 s_load_filler       in     64              bit ``i`` set when LLR ``i`` is a filler position
 s_load_last         in     1               last beat of the code block
 load_free           out    1               the input buffer can take a new code block
+offset_adj_bg1      in     NRV_ADJ_BG1_W   offset adjustment of BG1 row ``r`` in bits ``4r+3:4r``
+offset_adj_bg2      in     NRV_ADJ_BG2_W   offset adjustment of BG2 row ``r`` in bits ``4r+3:4r``
 abort_valid         in     1               abort every code block of ``abort_ring``
 abort_ring          in     3
 pool_req_valid      out    1               a code block reached its maximum iterations
@@ -120,6 +122,11 @@ block that was aborted returns one beat with ``m_hd_last`` and the aborted flag
 set. ``m_hd_result`` is valid on every beat. A request on the pool port is
 answered by exactly one grant, and while no pool is connected the grant is
 zero.
+
+The adjustment entries are signed 4-bit values. The core registers both tables
+and does not synchronize them otherwise, so they must stay constant while the
+core holds a code block. With both tables at zero every layer uses the offset of
+its code block.
 
 Encoder and rate matcher
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -768,13 +775,26 @@ group registers, so the tree has one register level in the same stage as
 before. The copies carry the ``keep`` attribute so that synthesis does not
 merge them.
 
+The offset of a layer travels with its edges. At r1 the scheduler looks up
+the entry of the edge's base-graph row (the row field of the schedule table,
+not the position in the layer order) in the registered table of the graph of
+the edge's own code block, so a block that starts while the previous one of
+the other graph still drains keeps its own table. At r2 it adds the block's
+offset, saturates the sum to 0..15 and delivers it at r4 as ``r4_offset``.
+The lookup adds no stage to the issue loop.
+
 The memory macros are driven from registers as well. The issue stage keeps
-one copy of its valid flag and address for each of the posterior, sign and
-input-buffer read ports and one for the side information, each loaded from
-the next issue state. The minimum-memory enable, write enable and address
-are registered in ``nrv_sched_write``. No stage is added to the read path,
-so the read-to-forward loop stays at six cycles and the cycle figures below
-are unchanged.
+its own copy of the valid flag and address for the sign read port and for
+the side information, each loaded from the next issue state. The RAM wrappers
+take one enable and address per group of macro columns (``COPIES``), and every
+port of a memory larger than 16 macros gets one registered copy per group of
+at most 16 macros, all loaded from the same next state as the register it
+replaces. At 384 lanes the posterior memory (54 macros) and the Q buffer (60)
+have four copies of each port, the input buffer (36) three and the minimum
+memory (23) two. The issue stage itself carries a ``keep`` attribute, so that
+synthesis does not merge its column field into a port copy. No stage is added
+to the read path, so the read-to-forward loop stays at six cycles and the
+cycle figures below are unchanged.
 
 ==========  =================================================================
 Stage       Work
@@ -1059,7 +1079,10 @@ the overlapped pipeline equal to processing the layers one after the other.
    where ``S`` is the XOR of all sign bits, ``s`` is the edge's own sign bit and
    ``m'`` is min2 for the edge that holds min1 and min1 for the others. The
    posterior becomes ``P = sat255(Q + R_new)``, and ``R_new`` replaces
-   ``R_old`` for the next iteration.
+   ``R_old`` for the next iteration. The offset of the layer of base-graph row
+   ``r`` is ``min(max(offset + adj[r], 0), 15)``, where offset is the code
+   block's (``NRV_CBP_OFFSET``) and ``adj[r]`` is entry ``r`` of the table of
+   the block's base graph.
 6. The hard decision of a posterior is one when it is negative.
 7. During an iteration every layer forms, per lane below Zc, the XOR of the
    hard decisions of the posteriors it reads, and every write compares the sign
