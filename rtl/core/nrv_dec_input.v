@@ -59,7 +59,9 @@ module nrv_dec_input #(
   reg                   col_write_pend_reg;
   reg                   col_write_pend_sel_reg;
   reg  [COL_ADDR_W-1:0] col_write_pend_addr_reg;
+  reg                   col_write_reg;
   reg                   col_write_sel_reg;
+  reg  [COL_ADDR_W-1:0] col_write_addr_reg;
   wire [   PORT_COPIES-1:0] col_write_en;
   wire [PORT_COPIES*COL_ADDR_W-1:0] col_write_addr;
 
@@ -218,26 +220,37 @@ module nrv_dec_input #(
   end
 
   // Column write, two cycles after the column closes and one after its last chunk lands
+  (* keep *)
   always @(posedge clk) begin
     if (!rst_n) begin
       col_write_pend_reg <= 1'b0;
+      col_write_reg      <= 1'b0;
     end else begin
       col_write_pend_reg <= assemble && col_end;
+      col_write_reg      <= col_write_pend_reg;
     end
   end
 
+  (* keep *)
   always @(posedge clk) begin
     if (assemble && col_end) begin
       col_write_pend_sel_reg  <= col_sel_reg;
       col_write_pend_addr_reg <= col_count_reg;
     end
-    if (col_write_pend_reg) col_write_sel_reg <= col_write_pend_sel_reg;
+    if (col_write_pend_reg) begin
+      col_write_sel_reg  <= col_write_pend_sel_reg;
+      col_write_addr_reg <= col_write_pend_addr_reg;
+    end
   end
 
-  // Register one copy of the write enable and address per group of macros
+  // Register a further copy of the write enable and address for every other group of macros. The
+  // keep attribute on the blocks above stops synthesis from merging copy 0 into the others.
+  assign col_write_en[0] = col_write_reg;
+  assign col_write_addr[COL_ADDR_W-1:0] = col_write_addr_reg;
+
   genvar copy;
   generate
-    for (copy = 0; copy < PORT_COPIES; copy = copy + 1) begin : g_col_write
+    for (copy = 1; copy < PORT_COPIES; copy = copy + 1) begin : g_col_write
       reg                  en_reg;
       reg [COL_ADDR_W-1:0] addr_reg;
 

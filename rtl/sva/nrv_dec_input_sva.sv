@@ -82,5 +82,5 @@ bind nrv_dec_input nrv_dec_input_sva u_dec_input_sva (
     .state         (state_reg),
     .col_count     (col_count_reg),
     .col_total     (col_total),
-    .col_write     (col_write_en[0])
+    .col_write     (col_write_reg)
 );
