@@ -3,8 +3,8 @@
 `include "nrv_defs.vh"
 
 module nrv_ram_1r1w #(
-    parameter WIDTH = 64,
-    parameter DEPTH = 64,
+    parameter WIDTH  = 64,
+    parameter DEPTH  = 64,
     parameter ADDR_W = 6,
     // Copies of the enables and addresses, each driving an equal share of the macro columns
     parameter COPIES = 1
@@ -39,7 +39,7 @@ module nrv_ram_1r1w #(
 
       wire [COLS*MACRO_WIDTH-1:0] wr_data_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
       wire [COLS*MACRO_WIDTH-1:0] bank_rd_data[0:BANKS-1];
-      reg  [BANK_W-1:0] rd_bank_reg;
+      reg [BANK_W-1:0] rd_bank_reg;
       wire [BANK_W-1:0] wr_bank[0:COPIES-1];
       wire [BANK_W-1:0] rd_bank[0:COPIES-1];
 

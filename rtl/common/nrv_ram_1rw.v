@@ -3,8 +3,8 @@
 `include "nrv_defs.vh"
 
 module nrv_ram_1rw #(
-    parameter WIDTH = 64,
-    parameter DEPTH = 64,
+    parameter WIDTH  = 64,
+    parameter DEPTH  = 64,
     parameter ADDR_W = 6,
     // Copies of the enables and address, each driving an equal share of the macro columns
     parameter COPIES = 1
@@ -38,7 +38,7 @@ module nrv_ram_1rw #(
 
       wire [COLS*MACRO_WIDTH-1:0] wr_data_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
       wire [COLS*MACRO_WIDTH-1:0] bank_rd_data[0:BANKS-1];
-      reg  [BANK_W-1:0] rd_bank_reg;
+      reg [BANK_W-1:0] rd_bank_reg;
       wire [BANK_W-1:0] bank_sel[0:COPIES-1];
 
       genvar bank, col, copy;

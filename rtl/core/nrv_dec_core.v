@@ -5,40 +5,40 @@
 module nrv_dec_core #(
     parameter LANES = `NRV_LANES
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
+    input  wire                      clk,
+    input  wire                      rst_n,
     // Code-block load
-    input  wire                   s_load_valid,
-    output wire                   s_load_ready,
-    input  wire [ `NRV_CBP_W-1:0] s_load_params,
-    input  wire [          511:0] s_load_llr,
-    input  wire [           63:0] s_load_filler,
-    input  wire                   s_load_last,
-    output wire                   load_free,
+    input  wire                      s_load_valid,
+    output wire                      s_load_ready,
+    input  wire [    `NRV_CBP_W-1:0] s_load_params,
+    input  wire [             511:0] s_load_llr,
+    input  wire [              63:0] s_load_filler,
+    input  wire                      s_load_last,
+    output wire                      load_free,
     // Offset adjustment per base-graph row, held while the core has work
     input  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
     // Abort
-    input  wire                   abort_valid,
-    input  wire [`NRV_RING_W-1:0] abort_ring,
+    input  wire                      abort_valid,
+    input  wire [   `NRV_RING_W-1:0] abort_ring,
     // Iteration pool
-    output wire                   pool_req_valid,
-    input  wire                   pool_req_ready,
-    output wire [ `NRV_TAG_W-1:0] pool_req_tag,
-    output wire [`NRV_ITER_W-1:0] pool_req_iters,
-    input  wire                   pool_grant_valid,
-    input  wire                   pool_grant,
+    output wire                      pool_req_valid,
+    input  wire                      pool_req_ready,
+    output wire [    `NRV_TAG_W-1:0] pool_req_tag,
+    output wire [   `NRV_ITER_W-1:0] pool_req_iters,
+    input  wire                      pool_grant_valid,
+    input  wire                      pool_grant,
     // Decode status
-    output wire                   done_valid,
-    output wire [ `NRV_TAG_W-1:0] done_tag,
-    output wire [`NRV_ITER_W-1:0] done_iters,
-    output wire                   done_converged,
+    output wire                      done_valid,
+    output wire [    `NRV_TAG_W-1:0] done_tag,
+    output wire [   `NRV_ITER_W-1:0] done_iters,
+    output wire                      done_converged,
     // Hard decisions
-    output wire                   m_hd_valid,
-    input  wire                   m_hd_ready,
-    output wire [  `NRV_HD_W-1:0] m_hd_data,
-    output wire                   m_hd_last,
-    output wire [ `NRV_CBR_W-1:0] m_hd_result
+    output wire                      m_hd_valid,
+    input  wire                      m_hd_ready,
+    output wire [     `NRV_HD_W-1:0] m_hd_data,
+    output wire                      m_hd_last,
+    output wire [    `NRV_CBR_W-1:0] m_hd_result
 );
 
   localparam CH_W = `NRV_CH_W;
@@ -55,63 +55,63 @@ module nrv_dec_core #(
   localparam MIN_GROUP_W = 16 * 256;
   localparam MIN_COPIES = (LANES * 15 + MIN_GROUP_W - 1) / MIN_GROUP_W;
 
-  wire                    ib_valid;
-  wire [  `NRV_CBP_W-1:0] ib_params;
-  wire [   IB_COPIES-1:0] ib_rd_en;
-  wire [ IB_COPIES*7-1:0] ib_rd_col;
-  wire [  LANES*CH_W-1:0] ib_rd_data;
-  wire                    ib_release;
+  wire                     ib_valid;
+  wire [   `NRV_CBP_W-1:0] ib_params;
+  wire [    IB_COPIES-1:0] ib_rd_en;
+  wire [  IB_COPIES*7-1:0] ib_rd_col;
+  wire [   LANES*CH_W-1:0] ib_rd_data;
+  wire                     ib_release;
 
-  wire [             1:0] slot_free;
-  wire                    hd_wr_en;
-  wire                    hd_wr_slot;
-  wire [             4:0] hd_wr_col;
-  wire [       LANES-1:0] hd_wr_data;
-  wire [`NRV_SHIFT_W-1:0] hd_wr_shift;
-  wire                    hd_commit_valid;
-  wire                    hd_commit_slot;
-  wire [  `NRV_CBR_W-1:0] hd_commit_result;
-  wire [            13:0] hd_commit_kprime;
-  wire [   `NRV_ZC_W-1:0] hd_commit_zc;
+  wire [              1:0] slot_free;
+  wire                     hd_wr_en;
+  wire                     hd_wr_slot;
+  wire [              4:0] hd_wr_col;
+  wire [        LANES-1:0] hd_wr_data;
+  wire [ `NRV_SHIFT_W-1:0] hd_wr_shift;
+  wire                     hd_commit_valid;
+  wire                     hd_commit_slot;
+  wire [   `NRV_CBR_W-1:0] hd_commit_result;
+  wire [             13:0] hd_commit_kprime;
+  wire [    `NRV_ZC_W-1:0] hd_commit_zc;
 
-  wire [ POST_COPIES-1:0] p_rd_en;
+  wire [  POST_COPIES-1:0] p_rd_en;
   wire [POST_COPIES*7-1:0] p_rd_col;
-  wire [ POST_COPIES-1:0] post_wr_en;
+  wire [  POST_COPIES-1:0] post_wr_en;
   wire [POST_COPIES*7-1:0] post_wr_col;
-  wire [ QBUF_COPIES-1:0] qbuf_wr_en;
+  wire [  QBUF_COPIES-1:0] qbuf_wr_en;
   wire [QBUF_COPIES*6-1:0] qbuf_wr_slot;
-  wire [ QBUF_COPIES-1:0] qbuf_rd_en;
+  wire [  QBUF_COPIES-1:0] qbuf_rd_en;
   wire [QBUF_COPIES*6-1:0] qbuf_rd_slot;
-  wire                    sign_rd_en;
-  wire [             8:0] sign_rd_edge;
-  wire [  MIN_COPIES-1:0] min_en;
-  wire [  MIN_COPIES-1:0] min_wr_en;
-  wire [MIN_COPIES*6-1:0] min_addr;
-  wire                    min_fin_next;
-  wire                    r0_from_ib;
-  wire                    r0_fwd_new;
-  wire                    r0_fwd_old;
-  wire [   `NRV_ZC_W-1:0] r0_zc;
-  wire [`NRV_SHIFT_W-1:0] r0_shift;
-  wire                    r0_old_load;
-  wire                    r0_old_zero;
-  wire [             4:0] r1_pos;
-  wire                    r4_valid;
-  wire                    r4_first;
-  wire                    r4_last;
-  wire [             4:0] r4_pos;
-  wire [             3:0] r4_offset;
-  wire                    r4_fin_sel;
-  wire                    r5_valid;
-  wire [             5:0] r5_qslot;
-  wire                    r6_parity_any;
-  wire                    q_rd_en;
-  wire [             5:0] q_rd_slot;
-  wire [             4:0] wm1_pos;
-  wire                    wm1_fin;
-  wire                    wb_valid;
-  wire [             8:0] wb_edge;
-  wire                    wb_changed_any;
+  wire                     sign_rd_en;
+  wire [              8:0] sign_rd_edge;
+  wire [   MIN_COPIES-1:0] min_en;
+  wire [   MIN_COPIES-1:0] min_wr_en;
+  wire [ MIN_COPIES*6-1:0] min_addr;
+  wire                     min_fin_next;
+  wire                     r0_from_ib;
+  wire                     r0_fwd_new;
+  wire                     r0_fwd_old;
+  wire [    `NRV_ZC_W-1:0] r0_zc;
+  wire [ `NRV_SHIFT_W-1:0] r0_shift;
+  wire                     r0_old_load;
+  wire                     r0_old_zero;
+  wire [              4:0] r1_pos;
+  wire                     r4_valid;
+  wire                     r4_first;
+  wire                     r4_last;
+  wire [              4:0] r4_pos;
+  wire [              3:0] r4_offset;
+  wire                     r4_fin_sel;
+  wire                     r5_valid;
+  wire [              5:0] r5_qslot;
+  wire                     r6_parity_any;
+  wire                     q_rd_en;
+  wire [              5:0] q_rd_slot;
+  wire [              4:0] wm1_pos;
+  wire                     wm1_fin;
+  wire                     wb_valid;
+  wire [              8:0] wb_edge;
+  wire                     wb_changed_any;
 
   // Input buffer
   nrv_dec_input #(

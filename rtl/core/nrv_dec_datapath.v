@@ -6,7 +6,7 @@ module nrv_dec_datapath #(
     parameter LANES = `NRV_LANES,
     // Lanes served by one copy of each lane-wide control register
     parameter GROUP_LANES = 16,
-    // Copies of the posterior and Q-buffer port controls, one per group of macros
+    // Copies of the memory port controls, one per group of macros
     parameter POST_COPIES = 1,
     parameter QBUF_COPIES = 1,
     parameter MIN_COPIES = 1
@@ -14,13 +14,13 @@ module nrv_dec_datapath #(
     input  wire                       clk,
     input  wire                       rst_n,
     // Read issue
-    input  wire [      POST_COPIES-1:0] p_rd_en,
-    input  wire [    POST_COPIES*7-1:0] p_rd_col,
+    input  wire [    POST_COPIES-1:0] p_rd_en,
+    input  wire [  POST_COPIES*7-1:0] p_rd_col,
     input  wire                       sign_rd_en,
     input  wire [                8:0] sign_rd_edge,
-    input  wire [       MIN_COPIES-1:0] min_en,
-    input  wire [       MIN_COPIES-1:0] min_wr_en,
-    input  wire [     MIN_COPIES*6-1:0] min_addr,
+    input  wire [     MIN_COPIES-1:0] min_en,
+    input  wire [     MIN_COPIES-1:0] min_wr_en,
+    input  wire [   MIN_COPIES*6-1:0] min_addr,
     input  wire                       min_fin_next,
     // Shifter input
     input  wire [LANES*`NRV_CH_W-1:0] ib_rd_data,
@@ -41,20 +41,20 @@ module nrv_dec_datapath #(
     input  wire                       r4_fin_sel,
     input  wire                       r5_valid,
     input  wire [                5:0] r5_qslot,
-    input  wire [      QBUF_COPIES-1:0] qbuf_wr_en,
-    input  wire [    QBUF_COPIES*6-1:0] qbuf_wr_slot,
+    input  wire [    QBUF_COPIES-1:0] qbuf_wr_en,
+    input  wire [  QBUF_COPIES*6-1:0] qbuf_wr_slot,
     output wire                       r6_parity_any,
     // Write phase
     input  wire                       q_rd_en,
     input  wire [                5:0] q_rd_slot,
-    input  wire [      QBUF_COPIES-1:0] qbuf_rd_en,
-    input  wire [    QBUF_COPIES*6-1:0] qbuf_rd_slot,
+    input  wire [    QBUF_COPIES-1:0] qbuf_rd_en,
+    input  wire [  QBUF_COPIES*6-1:0] qbuf_rd_slot,
     input  wire [                4:0] wm1_pos,
     input  wire                       wm1_fin,
     input  wire                       wb_valid,
     input  wire [                8:0] wb_edge,
-    input  wire [      POST_COPIES-1:0] post_wr_en,
-    input  wire [    POST_COPIES*7-1:0] post_wr_col,
+    input  wire [    POST_COPIES-1:0] post_wr_en,
+    input  wire [  POST_COPIES*7-1:0] post_wr_col,
     output wire                       wb_changed_any,
     output wire [          LANES-1:0] hd_data
 );

@@ -20,8 +20,8 @@ module nrv_dec_input #(
     output wire                       load_free,
     output wire                       ib_valid,
     output wire [     `NRV_CBP_W-1:0] ib_params,
-    input  wire [      PORT_COPIES-1:0] ib_rd_en,
-    input  wire [    PORT_COPIES*7-1:0] ib_rd_col,
+    input  wire [    PORT_COPIES-1:0] ib_rd_en,
+    input  wire [  PORT_COPIES*7-1:0] ib_rd_col,
     output wire [LANES*`NRV_CH_W-1:0] ib_rd_data,
     input  wire                       ib_release
 );
@@ -62,8 +62,6 @@ module nrv_dec_input #(
   reg                   col_write_reg;
   reg                   col_write_sel_reg;
   reg  [COL_ADDR_W-1:0] col_write_addr_reg;
-  wire [   PORT_COPIES-1:0] col_write_en;
-  wire [PORT_COPIES*COL_ADDR_W-1:0] col_write_addr;
 
   // Quantize the incoming beat
   wire [    BEAT_W-1:0] beat_quant;
@@ -245,6 +243,9 @@ module nrv_dec_input #(
 
   // Register a further copy of the write enable and address for every other group of macros. The
   // keep attribute on the blocks above stops synthesis from merging copy 0 into the others.
+  wire [PORT_COPIES-1:0] col_write_en;
+  wire [PORT_COPIES*COL_ADDR_W-1:0] col_write_addr;
+
   assign col_write_en[0] = col_write_reg;
   assign col_write_addr[COL_ADDR_W-1:0] = col_write_addr_reg;
 

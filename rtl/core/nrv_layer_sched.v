@@ -6,96 +6,96 @@ module nrv_layer_sched #(
     // Edges per iteration, smaller only in the formal build
     parameter [8:0] EDGES_BG1 = 9'd316,
     parameter [8:0] EDGES_BG2 = 9'd197,
-    // Copies of the posterior and Q-buffer port controls, one per group of macros
+    // Copies of the memory port controls, one per group of macros
     parameter POST_COPIES = 1,
     parameter QBUF_COPIES = 1,
     parameter MIN_COPIES = 1,
     parameter IB_COPIES = 1
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
+    input  wire                      clk,
+    input  wire                      rst_n,
     // Load side, for abort of a block not yet started
-    input  wire                    s_load_valid,
-    input  wire                    s_load_ready,
-    input  wire [ `NRV_RING_W-1:0] s_load_ring,
+    input  wire                      s_load_valid,
+    input  wire                      s_load_ready,
+    input  wire [   `NRV_RING_W-1:0] s_load_ring,
     // Input buffer
-    input  wire                    ib_valid,
+    input  wire                      ib_valid,
     // The input stage alone uses the LLR shift field
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  `NRV_CBP_W-1:0] ib_params,
+    input  wire [    `NRV_CBP_W-1:0] ib_params,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                    ib_release,
-    output wire [   IB_COPIES-1:0] ib_rd_en,
-    output wire [ IB_COPIES*7-1:0] ib_rd_col,
+    output wire                      ib_release,
+    output wire [     IB_COPIES-1:0] ib_rd_en,
+    output wire [   IB_COPIES*7-1:0] ib_rd_col,
     // Offset adjustment per base-graph row
     input  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
     // Abort and iteration pool
-    input  wire                    abort_valid,
-    input  wire [ `NRV_RING_W-1:0] abort_ring,
-    output wire                    pool_req_valid,
-    input  wire                    pool_req_ready,
-    output wire [  `NRV_TAG_W-1:0] pool_req_tag,
-    output wire [ `NRV_ITER_W-1:0] pool_req_iters,
-    input  wire                    pool_grant_valid,
-    input  wire                    pool_grant,
-    output wire                    done_valid,
-    output wire [  `NRV_TAG_W-1:0] done_tag,
-    output wire [ `NRV_ITER_W-1:0] done_iters,
-    output wire                    done_converged,
+    input  wire                      abort_valid,
+    input  wire [   `NRV_RING_W-1:0] abort_ring,
+    output wire                      pool_req_valid,
+    input  wire                      pool_req_ready,
+    output wire [    `NRV_TAG_W-1:0] pool_req_tag,
+    output wire [   `NRV_ITER_W-1:0] pool_req_iters,
+    input  wire                      pool_grant_valid,
+    input  wire                      pool_grant,
+    output wire                      done_valid,
+    output wire [    `NRV_TAG_W-1:0] done_tag,
+    output wire [   `NRV_ITER_W-1:0] done_iters,
+    output wire                      done_converged,
     // Output stage
-    input  wire [             1:0] slot_free,
-    output wire                    hd_wr_en,
-    output wire                    hd_wr_slot,
-    output wire [             4:0] hd_wr_col,
-    output wire [`NRV_SHIFT_W-1:0] hd_wr_shift,
-    output wire                    hd_commit_valid,
-    output wire                    hd_commit_slot,
-    output wire [  `NRV_CBR_W-1:0] hd_commit_result,
-    output wire [            13:0] hd_commit_kprime,
-    output wire [   `NRV_ZC_W-1:0] hd_commit_zc,
+    input  wire [               1:0] slot_free,
+    output wire                      hd_wr_en,
+    output wire                      hd_wr_slot,
+    output wire [               4:0] hd_wr_col,
+    output wire [  `NRV_SHIFT_W-1:0] hd_wr_shift,
+    output wire                      hd_commit_valid,
+    output wire                      hd_commit_slot,
+    output wire [    `NRV_CBR_W-1:0] hd_commit_result,
+    output wire [              13:0] hd_commit_kprime,
+    output wire [     `NRV_ZC_W-1:0] hd_commit_zc,
     // Datapath read issue
-    output wire [ POST_COPIES-1:0] p_rd_en,
-    output wire [POST_COPIES*7-1:0] p_rd_col,
-    output wire                    sign_rd_en,
-    output wire [             8:0] sign_rd_edge,
-    output wire [  MIN_COPIES-1:0] min_en,
-    output wire [  MIN_COPIES-1:0] min_wr_en,
-    output wire [MIN_COPIES*6-1:0] min_addr,
-    output wire                    min_fin_next,
+    output wire [   POST_COPIES-1:0] p_rd_en,
+    output wire [ POST_COPIES*7-1:0] p_rd_col,
+    output wire                      sign_rd_en,
+    output wire [               8:0] sign_rd_edge,
+    output wire [    MIN_COPIES-1:0] min_en,
+    output wire [    MIN_COPIES-1:0] min_wr_en,
+    output wire [  MIN_COPIES*6-1:0] min_addr,
+    output wire                      min_fin_next,
     // Lane-wide controls, registered per group of lanes in the datapath
-    output wire                    r0_from_ib,
-    output wire                    r0_fwd_new,
-    output wire                    r0_fwd_old,
-    output wire [   `NRV_ZC_W-1:0] r0_zc,
-    output wire [`NRV_SHIFT_W-1:0] r0_shift,
-    output wire                    r0_old_load,
-    output wire                    r0_old_zero,
-    output wire [             4:0] r1_pos,
-    output wire                    r4_valid,
-    output wire                    r4_first,
-    output wire                    r4_last,
-    output wire [             4:0] r4_pos,
-    output wire [             3:0] r4_offset,
-    output wire                    r4_fin_sel,
-    output wire                    r5_valid,
-    output wire [             5:0] r5_qslot,
-    output wire [ QBUF_COPIES-1:0] qbuf_wr_en,
-    output wire [QBUF_COPIES*6-1:0] qbuf_wr_slot,
-    input  wire                    r6_parity_any,
+    output wire                      r0_from_ib,
+    output wire                      r0_fwd_new,
+    output wire                      r0_fwd_old,
+    output wire [     `NRV_ZC_W-1:0] r0_zc,
+    output wire [  `NRV_SHIFT_W-1:0] r0_shift,
+    output wire                      r0_old_load,
+    output wire                      r0_old_zero,
+    output wire [               4:0] r1_pos,
+    output wire                      r4_valid,
+    output wire                      r4_first,
+    output wire                      r4_last,
+    output wire [               4:0] r4_pos,
+    output wire [               3:0] r4_offset,
+    output wire                      r4_fin_sel,
+    output wire                      r5_valid,
+    output wire [               5:0] r5_qslot,
+    output wire [   QBUF_COPIES-1:0] qbuf_wr_en,
+    output wire [ QBUF_COPIES*6-1:0] qbuf_wr_slot,
+    input  wire                      r6_parity_any,
     // Datapath write phase
-    output wire                    q_rd_en,
-    output wire [             5:0] q_rd_slot,
-    output wire [             4:0] wm1_pos,
-    output wire                    wm1_fin,
-    output wire                    wb_valid,
-    output wire [             6:0] wb_col,
-    output wire [             8:0] wb_edge,
-    output wire [ QBUF_COPIES-1:0] qbuf_rd_en,
-    output wire [QBUF_COPIES*6-1:0] qbuf_rd_slot,
-    output wire [ POST_COPIES-1:0] post_wr_en,
-    output wire [POST_COPIES*7-1:0] post_wr_col,
-    input  wire                    wb_changed_any
+    output wire                      q_rd_en,
+    output wire [               5:0] q_rd_slot,
+    output wire [               4:0] wm1_pos,
+    output wire                      wm1_fin,
+    output wire                      wb_valid,
+    output wire [               6:0] wb_col,
+    output wire [               8:0] wb_edge,
+    output wire [   QBUF_COPIES-1:0] qbuf_rd_en,
+    output wire [ QBUF_COPIES*6-1:0] qbuf_rd_slot,
+    output wire [   POST_COPIES-1:0] post_wr_en,
+    output wire [ POST_COPIES*7-1:0] post_wr_col,
+    input  wire                      wb_changed_any
 );
 
   // Block control to read issue
@@ -447,18 +447,22 @@ module nrv_layer_sched #(
   localparam ADJ_W = `NRV_ADJ_W;
   localparam ADJ_PAD_W = 64 * ADJ_W;
 
-  reg  [`NRV_ADJ_BG1_W-1:0] adj_bg1_reg;
-  reg  [`NRV_ADJ_BG2_W-1:0] adj_bg2_reg;
-  reg  [         ADJ_W-1:0] r2_adj_reg;
-  reg  [               3:0] r2_base_reg;
-  reg  [               3:0] r3_offset_reg;
-  reg  [               3:0] r4_offset_reg;
+  reg [`NRV_ADJ_BG1_W-1:0] adj_bg1_reg;
+  reg [`NRV_ADJ_BG2_W-1:0] adj_bg2_reg;
+  reg [ADJ_W-1:0] r2_adj_reg;
+  reg [3:0] r2_base_reg;
+  reg [3:0] r3_offset_reg;
+  reg [3:0] r4_offset_reg;
 
-  wire [     ADJ_PAD_W-1:0] adj_bg1_pad = {{(ADJ_PAD_W - `NRV_ADJ_BG1_W) {1'b0}}, adj_bg1_reg};
-  wire [     ADJ_PAD_W-1:0] adj_bg2_pad = {{(ADJ_PAD_W - `NRV_ADJ_BG2_W) {1'b0}}, adj_bg2_reg};
+  wire [ADJ_PAD_W-1:0] adj_bg1_pad = {{(ADJ_PAD_W - `NRV_ADJ_BG1_W) {1'b0}}, adj_bg1_reg};
+  wire [ADJ_PAD_W-1:0] adj_bg2_pad = {{(ADJ_PAD_W - `NRV_ADJ_BG2_W) {1'b0}}, adj_bg2_reg};
   wire [         ADJ_W-1:0] r1_adj = slot_bg2[r1_slot] ? adj_bg2_pad[r1_row*ADJ_W+:ADJ_W] :
       adj_bg1_pad[r1_row*ADJ_W+:ADJ_W];
-  wire signed [5:0] r2_sum = $signed({2'b00, r2_base_reg}) + $signed({{2{r2_adj_reg[ADJ_W-1]}}, r2_adj_reg});
+  wire signed [5:0] r2_sum = $signed(
+      {2'b00, r2_base_reg}
+  ) + $signed(
+      {{2{r2_adj_reg[ADJ_W-1]}}, r2_adj_reg}
+  );
 
   // Register the tables, then look up, add and saturate to 0..15
   always @(posedge clk) begin
