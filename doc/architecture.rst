@@ -784,15 +784,14 @@ offset, saturates the sum to 0..15 and delivers it at r4 as ``r4_offset``.
 The lookup adds no stage to the issue loop.
 
 The memory macros are driven from registers as well. The issue stage keeps
-its own copy of the valid flag and address for the sign read port and for
-the side information, each loaded from the next issue state. The RAM wrappers
-take one enable and address per group of macro columns (``COPIES``). The
-posterior memory, the Q buffer, the input buffer and the minimum memory get
-one registered copy of each port control per group of at most 16 macros, all
-loaded from the same next state as the register they replace. At 384 lanes
-the posterior memory (54 macros) and the Q buffer (60) have four copies of
-each port, the input buffer (36) three and the minimum memory (23) two. The
-sign memory (18 macros in three banks) keeps a single copy. The issue stage
+its own copy of the column for the side information, loaded from the next
+issue state. The RAM wrappers take one enable and address per group of macro
+columns (``COPIES``). Every memory of more than 16 macros gets one registered
+copy of each port control per group of at most 16 macros, all loaded from the
+same next state as the register they replace. At 384 lanes the posterior
+memory (54 macros) and the Q buffer (60) have four copies of each port, the
+input buffer (36) three, and the minimum memory (23) and the sign memory (18,
+in three banks) two. The issue stage
 itself carries a ``keep`` attribute, so that synthesis does not merge its
 column field into a port copy. No stage is added to the read path, so the
 read-to-forward loop stays at six cycles and the cycle figures below are

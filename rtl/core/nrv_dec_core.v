@@ -51,6 +51,10 @@ module nrv_dec_core #(
   // Input-buffer port copies
   localparam IB_COPIES = (LANES * CH_W + MACRO_GROUP_W - 1) / MACRO_GROUP_W;
 
+  // Sign-memory port copies, its 64-bit macros in three banks
+  localparam SIGN_MACROS = 3 * ((LANES + 63) / 64);
+  localparam SIGN_COPIES = (SIGN_MACROS + 15) / 16;
+
   // Minimum-memory port copies, one per 16 single-port macros of 256 bits
   localparam MIN_GROUP_W = 16 * 256;
   localparam MIN_COPIES = (LANES * 15 + MIN_GROUP_W - 1) / MIN_GROUP_W;
@@ -82,8 +86,10 @@ module nrv_dec_core #(
   wire [QBUF_COPIES*6-1:0] qbuf_wr_slot;
   wire [  QBUF_COPIES-1:0] qbuf_rd_en;
   wire [QBUF_COPIES*6-1:0] qbuf_rd_slot;
-  wire                     sign_rd_en;
-  wire [              8:0] sign_rd_edge;
+  wire [  SIGN_COPIES-1:0] sign_rd_en;
+  wire [SIGN_COPIES*9-1:0] sign_rd_edge;
+  wire [  SIGN_COPIES-1:0] sign_wr_en;
+  wire [SIGN_COPIES*9-1:0] sign_wr_edge;
   wire [   MIN_COPIES-1:0] min_en;
   wire [   MIN_COPIES-1:0] min_wr_en;
   wire [ MIN_COPIES*6-1:0] min_addr;
@@ -109,8 +115,6 @@ module nrv_dec_core #(
   wire [              5:0] q_rd_slot;
   wire [              4:0] wm1_pos;
   wire                     wm1_fin;
-  wire                     wb_valid;
-  wire [              8:0] wb_edge;
   wire                     wb_changed_any;
 
   // Input buffer
@@ -140,7 +144,8 @@ module nrv_dec_core #(
       .POST_COPIES(POST_COPIES),
       .QBUF_COPIES(QBUF_COPIES),
       .MIN_COPIES (MIN_COPIES),
-      .IB_COPIES  (IB_COPIES)
+      .IB_COPIES  (IB_COPIES),
+      .SIGN_COPIES(SIGN_COPIES)
   ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -207,16 +212,22 @@ module nrv_dec_core #(
       .q_rd_slot       (q_rd_slot),
       .wm1_pos         (wm1_pos),
       .wm1_fin         (wm1_fin),
-      .wb_valid        (wb_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .wb_valid        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       // The posterior memory takes its write address from the copies below
       /* verilator lint_off PINCONNECTEMPTY */
       .wb_col          (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .wb_edge         (wb_edge),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .wb_edge         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .qbuf_rd_en      (qbuf_rd_en),
       .qbuf_rd_slot    (qbuf_rd_slot),
       .post_wr_en      (post_wr_en),
       .post_wr_col     (post_wr_col),
+      .sign_wr_en      (sign_wr_en),
+      .sign_wr_edge    (sign_wr_edge),
       .wb_changed_any  (wb_changed_any)
   );
 
@@ -225,7 +236,8 @@ module nrv_dec_core #(
       .LANES      (LANES),
       .POST_COPIES(POST_COPIES),
       .QBUF_COPIES(QBUF_COPIES),
-      .MIN_COPIES (MIN_COPIES)
+      .MIN_COPIES (MIN_COPIES),
+      .SIGN_COPIES(SIGN_COPIES)
   ) u_datapath (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -263,8 +275,8 @@ module nrv_dec_core #(
       .qbuf_rd_slot  (qbuf_rd_slot),
       .wm1_pos       (wm1_pos),
       .wm1_fin       (wm1_fin),
-      .wb_valid      (wb_valid),
-      .wb_edge       (wb_edge),
+      .sign_wr_en    (sign_wr_en),
+      .sign_wr_edge  (sign_wr_edge),
       .post_wr_en    (post_wr_en),
       .post_wr_col   (post_wr_col),
       .wb_changed_any(wb_changed_any),

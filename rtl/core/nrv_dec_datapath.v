@@ -9,15 +9,16 @@ module nrv_dec_datapath #(
     // Copies of the memory port controls, one per group of macros
     parameter POST_COPIES = 1,
     parameter QBUF_COPIES = 1,
-    parameter MIN_COPIES = 1
+    parameter MIN_COPIES = 1,
+    parameter SIGN_COPIES = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
     // Read issue
     input  wire [    POST_COPIES-1:0] p_rd_en,
     input  wire [  POST_COPIES*7-1:0] p_rd_col,
-    input  wire                       sign_rd_en,
-    input  wire [                8:0] sign_rd_edge,
+    input  wire [    SIGN_COPIES-1:0] sign_rd_en,
+    input  wire [  SIGN_COPIES*9-1:0] sign_rd_edge,
     input  wire [     MIN_COPIES-1:0] min_en,
     input  wire [     MIN_COPIES-1:0] min_wr_en,
     input  wire [   MIN_COPIES*6-1:0] min_addr,
@@ -51,8 +52,8 @@ module nrv_dec_datapath #(
     input  wire [  QBUF_COPIES*6-1:0] qbuf_rd_slot,
     input  wire [                4:0] wm1_pos,
     input  wire                       wm1_fin,
-    input  wire                       wb_valid,
-    input  wire [                8:0] wb_edge,
+    input  wire [    SIGN_COPIES-1:0] sign_wr_en,
+    input  wire [  SIGN_COPIES*9-1:0] sign_wr_edge,
     input  wire [    POST_COPIES-1:0] post_wr_en,
     input  wire [  POST_COPIES*7-1:0] post_wr_col,
     output wire                       wb_changed_any,
@@ -108,11 +109,12 @@ module nrv_dec_datapath #(
   nrv_ram_1r1w #(
       .WIDTH (LANES),
       .DEPTH (EDGES),
-      .ADDR_W(9)
+      .ADDR_W(9),
+      .COPIES(SIGN_COPIES)
   ) u_sign_mem (
       .clk    (clk),
-      .wr_en  (wb_valid),
-      .wr_addr(wb_edge),
+      .wr_en  (sign_wr_en),
+      .wr_addr(sign_wr_edge),
       .wr_data(wb_rsign),
       .rd_en  (sign_rd_en),
       .rd_addr(sign_rd_edge),

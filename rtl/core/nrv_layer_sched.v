@@ -10,7 +10,8 @@ module nrv_layer_sched #(
     parameter POST_COPIES = 1,
     parameter QBUF_COPIES = 1,
     parameter MIN_COPIES = 1,
-    parameter IB_COPIES = 1
+    parameter IB_COPIES = 1,
+    parameter SIGN_COPIES = 1
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -57,8 +58,8 @@ module nrv_layer_sched #(
     // Datapath read issue
     output wire [   POST_COPIES-1:0] p_rd_en,
     output wire [ POST_COPIES*7-1:0] p_rd_col,
-    output wire                      sign_rd_en,
-    output wire [               8:0] sign_rd_edge,
+    output wire [   SIGN_COPIES-1:0] sign_rd_en,
+    output wire [ SIGN_COPIES*9-1:0] sign_rd_edge,
     output wire [    MIN_COPIES-1:0] min_en,
     output wire [    MIN_COPIES-1:0] min_wr_en,
     output wire [  MIN_COPIES*6-1:0] min_addr,
@@ -95,6 +96,8 @@ module nrv_layer_sched #(
     output wire [ QBUF_COPIES*6-1:0] qbuf_rd_slot,
     output wire [   POST_COPIES-1:0] post_wr_en,
     output wire [ POST_COPIES*7-1:0] post_wr_col,
+    output wire [   SIGN_COPIES-1:0] sign_wr_en,
+    output wire [ SIGN_COPIES*9-1:0] sign_wr_edge,
     input  wire                      wb_changed_any
 );
 
@@ -272,7 +275,8 @@ module nrv_layer_sched #(
       .EDGES_BG2  (EDGES_BG2),
       .POST_COPIES(POST_COPIES),
       .QBUF_COPIES(QBUF_COPIES),
-      .IB_COPIES  (IB_COPIES)
+      .IB_COPIES  (IB_COPIES),
+      .SIGN_COPIES(SIGN_COPIES)
   ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -372,7 +376,8 @@ module nrv_layer_sched #(
   nrv_sched_write #(
       .POST_COPIES(POST_COPIES),
       .QBUF_COPIES(QBUF_COPIES),
-      .MIN_COPIES (MIN_COPIES)
+      .MIN_COPIES (MIN_COPIES),
+      .SIGN_COPIES(SIGN_COPIES)
   ) u_write (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -438,7 +443,9 @@ module nrv_layer_sched #(
       .qbuf_rd_en      (qbuf_rd_en),
       .qbuf_rd_slot    (qbuf_rd_slot),
       .post_wr_en      (post_wr_en),
-      .post_wr_col     (post_wr_col)
+      .post_wr_col     (post_wr_col),
+      .sign_wr_en      (sign_wr_en),
+      .sign_wr_edge    (sign_wr_edge)
   );
 
   // Offset of each layer. The entry is looked up by the base-graph row of the edge at r1 and

@@ -5,10 +5,11 @@
 module nrv_sched_issue #(
     parameter [8:0] EDGES_BG1 = 9'd316,
     parameter [8:0] EDGES_BG2 = 9'd197,
-    // Copies of the posterior, input-buffer read and Q-buffer write controls, one per group of macros
+    // Copies of the memory read and Q-buffer write controls, one per group of macros
     parameter POST_COPIES = 1,
     parameter QBUF_COPIES = 1,
-    parameter IB_COPIES = 1
+    parameter IB_COPIES = 1,
+    parameter SIGN_COPIES = 1
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -82,8 +83,8 @@ module nrv_sched_issue #(
     output wire [  IB_COPIES*7-1:0] ib_rd_col,
     output wire [  POST_COPIES-1:0] p_rd_en,
     output wire [POST_COPIES*7-1:0] p_rd_col,
-    output wire                     sign_rd_en,
-    output wire [              8:0] sign_rd_edge,
+    output wire [  SIGN_COPIES-1:0] sign_rd_en,
+    output wire [SIGN_COPIES*9-1:0] sign_rd_edge,
     output wire                     r0_from_ib,
     output wire                     r0_fwd_new,
     output wire                     r0_fwd_old,
@@ -152,8 +153,6 @@ module nrv_sched_issue #(
   reg [ITEM_W-1:0] r0_item_reg;
 
   // Copies of the issue stage for the memory read ports and the side information
-  reg sign_rd_en_reg;
-  reg [8:0] sign_rd_edge_reg;
   reg [6:0] side_wr_col_reg;
 
   wire [SH_W-1:0] value_raw;
@@ -368,21 +367,31 @@ module nrv_sched_issue #(
   // attribute stops synthesis from merging them with the issue stage.
   (* keep *)
   always @(posedge clk) begin
-    if (!rst_n) sign_rd_en_reg <= 1'b0;
-    else sign_rd_en_reg <= r0_valid_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (r0_load) begin
-      sign_rd_edge_reg <= r0_item_next[F_EDGE+:9];
-      side_wr_col_reg  <= r0_item_next[F_COL+:7];
-    end
+    if (r0_load) side_wr_col_reg <= r0_item_next[F_COL+:7];
   end
 
   // Register one posterior read port copy per group of macros
   genvar copy;
   generate
+    for (copy = 0; copy < SIGN_COPIES; copy = copy + 1) begin : g_sign_rd
+      reg       en_reg;
+      reg [8:0] edge_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) en_reg <= 1'b0;
+        else en_reg <= r0_valid_next;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (r0_load) edge_reg <= r0_item_next[F_EDGE+:9];
+      end
+
+      assign sign_rd_en[copy] = en_reg;
+      assign sign_rd_edge[copy*9+:9] = edge_reg;
+    end
+
     for (copy = 0; copy < POST_COPIES; copy = copy + 1) begin : g_post_rd
       reg       en_reg;
       reg [6:0] col_reg;
@@ -540,8 +549,6 @@ module nrv_sched_issue #(
   // Read the memories whenever the issue stage holds an edge, the input buffer only for a first
   // read while it is held. A read that does not issue is repeated, and the enables of the memory
   // macros stay off the issue decision.
-  assign sign_rd_en = sign_rd_en_reg;
-  assign sign_rd_edge = sign_rd_edge_reg;
   // Lane-wide controls, one stage ahead of the lanes
   assign r0_from_ib = from_ib;
   assign r0_fwd_new = !from_ib && clear_hit;

@@ -6,7 +6,8 @@ module nrv_sched_write #(
     // Copies of the Q-buffer read, posterior write and minimum-memory controls, one per group of macros
     parameter POST_COPIES = 1,
     parameter QBUF_COPIES = 1,
-    parameter MIN_COPIES  = 1
+    parameter MIN_COPIES  = 1,
+    parameter SIGN_COPIES = 1
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -80,7 +81,9 @@ module nrv_sched_write #(
     output wire [  QBUF_COPIES-1:0] qbuf_rd_en,
     output wire [QBUF_COPIES*6-1:0] qbuf_rd_slot,
     output wire [  POST_COPIES-1:0] post_wr_en,
-    output wire [POST_COPIES*7-1:0] post_wr_col
+    output wire [POST_COPIES*7-1:0] post_wr_col,
+    output wire [  SIGN_COPIES-1:0] sign_wr_en,
+    output wire [SIGN_COPIES*9-1:0] sign_wr_edge
 );
 
   localparam ITER_W = `NRV_ITER_W;
@@ -290,8 +293,8 @@ module nrv_sched_write #(
     dec_iter_reg   <= wc_iter_reg;
   end
 
-  // Register one Q-buffer read and one posterior write port copy per group of macros, from the
-  // same next state as wm1 and wb
+  // Register one Q-buffer read, posterior write and sign write port copy per group of macros,
+  // from the same next state as wm1 and wb
   genvar copy;
   generate
     for (copy = 0; copy < QBUF_COPIES; copy = copy + 1) begin : g_qbuf_rd
@@ -330,6 +333,25 @@ module nrv_sched_write #(
 
       assign post_wr_en[copy] = en_reg;
       assign post_wr_col[copy*7+:7] = col_reg;
+    end
+
+    for (copy = 0; copy < SIGN_COPIES; copy = copy + 1) begin : g_sign_wr
+      reg       en_reg;
+      reg [8:0] edge_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || finish) en_reg <= 1'b0;
+        else en_reg <= w_valid_reg;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        edge_reg <= w_edge_reg;
+      end
+
+      assign sign_wr_en[copy] = en_reg;
+      assign sign_wr_edge[copy*9+:9] = edge_reg;
     end
   endgenerate
 

@@ -6,7 +6,8 @@ module nrv_dec_core_sva #(
     parameter POST_COPIES = 1,
     parameter QBUF_COPIES = 1,
     parameter MIN_COPIES  = 1,
-    parameter IB_COPIES   = 1
+    parameter IB_COPIES   = 1,
+    parameter SIGN_COPIES = 1
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -42,8 +43,13 @@ module nrv_dec_core_sva #(
     input logic [ MIN_COPIES*6-1:0] min_addr,
     input logic [    IB_COPIES-1:0] ib_rd_en,
     input logic [  IB_COPIES*7-1:0] ib_rd_col,
+    input logic [  SIGN_COPIES-1:0] sign_rd_en,
+    input logic [SIGN_COPIES*9-1:0] sign_rd_edge,
+    input logic [  SIGN_COPIES-1:0] sign_wr_en,
+    input logic [SIGN_COPIES*9-1:0] sign_wr_edge,
     input logic                     wb_valid,
     input logic [              6:0] wb_col,
+    input logic [              8:0] wb_edge,
     input logic                     check_write,
     input logic [              5:0] check_qslot,
     input logic                     q_rd_en,
@@ -240,6 +246,13 @@ module nrv_dec_core_sva #(
   a_qbuf_rd_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
       qbuf_rd_en == {QBUF_COPIES{q_rd_en}} && (!q_rd_en || qbuf_rd_slot == {QBUF_COPIES{q_rd_slot}}));
+  a_sign_rd_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sign_rd_en == {SIGN_COPIES{sign_rd_en[0]}} &&
+      (!sign_rd_en[0] || sign_rd_edge == {SIGN_COPIES{sign_rd_edge[8:0]}}));
+  a_sign_wr_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sign_wr_en == {SIGN_COPIES{wb_valid}} && (!wb_valid || sign_wr_edge == {SIGN_COPIES{wb_edge}}));
   a_min_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
       min_en == {MIN_COPIES{min_en[0]}} && min_wr_en == {MIN_COPIES{min_wr_en[0]}} &&
@@ -293,7 +306,8 @@ bind nrv_dec_core nrv_dec_core_sva #(
     .POST_COPIES(POST_COPIES),
     .QBUF_COPIES(QBUF_COPIES),
     .MIN_COPIES (MIN_COPIES),
-    .IB_COPIES  (IB_COPIES)
+    .IB_COPIES  (IB_COPIES),
+    .SIGN_COPIES(SIGN_COPIES)
 ) u_dec_core_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -328,8 +342,13 @@ bind nrv_dec_core nrv_dec_core_sva #(
     .min_addr        (min_addr),
     .ib_rd_en        (ib_rd_en),
     .ib_rd_col       (ib_rd_col),
-    .wb_valid        (wb_valid),
+    .sign_rd_en      (sign_rd_en),
+    .sign_rd_edge    (sign_rd_edge),
+    .sign_wr_en      (sign_wr_en),
+    .sign_wr_edge    (sign_wr_edge),
+    .wb_valid        (u_sched.wb_valid),
     .wb_col          (u_sched.wb_col),
+    .wb_edge         (u_sched.wb_edge),
     .check_write     (r5_valid),
     .check_qslot     (r5_qslot),
     .q_rd_en         (q_rd_en),
