@@ -4,98 +4,107 @@
 
 module nrv_sched_issue #(
     parameter [8:0] EDGES_BG1 = 9'd316,
-    parameter [8:0] EDGES_BG2 = 9'd197
+    parameter [8:0] EDGES_BG2 = 9'd197,
+    // Copies of the memory read and Q-buffer write controls, one per group of macros
+    parameter POST_COPIES = 1,
+    parameter QBUF_COPIES = 1,
+    parameter IB_COPIES = 1,
+    parameter SIGN_COPIES = 1
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
+    input  wire                     clk,
+    input  wire                     rst_n,
     // Block control
-    input  wire                    run,
-    input  wire                    pf_start,
-    input  wire                    pf_stop,
-    input  wire                    block_start,
-    input  wire                    start_slot,
-    input  wire                    finish,
-    input  wire                    cur_slot,
-    input  wire                    cur_bg2,
-    input  wire [   `NRV_ZC_W-1:0] cur_zc,
-    input  wire [             2:0] cur_ils,
-    input  wire                    cur_abort,
-    input  wire [ `NRV_ITER_W-1:0] allowed,
-    input  wire [ `NRV_ITER_W-1:0] decided,
-    output wire                    r0_valid,
-    output wire                    r0_fire,
-    output wire                    r0_first,
-    output wire                    r0_iter_first,
-    output wire                    r0_iter_last,
-    output wire [ `NRV_ITER_W-1:0] eff_iter,
-    output wire [ `NRV_ITER_W-1:0] rd_iter,
-    output wire                    ib_last_read,
-    output wire                    read_empty,
-    output wire                    parity_valid,
-    output wire                    parity_slot,
-    output wire                    parity_iter,
+    input  wire                     run,
+    input  wire                     pf_start,
+    input  wire                     pf_stop,
+    input  wire                     block_start,
+    input  wire                     start_slot,
+    input  wire                     finish,
+    input  wire                     cur_slot,
+    input  wire                     cur_bg2,
+    input  wire [    `NRV_ZC_W-1:0] cur_zc,
+    input  wire [              2:0] cur_ils,
+    input  wire                     cur_abort,
+    input  wire [  `NRV_ITER_W-1:0] allowed,
+    input  wire [  `NRV_ITER_W-1:0] decided,
+    output wire                     r0_valid,
+    output wire                     r0_fire,
+    output wire                     r0_first,
+    output wire                     r0_iter_first,
+    output wire                     r0_iter_last,
+    output wire [  `NRV_ITER_W-1:0] eff_iter,
+    output wire [  `NRV_ITER_W-1:0] rd_iter,
+    output wire                     ib_last_read,
+    output wire                     read_empty,
+    output wire                     parity_valid,
+    output wire                     parity_slot,
+    output wire                     parity_iter,
     // Schedule table, read order
-    output wire [             8:0] rom_index,
-    input  wire [             8:0] rom_edge,
-    input  wire [             6:0] rom_col,
-    input  wire [             5:0] rom_row,
-    input  wire [             4:0] rom_pos,
-    input  wire                    rom_first,
-    input  wire                    rom_last,
-    input  wire                    rom_first_read,
-    input  wire [             8:0] rom_prev_edge,
+    output wire [              8:0] rom_index,
+    input  wire [              8:0] rom_edge,
+    input  wire [              6:0] rom_col,
+    input  wire [              5:0] rom_row,
+    input  wire [              4:0] rom_pos,
+    input  wire                     rom_first,
+    input  wire                     rom_last,
+    input  wire                     rom_first_read,
+    input  wire [              8:0] rom_prev_edge,
     // Write side
-    input  wire                    wm1_valid,
-    input  wire [             5:0] wm1_qslot,
-    input  wire                    w_valid,
-    input  wire                    w_slot,
-    input  wire [             6:0] w_col,
-    input  wire                    wb_valid_now,
-    input  wire                    wb_slot,
-    input  wire [             6:0] wb_col_now,
-    input  wire                    min_written,
-    input  wire                    min_written_slot,
-    input  wire [             5:0] min_written_row,
-    output wire                    layer_push,
-    output wire [             5:0] layer_base,
-    output wire [             8:0] layer_start,
-    output wire                    layer_fin,
-    output wire                    side_wr_en,
-    output wire [             5:0] side_wr_slot,
-    output wire [             6:0] side_wr_col,
-    output wire [`NRV_SHIFT_W-1:0] side_wr_vmod,
-    output wire [             8:0] side_wr_edge,
-    output wire                    side_wr_sys,
-    output wire                    layer_final,
-    output wire                    min_capture,
-    output wire [             5:0] min_capture_row,
-    output wire                    min_capture_slot,
-    output wire                    min_capture_fin,
-    output wire                    min_rd_now,
-    output wire [             5:0] min_rd_row,
+    input  wire                     wm1_valid,
+    input  wire [              5:0] wm1_qslot,
+    input  wire                     w_valid,
+    input  wire                     w_slot,
+    input  wire [              6:0] w_col,
+    input  wire                     wb_valid_now,
+    input  wire                     wb_slot,
+    input  wire [              6:0] wb_col_now,
+    input  wire                     min_written,
+    input  wire                     min_written_slot,
+    input  wire [              5:0] min_written_row,
+    output wire                     layer_push,
+    output wire [              5:0] layer_base,
+    output wire [              8:0] layer_start,
+    output wire                     layer_fin,
+    output wire                     side_wr_en,
+    output wire [              5:0] side_wr_slot,
+    output wire [              6:0] side_wr_col,
+    output wire [ `NRV_SHIFT_W-1:0] side_wr_vmod,
+    output wire [              8:0] side_wr_edge,
+    output wire                     side_wr_sys,
+    output wire                     layer_final,
+    output wire                     min_capture,
+    output wire [              5:0] min_capture_row,
+    output wire                     min_capture_slot,
+    output wire                     min_capture_fin,
+    output wire                     min_rd_now,
+    output wire [              5:0] min_rd_row,
     // Datapath read issue
-    output wire                    ib_rd_en,
-    output wire [             6:0] ib_rd_col,
-    output wire                    p_rd_en,
-    output wire [             6:0] p_rd_col,
-    output wire                    sign_rd_en,
-    output wire [             8:0] sign_rd_edge,
-    output wire                    r0_from_ib,
-    output wire                    r0_fwd_new,
-    output wire                    r0_fwd_old,
-    output wire [   `NRV_ZC_W-1:0] r0_zc,
-    output wire [`NRV_SHIFT_W-1:0] r0_shift,
-    output wire                    r0_old_load,
-    output wire                    r0_old_zero,
-    output wire [             4:0] r1_pos,
-    output wire                    r4_valid,
-    output wire                    r4_first,
-    output wire                    r4_last,
-    output wire                    r4_slot,
-    output wire [             4:0] r4_pos,
-    output wire                    r4_fin_sel,
-    output wire                    r5_valid,
-    output wire [             5:0] r5_qslot
+    output wire [    IB_COPIES-1:0] ib_rd_en,
+    output wire [  IB_COPIES*7-1:0] ib_rd_col,
+    output wire [  POST_COPIES-1:0] p_rd_en,
+    output wire [POST_COPIES*7-1:0] p_rd_col,
+    output wire [  SIGN_COPIES-1:0] sign_rd_en,
+    output wire [SIGN_COPIES*9-1:0] sign_rd_edge,
+    output wire                     r0_from_ib,
+    output wire                     r0_fwd_new,
+    output wire                     r0_fwd_old,
+    output wire [    `NRV_ZC_W-1:0] r0_zc,
+    output wire [ `NRV_SHIFT_W-1:0] r0_shift,
+    output wire                     r0_old_load,
+    output wire                     r0_old_zero,
+    output wire [              4:0] r1_pos,
+    output wire [              5:0] r1_row,
+    output wire                     r1_slot,
+    output wire                     r4_valid,
+    output wire                     r4_first,
+    output wire                     r4_last,
+    output wire                     r4_slot,
+    output wire [              4:0] r4_pos,
+    output wire                     r4_fin_sel,
+    output wire                     r5_valid,
+    output wire [              5:0] r5_qslot,
+    output wire [  QBUF_COPIES-1:0] qbuf_wr_en,
+    output wire [QBUF_COPIES*6-1:0] qbuf_wr_slot
 );
 
   localparam ITER_W = `NRV_ITER_W;
@@ -144,12 +153,6 @@ module nrv_sched_issue #(
   reg [ITEM_W-1:0] r0_item_reg;
 
   // Copies of the issue stage for the memory read ports and the side information
-  reg post_rd_en_reg;
-  reg sign_rd_en_reg;
-  reg ib_rd_en_reg;
-  reg [6:0] post_rd_col_reg;
-  reg [8:0] sign_rd_edge_reg;
-  reg [6:0] ib_rd_col_reg;
   reg [6:0] side_wr_col_reg;
 
   wire [SH_W-1:0] value_raw;
@@ -341,6 +344,12 @@ module nrv_sched_issue #(
 
   always @(posedge clk) begin
     if (pipe_out_valid) queue_reg[queue_wr_reg] <= pipe_out;
+  end
+
+  // Keep the issue stage apart from its port copies, which synthesis would otherwise merge into
+  // one register that drives both the issue logic and the macros
+  (* keep *)
+  always @(posedge clk) begin
     if (r0_load) r0_item_reg <= r0_item_next;
   end
 
@@ -358,26 +367,69 @@ module nrv_sched_issue #(
   // attribute stops synthesis from merging them with the issue stage.
   (* keep *)
   always @(posedge clk) begin
-    if (!rst_n) begin
-      post_rd_en_reg <= 1'b0;
-      sign_rd_en_reg <= 1'b0;
-      ib_rd_en_reg   <= 1'b0;
-    end else begin
-      post_rd_en_reg <= r0_valid_next;
-      sign_rd_en_reg <= r0_valid_next;
-      ib_rd_en_reg   <= r0_valid_next && from_ib_next;
-    end
+    if (r0_load) side_wr_col_reg <= r0_item_next[F_COL+:7];
   end
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (r0_load) begin
-      post_rd_col_reg  <= r0_item_next[F_COL+:7];
-      sign_rd_edge_reg <= r0_item_next[F_EDGE+:9];
-      ib_rd_col_reg    <= r0_item_next[F_COL+:7];
-      side_wr_col_reg  <= r0_item_next[F_COL+:7];
+  // Register one posterior read port copy per group of macros
+  genvar copy;
+  generate
+    for (copy = 0; copy < SIGN_COPIES; copy = copy + 1) begin : g_sign_rd
+      reg       en_reg;
+      reg [8:0] edge_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) en_reg <= 1'b0;
+        else en_reg <= r0_valid_next;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (r0_load) edge_reg <= r0_item_next[F_EDGE+:9];
+      end
+
+      assign sign_rd_en[copy] = en_reg;
+      assign sign_rd_edge[copy*9+:9] = edge_reg;
     end
-  end
+
+    for (copy = 0; copy < POST_COPIES; copy = copy + 1) begin : g_post_rd
+      reg       en_reg;
+      reg [6:0] col_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) en_reg <= 1'b0;
+        else en_reg <= r0_valid_next;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (r0_load) col_reg <= r0_item_next[F_COL+:7];
+      end
+
+      assign p_rd_en[copy] = en_reg;
+      assign p_rd_col[copy*7+:7] = col_reg;
+    end
+
+    for (copy = 0; copy < IB_COPIES; copy = copy + 1) begin : g_ib_rd
+      reg       en_reg;
+      reg [6:0] col_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) en_reg <= 1'b0;
+        else en_reg <= r0_valid_next && from_ib_next;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (r0_load) col_reg <= r0_item_next[F_COL+:7];
+      end
+
+      assign ib_rd_en[copy] = en_reg;
+      assign ib_rd_col[copy*7+:7] = col_reg;
+    end
+  endgenerate
 
   nrv_dec_shift_calc u_shift_calc (
       .clk       (clk),
@@ -417,6 +469,28 @@ module nrv_sched_issue #(
       rrow_reg[rs]   <= rrow_reg[rs-1];
     end
   end
+
+  // Register one Q-buffer write port copy per group of macros, from the same next state as r5
+  generate
+    for (copy = 0; copy < QBUF_COPIES; copy = copy + 1) begin : g_qbuf_wr
+      reg       en_reg;
+      reg [5:0] slot_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || finish) en_reg <= 1'b0;
+        else en_reg <= rv_reg[4];
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        slot_reg <= rqslot_reg[4];
+      end
+
+      assign qbuf_wr_en[copy] = en_reg;
+      assign qbuf_wr_slot[copy*6+:6] = slot_reg;
+    end
+  endgenerate
 
   // Q-buffer slots and the write backlog. The slot taken by a read is marked one cycle later
   // from the read pipeline, which keeps the issue decision off the 64 marks. The next read uses
@@ -475,12 +549,6 @@ module nrv_sched_issue #(
   // Read the memories whenever the issue stage holds an edge, the input buffer only for a first
   // read while it is held. A read that does not issue is repeated, and the enables of the memory
   // macros stay off the issue decision.
-  assign ib_rd_en = ib_rd_en_reg;
-  assign ib_rd_col = ib_rd_col_reg;
-  assign p_rd_en = post_rd_en_reg;
-  assign p_rd_col = post_rd_col_reg;
-  assign sign_rd_en = sign_rd_en_reg;
-  assign sign_rd_edge = sign_rd_edge_reg;
   // Lane-wide controls, one stage ahead of the lanes
   assign r0_from_ib = from_ib;
   assign r0_fwd_new = !from_ib && clear_hit;
@@ -490,6 +558,8 @@ module nrv_sched_issue #(
   assign r0_old_load = fire && r0_first && !finish;
   assign r0_old_zero = !written_reg[cur_slot][r0_row];
   assign r1_pos = rpos_reg[1];
+  assign r1_row = rrow_reg[1];
+  assign r1_slot = rslot_reg[1];
   assign r4_valid = rv_reg[4] && !finish;
   assign r4_first = rfirst_reg[4];
   assign r4_last = rlast_reg[4];

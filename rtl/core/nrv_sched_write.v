@@ -2,76 +2,88 @@
 
 `include "nrv_defs.vh"
 
-module nrv_sched_write (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    finish,
+module nrv_sched_write #(
+    // Copies of the Q-buffer read, posterior write and minimum-memory controls, one per group of macros
+    parameter POST_COPIES = 1,
+    parameter QBUF_COPIES = 1,
+    parameter MIN_COPIES  = 1,
+    parameter SIGN_COPIES = 1
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     finish,
     // Layer records from the read issue
-    input  wire                    layer_push,
-    input  wire [             5:0] layer_base,
-    input  wire [             8:0] layer_start,
-    input  wire [ `NRV_ITER_W-1:0] layer_iter,
-    input  wire                    layer_slot,
-    input  wire                    layer_bg2,
-    input  wire                    layer_iter_last,
-    input  wire                    layer_fin,
-    input  wire                    layer_final,
+    input  wire                     layer_push,
+    input  wire [              5:0] layer_base,
+    input  wire [              8:0] layer_start,
+    input  wire [  `NRV_ITER_W-1:0] layer_iter,
+    input  wire                     layer_slot,
+    input  wire                     layer_bg2,
+    input  wire                     layer_iter_last,
+    input  wire                     layer_fin,
+    input  wire                     layer_final,
     // Edge side information, written at read issue
-    input  wire                    side_wr_en,
-    input  wire [             5:0] side_wr_slot,
-    input  wire [             6:0] side_wr_col,
-    input  wire [`NRV_SHIFT_W-1:0] side_wr_vmod,
-    input  wire [             8:0] side_wr_edge,
-    input  wire                    side_wr_sys,
+    input  wire                     side_wr_en,
+    input  wire [              5:0] side_wr_slot,
+    input  wire [              6:0] side_wr_col,
+    input  wire [ `NRV_SHIFT_W-1:0] side_wr_vmod,
+    input  wire [              8:0] side_wr_edge,
+    input  wire                     side_wr_sys,
     // Finalized states for the minimum memory
-    input  wire                    min_capture,
-    input  wire [             5:0] min_capture_row,
-    input  wire                    min_capture_slot,
-    input  wire                    min_capture_fin,
-    input  wire                    min_rd_now,
-    input  wire [             5:0] min_rd_row,
-    output wire                    min_written,
-    output wire                    min_written_slot,
-    output wire [             5:0] min_written_row,
+    input  wire                     min_capture,
+    input  wire [              5:0] min_capture_row,
+    input  wire                     min_capture_slot,
+    input  wire                     min_capture_fin,
+    input  wire                     min_rd_now,
+    input  wire [              5:0] min_rd_row,
+    output wire                     min_written,
+    output wire                     min_written_slot,
+    output wire [              5:0] min_written_row,
     // Schedule table, write order
-    output wire                    rom_bg2,
-    output wire [             8:0] rom_index,
-    input  wire [             4:0] rom_pos,
-    input  wire                    rom_last,
+    output wire                     rom_bg2,
+    output wire [              8:0] rom_index,
+    input  wire [              4:0] rom_pos,
+    input  wire                     rom_last,
     // Scoreboard and forwarding
-    output wire                    wm1_valid,
-    output wire [             5:0] wm1_qslot,
-    output wire                    w_valid,
-    output wire                    w_slot,
-    output wire [             6:0] w_col,
-    output wire                    wb_slot,
+    output wire                     wm1_valid,
+    output wire [              5:0] wm1_qslot,
+    output wire                     w_valid,
+    output wire                     w_slot,
+    output wire [              6:0] w_col,
+    output wire                     wb_slot,
     // Convergence and block control
-    input  wire                    wb_changed_any,
-    output wire                    changed_valid,
-    output wire                    changed_slot,
-    output wire                    changed_iter,
-    output wire                    dec_valid,
-    output wire                    dec_slot,
-    output wire [ `NRV_ITER_W-1:0] dec_iter,
-    output wire                    write_empty,
-    output wire [             1:0] hd_busy,
+    input  wire                     wb_changed_any,
+    output wire                     changed_valid,
+    output wire                     changed_slot,
+    output wire                     changed_iter,
+    output wire                     dec_valid,
+    output wire                     dec_slot,
+    output wire [  `NRV_ITER_W-1:0] dec_iter,
+    output wire                     write_empty,
+    output wire [              1:0] hd_busy,
     // Hard-decision slots
-    output wire                    hd_wr_en,
-    output wire                    hd_wr_slot,
-    output wire [             4:0] hd_wr_col,
-    output wire [`NRV_SHIFT_W-1:0] hd_wr_shift,
+    output wire                     hd_wr_en,
+    output wire                     hd_wr_slot,
+    output wire [              4:0] hd_wr_col,
+    output wire [ `NRV_SHIFT_W-1:0] hd_wr_shift,
     // Datapath
-    output wire                    min_en,
-    output wire                    min_wr_en,
-    output wire [             5:0] min_addr,
-    output wire                    min_fin_next,
-    output wire                    q_rd_en,
-    output wire [             5:0] q_rd_slot,
-    output wire [             4:0] wm1_pos,
-    output wire                    wm1_fin,
-    output wire                    wb_valid,
-    output wire [             6:0] wb_col,
-    output wire [             8:0] wb_edge
+    output wire [   MIN_COPIES-1:0] min_en,
+    output wire [   MIN_COPIES-1:0] min_wr_en,
+    output wire [ MIN_COPIES*6-1:0] min_addr,
+    output wire                     min_fin_next,
+    output wire                     q_rd_en,
+    output wire [              5:0] q_rd_slot,
+    output wire [              4:0] wm1_pos,
+    output wire                     wm1_fin,
+    output wire                     wb_valid,
+    output wire [              6:0] wb_col,
+    output wire [              8:0] wb_edge,
+    output wire [  QBUF_COPIES-1:0] qbuf_rd_en,
+    output wire [QBUF_COPIES*6-1:0] qbuf_rd_slot,
+    output wire [  POST_COPIES-1:0] post_wr_en,
+    output wire [POST_COPIES*7-1:0] post_wr_col,
+    output wire [  SIGN_COPIES-1:0] sign_wr_en,
+    output wire [SIGN_COPIES*9-1:0] sign_wr_edge
 );
 
   localparam ITER_W = `NRV_ITER_W;
@@ -156,9 +168,6 @@ module nrv_sched_write (
   reg [5:0] min_wr_row_reg;
   reg min_wr_slot_reg;
   reg min_wr_fin_reg;
-  reg min_en_reg;
-  reg min_wr_en_reg;
-  reg [5:0] min_addr_reg;
 
   // Head of the layer records, or the layer being written
   wire [8:0] ws_index_now = ws_active_reg ? ws_index_reg : lf_start_reg[lf_head_reg];
@@ -284,6 +293,68 @@ module nrv_sched_write (
     dec_iter_reg   <= wc_iter_reg;
   end
 
+  // Register one Q-buffer read, posterior write and sign write port copy per group of macros,
+  // from the same next state as wm1 and wb
+  genvar copy;
+  generate
+    for (copy = 0; copy < QBUF_COPIES; copy = copy + 1) begin : g_qbuf_rd
+      reg       en_reg;
+      reg [5:0] slot_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || finish) en_reg <= 1'b0;
+        else en_reg <= ws_go;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        slot_reg <= ws_base_now + {1'b0, rom_pos};
+      end
+
+      assign qbuf_rd_en[copy] = en_reg;
+      assign qbuf_rd_slot[copy*6+:6] = slot_reg;
+    end
+
+    for (copy = 0; copy < POST_COPIES; copy = copy + 1) begin : g_post_wr
+      reg       en_reg;
+      reg [6:0] col_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || finish) en_reg <= 1'b0;
+        else en_reg <= w_valid_reg;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        col_reg <= w_col_reg;
+      end
+
+      assign post_wr_en[copy] = en_reg;
+      assign post_wr_col[copy*7+:7] = col_reg;
+    end
+
+    for (copy = 0; copy < SIGN_COPIES; copy = copy + 1) begin : g_sign_wr
+      reg       en_reg;
+      reg [8:0] edge_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || finish) en_reg <= 1'b0;
+        else en_reg <= w_valid_reg;
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        edge_reg <= w_edge_reg;
+      end
+
+      assign sign_wr_en[copy] = en_reg;
+      assign sign_wr_edge[copy*9+:9] = edge_reg;
+    end
+  endgenerate
+
   // Give the minimum memory port to the layer read and write a finalized layer in the next free
   // cycle. Layer reads are at least three cycles apart, so a write waits one cycle at most. The
   // read of a layer is performed in the cycle after its first edge issues, so the port controls
@@ -295,18 +366,42 @@ module nrv_sched_write (
     if (!rst_n) begin
       min_rd_reg      <= 1'b0;
       min_wr_pend_reg <= 1'b0;
-      min_en_reg      <= 1'b0;
-      min_wr_en_reg   <= 1'b0;
     end else begin
       min_rd_reg      <= min_rd_now;
       min_wr_pend_reg <= min_wr_pend_next;
-      min_en_reg      <= min_rd_now || min_wr_pend_next;
-      min_wr_en_reg   <= !min_rd_now && min_wr_pend_next;
     end
   end
 
+  // Register one copy of the port controls per group of macros
+  generate
+    for (copy = 0; copy < MIN_COPIES; copy = copy + 1) begin : g_min
+      reg       en_reg;
+      reg       wr_en_reg;
+      reg [5:0] addr_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          en_reg    <= 1'b0;
+          wr_en_reg <= 1'b0;
+        end else begin
+          en_reg    <= min_rd_now || min_wr_pend_next;
+          wr_en_reg <= !min_rd_now && min_wr_pend_next;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        addr_reg <= min_rd_now ? min_rd_row : min_wr_row_next;
+      end
+
+      assign min_en[copy] = en_reg;
+      assign min_wr_en[copy] = wr_en_reg;
+      assign min_addr[copy*6+:6] = addr_reg;
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    min_addr_reg <= min_rd_now ? min_rd_row : min_wr_row_next;
     if (min_capture) begin
       min_wr_row_reg  <= min_capture_row;
       min_wr_slot_reg <= min_capture_slot;
@@ -350,9 +445,6 @@ module nrv_sched_write (
   assign hd_wr_col = hdc_col_reg;
   assign hd_wr_shift = hdc_vmod_reg;
 
-  assign min_en = min_en_reg;
-  assign min_wr_en = min_wr_en_reg;
-  assign min_addr = min_addr_reg;
   assign q_rd_en = wm1_valid_reg;
   assign q_rd_slot = wm1_qslot_reg;
 
