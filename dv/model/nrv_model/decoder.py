@@ -9,6 +9,10 @@ from .graph import COLUMNS, ROWS, row_edges, row_index
 CH_MAX = 31
 POST_MAX = 255
 MAG_MAX = 31
+OFFSET_MAX = 15
+ADJ_MIN, ADJ_MAX = -8, 7
+ADJ_BITS = 4
+ADJ_WORDS = 6
 LAYER_ORDER_FILE = Path(__file__).resolve().parents[1] / "nrv_layer_order.py"
 
 
@@ -29,6 +33,46 @@ def layer_order(bg):
     return LAYER_ORDER[bg]
 
 
+def layer_offsets(bg, offset, adjust=None):
+    """Offset of every base-graph row: the job's offset plus the row's entry, saturated to 0..15."""
+    if adjust is None:
+        adjust = [0] * ROWS[bg]
+    assert len(adjust) == ROWS[bg], f"BG{bg} table has {len(adjust)} entries, not {ROWS[bg]}"
+    assert all(ADJ_MIN <= a <= ADJ_MAX for a in adjust), "table entry outside -8..7"
+    return [min(max(offset + a, 0), OFFSET_MAX) for a in adjust]
+
+
+def table_words(bg, adjust):
+    """The six register words of a table, entry r in word r / 8 at bits 4 (r mod 8) + 3 to 4 (r mod 8)."""
+    assert len(adjust) == ROWS[bg], f"BG{bg} table has {len(adjust)} entries, not {ROWS[bg]}"
+    words = [0] * ADJ_WORDS
+    for row, value in enumerate(adjust):
+        words[row // 8] |= (value & 0xF) << (ADJ_BITS * (row % 8))
+    return words
+
+
+def table_from_words(bg, words):
+    """Signed entries of a table from its register words, ignoring the bits past the last row."""
+    entries = []
+    for row in range(ROWS[bg]):
+        field = (words[row // 8] >> (ADJ_BITS * (row % 8))) & 0xF
+        entries.append(field - 16 if field & 8 else field)
+    return entries
+
+
+def readable_words(bg, words):
+    """Register words as they read back, with the bits past the last row at zero."""
+    return table_words(bg, table_from_words(bg, words))
+
+
+def table_port(adjust):
+    """Core input port value of a table, entry r at bits 4r + 3 to 4r."""
+    value = 0
+    for row, entry in enumerate(adjust):
+        value |= (entry & 0xF) << (ADJ_BITS * row)
+    return value
+
+
 def quantize(llr, filler, shift):
     """6-bit channel LLRs: sat31(x >>> shift), fillers at +31."""
     llr = np.asarray(llr, dtype=np.int64)
@@ -36,10 +80,11 @@ def quantize(llr, filler, shift):
     return np.where(filler, CH_MAX, channel)
 
 
-def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None):
+def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None, adjust=None):
     """Decode a batch of code blocks from 6-bit channel LLRs of shape (frames, columns * Zc).
 
     extra is the number of iterations past max_iter that an unconverged block may run (pool credits).
+    adjust is the offset table of the graph, one signed entry per base-graph row, or None for all zeros.
     Returns the final posteriors, iteration counts and convergence flags.
     """
     channel = np.atleast_2d(np.asarray(channel, dtype=np.int16))
@@ -49,6 +94,7 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
     rows = row_edges(bg, zc)
     index = row_index(bg, zc)
     edge_count = sum(len(r[0]) for r in rows)
+    offsets = layer_offsets(bg, offset, adjust)
 
     posterior = channel.copy()
     messages = np.zeros((frames, edge_count, zc), dtype=np.int16)
@@ -92,7 +138,7 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
             parity = np.bitwise_xor.reduce(sign, axis=1, keepdims=True)
             is_min = np.arange(len(edges_of_row))[None, :, None] == position[:, None, :]
             chosen = np.where(is_min, min2, min1)
-            new_magnitude = np.maximum(chosen - offset, 0)
+            new_magnitude = np.maximum(chosen - offsets[layer], 0)
             new_message = np.where(parity ^ sign, -new_magnitude, new_magnitude).astype(np.int16)
 
             # Write phase
@@ -113,10 +159,11 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
     return posterior, iterations, converged
 
 
-def decode(llr, filler, bg, zc, kprime, max_iter, shift, offset, et_en=True, extra=0, order=None):
+def decode(llr, filler, bg, zc, kprime, max_iter, shift, offset, et_en=True, extra=0, order=None, adjust=None):
     """Decode one code block from its loaded 8-bit LLRs into K' hard decisions, iterations and the flag."""
     channel = quantize(llr, filler, shift)
-    posterior, iterations, converged = decode_batch(channel[None, :], bg, zc, max_iter, offset, et_en, extra, order)
+    posterior, iterations, converged = decode_batch(channel[None, :], bg, zc, max_iter, offset, et_en, extra, order,
+                                                    adjust)
     hard = (posterior[0] < 0).astype(np.uint8)
     return {"hard": hard[:kprime], "full_hard": hard, "iterations": int(iterations[0]),
             "converged": bool(converged[0])}

@@ -112,21 +112,31 @@ def _record(desc, ring, index, status, **fields):
     return record
 
 
-def decode_code_block(soft, tbp, desc, harq=None, extra=0):
-    """Rate recovery, combine and decode of one code block."""
+def graph_table(tbp, tables):
+    """The offset table of the job's graph from tables, which maps 1 and 2 to entries, or None."""
+    bg = 2 if tbp["BG2"] else 1
+    return None if tables is None else tables.get(bg)
+
+
+def decode_code_block(soft, tbp, desc, harq=None, extra=0, tables=None):
+    """Rate recovery, combine and decode of one code block, with the offset tables in place for it."""
     sums = raterecover.recover(soft, tbp)
     held = harq if desc["harq_en"] and not desc["new_data"] else None
     combined = raterecover.combine(sums, tbp, held)
     llr, filler = raterecover.load_stream(combined, tbp)
     bg = 2 if tbp["BG2"] else 1
     result = decoder.decode(llr, filler, bg, tbp["ZC"], tbp["KPRIME"], desc["max_iter"], desc["shift"],
-                            desc["offset"], bool(desc["et_en"]), extra)
+                            desc["offset"], bool(desc["et_en"]), extra, adjust=graph_table(tbp, tables))
     result.update(sums=sums, combined=combined, llr=llr, filler=filler)
     return result
 
 
-def decode_job(desc, soft, harq=None, ring=0, index=0, lanes=params.DEFAULT_LANES, ring_type=OP_DECODE):
+def decode_job(desc, soft, harq=None, ring=0, index=0, lanes=params.DEFAULT_LANES, ring_type=OP_DECODE,
+               tables=None):
     """Decode a TB from its G soft bytes, with harq mapping each code block to its Ncb-byte buffer.
+
+    tables holds the offset tables that were in place when the job was posted, as a dict from base graph
+    (1 or 2) to its entries. None, or a graph left out, decodes with the descriptor's offset in every layer.
 
     Returns the A/8 output bytes, the completion record, the HARQ buffers written back and the per-block results.
     """
@@ -138,7 +148,7 @@ def decode_job(desc, soft, harq=None, ring=0, index=0, lanes=params.DEFAULT_LANE
     pieces = raterecover.split_tb(soft, tbp)
 
     def one(r, extra):
-        return decode_code_block(pieces[r], tbp, desc, harq.get(r), extra)
+        return decode_code_block(pieces[r], tbp, desc, harq.get(r), extra, tables)
 
     blocks = decode_tb(range(tbp["C"]), desc["max_iter"], desc["iter_cap"], desc["pool_en"], one)
     payload, tb_ok, block_ok = segment.desegment([b["hard"] for b in blocks], tbp)

@@ -323,7 +323,7 @@ def test_limited_wrap():
     log.info("wrap: rv3 start %d wraps at Ncb %d", tbp["K0"], tbp["NCB"])
 
 
-def scalar_decode(channel, bg, zc, max_iter, offset, et_en):
+def scalar_decode(channel, bg, zc, max_iter, offset, et_en, adjust=None):
     """The decoding algorithm edge by edge and lane by lane."""
     post = [int(v) for v in channel]
     rows = graph.row_edges(bg, zc)
@@ -333,6 +333,16 @@ def scalar_decode(channel, bg, zc, max_iter, offset, et_en):
         clean = True
         for layer in decoder.layer_order(bg):
             numbers, cols, shifts = rows[layer]
+
+            # Take the offset of this base-graph row
+            row_offset = offset
+            if adjust is not None:
+                row_offset = offset + adjust[layer]
+                if row_offset < 0:
+                    row_offset = 0
+                if row_offset > 15:
+                    row_offset = 15
+
             for lane in range(zc):
                 variables = [col * zc + (lane + shift) % zc for col, shift in zip(cols, shifts)]
                 q = [max(-255, min(255, post[v] - msgs.get((n, lane), 0))) for n, v in zip(numbers, variables)]
@@ -345,7 +355,7 @@ def scalar_decode(channel, bg, zc, max_iter, offset, et_en):
                 parity = sum(post[v] < 0 for v in variables) % 2
                 clean &= parity == 0
                 for slot, (n, v) in enumerate(zip(numbers, variables)):
-                    size = max((min2 if slot == first else min1) - offset, 0)
+                    size = max((min2 if slot == first else min1) - row_offset, 0)
                     r = -size if total ^ signs[slot] else size
                     msgs[(n, lane)] = r
                     new = max(-255, min(255, q[slot] + r))
@@ -370,6 +380,85 @@ def test_decoder_matches_scalar(bg, zc, et_en):
         ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 5, offset, et_en)
         assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
     log.info("decoder BG%d Zc=%d: vectorised and scalar forms agree", bg, zc)
+
+
+def random_table(rng, bg, low=-8, high=7):
+    return [int(v) for v in rng.integers(low, high + 1, graph.ROWS[bg])]
+
+
+@pytest.mark.parametrize("bg,zc,offset", [(1, 2, 0), (2, 3, 15), (2, 4, 2), (1, 3, 5)])
+def test_layer_offsets_match_scalar(bg, zc, offset):
+    rng = np.random.default_rng(120 + 10 * bg + zc)
+    for trial in range(3):
+        adjust = random_table(rng, bg)
+        bits = random_tb(rng, graph.SYSTEMATIC[bg] * zc)
+        cw = encode.encode(bits, bg, zc)
+        channel = np.clip((1 - 2 * cw.astype(int)) * 8 + rng.integers(-14, 15, len(cw)), -31, 31)
+        channel[:2 * zc] = 0
+        et_en = trial != 1
+        post, iters, conv = decoder.decode_batch(channel[None, :], bg, zc, 4, offset, et_en, adjust=adjust)
+        ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 4, offset, et_en, adjust)
+        assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
+
+        # Check that the table changes the outcome, so the comparison above means something
+        plain, _, _ = decoder.decode_batch(channel[None, :], bg, zc, 4, offset, et_en)
+        assert not np.array_equal(plain[0], post[0]), "the table left every posterior unchanged"
+    log.info("layer offsets BG%d Zc=%d offset %d: vectorised and scalar forms agree", bg, zc, offset)
+
+
+def test_layer_offset_rule():
+    for bg in (1, 2):
+        rows = graph.ROWS[bg]
+        for offset in (0, 1, 7, 15):
+            adjust = [(r % 16) - 8 for r in range(rows)]
+            got = decoder.layer_offsets(bg, offset, adjust)
+            for r in range(rows):
+                want = offset + adjust[r]
+                want = 0 if want < 0 else 15 if want > 15 else want
+                assert got[r] == want, f"BG{bg} row {r} offset {offset}"
+            assert decoder.layer_offsets(bg, offset) == [offset] * rows
+
+
+def test_offset_table_layout():
+    rng = np.random.default_rng(131)
+    for bg in (1, 2):
+        adjust = random_table(rng, bg)
+        words = decoder.table_words(bg, adjust)
+        port = decoder.table_port(adjust)
+        for r in range(graph.ROWS[bg]):
+            nibble = adjust[r] & 0xF
+            assert (words[r // 8] >> (4 * (r % 8))) & 0xF == nibble
+            assert (port >> (4 * r)) & 0xF == nibble
+        assert port >> (4 * graph.ROWS[bg]) == 0
+        assert decoder.table_from_words(bg, words) == adjust
+
+        # Clear the bits past the last row on read-back
+        dirty = list(words)
+        dirty[5] |= 0xFFFFFFFF & ~((1 << (4 * (graph.ROWS[bg] - 40))) - 1)
+        assert decoder.readable_words(bg, dirty) == words
+    assert decoder.readable_words(1, [0xFFFFFFFF] * 6)[5] == 0x00FFFFFF
+    assert decoder.readable_words(2, [0xFFFFFFFF] * 6)[5] == 0x000000FF
+
+
+def test_zero_tables_decode_as_before():
+    rng = np.random.default_rng(141)
+    for bg, a in ((1, 1000), (2, 640)):
+        base = base_of(bg, a)
+        g = coded_g(base, 0.6, 2)
+        tb = bytes(rng.integers(0, 256, a // 8, dtype=np.uint8))
+        enc = job.encode_job(job.descriptor(opcode=job.OP_ENCODE, bg2=int(bg == 2), A=a, G=g, Qm=2, NL=1), tb)
+        noisy = (1 - 2 * enc["coded"].astype(float)) + rng.normal(0, 0.8, g)
+        soft = np.clip(np.round(noisy * 16), -128, 127).astype(np.int8).view(np.uint8)
+        desc = make_desc(bg, a, g, et_en=1, offset=2, shift=1)
+        plain = job.decode_job(desc, soft)
+        zero = job.decode_job(desc, soft, tables={1: [0] * 46, 2: [0] * 42})
+        other = job.decode_job(desc, soft, tables={3 - bg: random_table(rng, 3 - bg)})
+        own = job.decode_job(desc, soft, tables={bg: random_table(rng, bg, -4, 6)})
+        for result in (zero, other):
+            assert result["output"] == plain["output"] and result["record"] == plain["record"]
+        assert own["record"]["iter_sum"] != plain["record"]["iter_sum"] or own["output"] != plain["output"]
+        log.info("tables BG%d: zero and other-graph tables decode as none, %d iterations, %d with its own table",
+                 bg, plain["record"]["iter_sum"], own["record"]["iter_sum"])
 
 
 @pytest.mark.parametrize("bg,a,qm,rv", [(1, 8424, 2, 0), (1, 25320, 4, 2), (2, 1000, 2, 3), (2, 16016, 6, 0)])
