@@ -52,8 +52,9 @@ class Block:
     """One code block: its load beats and the model's result."""
 
     def __init__(self, rng, bg, zc, tag, shift=2, offset=1, max_iter=8, et_en=True, noise=0.5, fillers=0,
-                 ncb=None, pool_en=False, iter_cap=0, credits=0):
+                 ncb=None, pool_en=False, iter_cap=0, credits=0, adjust=None, channel_limit=None):
         self.bg, self.zc, self.tag = bg, zc, tag
+        self.adjust = adjust
         self.max_iter, self.et_en, self.shift, self.offset = max_iter, et_en, shift, offset
         self.pool_en, self.iter_cap, self.credits = pool_en, iter_cap, credits
         systematic = graph.SYSTEMATIC[bg] * zc
@@ -71,6 +72,9 @@ class Block:
         amplitude = 6 << shift
         soft = (1 - 2 * self.codeword.astype(float)) * amplitude + rng.normal(0, noise * amplitude, length)
         self.llr = np.clip(np.round(soft), -127, 127).astype(np.int64)
+        if channel_limit is not None:
+            # Keep every channel LLR within the limit after the shift
+            self.llr = np.clip(self.llr, -(channel_limit << shift), ((channel_limit + 1) << shift) - 1)
         self.llr[:2 * zc] = 0
         self.llr[2 * zc + ncb:] = 0
         self.filler = np.zeros(length, dtype=bool)
@@ -86,12 +90,16 @@ class Block:
         # Decode with the model
         extra = min(credits, iter_cap - max_iter) if pool_en else 0
         self.expected = decoder.decode(self.llr, self.filler, bg, zc, self.kprime, max_iter, shift, offset,
-                                       et_en, extra)
+                                       et_en, extra, adjust=adjust)
         self.aborted = False
 
     def describe(self):
+        table = "" if not any(self.adjust or ()) else f" table {self.adjust_text()}"
         return (f"tag {self.tag:#06x} BG{self.bg} Zc={self.zc} K'={self.kprime} shift={self.shift} "
-                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}")
+                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}{table}")
+
+    def adjust_text(self):
+        return "".join(f"{entry & 0xF:x}" for entry in self.adjust)
 
 
 class CoreBench:
@@ -127,10 +135,31 @@ class CoreBench:
         # Posterior writes per hard-decision slot: column -> iteration -> (shift, posterior word)
         self.slot_writes = ({}, {})
         self.parity_checked = 0
+        self.tables = {1: [0] * graph.ROWS[1], 2: [0] * graph.ROWS[2]}
 
     def block(self, bg, zc, **options):
         tag = options.pop("tag", self.rng.randrange(1 << 16))
-        return Block(self.np_rng, bg, zc, tag, **options)
+        return Block(self.np_rng, bg, zc, tag, adjust=list(self.tables[bg]), **options)
+
+    def set_tables(self, bg1=None, bg2=None):
+        """Drive new offset tables, which may change only while the core has no block."""
+        assert self.idle(), f"{self.name}: offset tables changed while blocks are outstanding"
+        self.tables = {1: list(bg1 or [0] * graph.ROWS[1]), 2: list(bg2 or [0] * graph.ROWS[2])}
+        self.dut.offset_adj_bg1.value = decoder.table_port(self.tables[1])
+        self.dut.offset_adj_bg2.value = decoder.table_port(self.tables[2])
+        self.log.info("%s: offset tables BG1 %s, BG2 %s", self.name,
+                      "".join(f"{e & 0xF:x}" for e in self.tables[1]), "".join(f"{e & 0xF:x}" for e in self.tables[2]))
+
+    def random_tables(self, low=-8, high=7):
+        """Random tables with at least one nonzero entry in each graph."""
+        tables = {}
+        for bg in (1, 2):
+            while True:
+                entries = [self.rng.randint(low, high) for _ in range(graph.ROWS[bg])]
+                if any(entries):
+                    break
+            tables[bg] = entries
+        return tables[1], tables[2]
 
     async def start(self):
         dut = self.dut
@@ -145,9 +174,12 @@ class CoreBench:
         dut.pool_grant_valid.value = 0
         dut.pool_grant.value = 0
         dut.m_hd_ready.value = 0
+        dut.offset_adj_bg1.value = 0
+        dut.offset_adj_bg2.value = 0
         await reset(self.dut, self.clk)
 
     def queue(self, block):
+        assert block.adjust == self.tables[block.bg], f"{block.describe()} was made for other offset tables"
         self.pending.append(block)
         self.log.info("%s: queued %s, model %d iterations, converged %d", self.name, block.describe(),
                       block.expected["iterations"], block.expected["converged"])

@@ -24,3 +24,29 @@ async def full_size(dut):
     bench.queue(bench.block(1, 2, et_en=True, max_iter=4, noise=0.5))
     await bench.run_until_idle()
     bench.log.info("full size: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
+async def offset_tables_full_size(dut):
+    """Random offset tables on both graphs at Zc 384, with graph changes back to back."""
+    bench = CoreBench(dut, 717, "offset_tables_full_size", watchdog=300000)
+    await bench.start()
+    try:
+        bench.set_tables(*bench.random_tables())
+        bench.hd_ready_probability = 1.0
+        bench.load_probability = 1.0
+        throughput = bench.block(1, 384, et_en=False, max_iter=8, noise=0.6, offset=2)
+        bench.queue(throughput)
+        await bench.run_until_idle()
+        cycles = bench.decode_cycles[throughput.tag]
+        bench.log.info("offset tables: BG1 Zc 384, 8 iterations in %d cycles with a table", cycles)
+        assert cycles <= 3800, f"BG1 Zc 384 with a table took {cycles} cycles, above 3800"
+
+        bench.queue(bench.block(2, 384, et_en=True, max_iter=5, noise=0.8, offset=3))
+        bench.queue(bench.block(1, 384, et_en=True, max_iter=4, noise=0.8, offset=1))
+        bench.queue(bench.block(2, 208, et_en=False, max_iter=3, noise=0.7, offset=0))
+        bench.queue(bench.block(1, 2, et_en=True, max_iter=4, noise=0.7, offset=6))
+        await bench.run_until_idle()
+        bench.log.info("offset tables full size: %d blocks bit-exact", bench.hd_count)
+    finally:
+        bench.set_tables()

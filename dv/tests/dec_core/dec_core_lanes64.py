@@ -1,7 +1,8 @@
 """Decoder core tests at 64 lanes"""
 import cocotb
+import numpy as np
 
-from dec_core_bench import CoreBench
+from dec_core_bench import CoreBench, decoder, graph
 
 SMALL_SIZES = (2, 3, 5, 7, 9, 11, 13, 15, 16, 36, 52, 64)
 
@@ -125,3 +126,79 @@ async def random_soak(dut):
             await bench.run_until_idle()
     await bench.run_until_idle()
     bench.log.info("soak: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
+async def offset_tables(dut):
+    """Random nonzero offset tables on both graphs, changed between bursts of blocks of mixed graphs."""
+    bench = CoreBench(dut, 909, "offset_tables", watchdog=400000)
+    await bench.start()
+    try:
+        for burst in range(3):
+            bench.set_tables(*bench.random_tables())
+            rng = bench.rng
+            for bg, zc in ((1, rng.choice(SMALL_SIZES)), (2, rng.choice(SMALL_SIZES)), (2, 64), (1, 52)):
+                bench.queue(bench.block(bg, zc, shift=rng.randrange(0, 4), offset=rng.randrange(0, 8),
+                                        max_iter=rng.randrange(2, 9), et_en=rng.random() < 0.6,
+                                        noise=rng.uniform(0.5, 1.2), fillers=rng.choice((0, rng.randrange(1, zc + 1)))))
+            await bench.run_until_idle()
+            bench.log.info("offset tables: burst %d bit-exact, %d blocks so far", burst, bench.hd_count)
+
+        # Alternate the graphs back to back, with tables that differ per graph
+        bench.set_tables(*bench.random_tables())
+        bench.load_probability = 1.0
+        bench.hd_ready_probability = 1.0
+        plan = [(1, 64, False), (2, 64, False), (1, 36, True), (2, 52, True), (2, 16, False), (1, 64, True),
+                (2, 64, True), (1, 2, False)]
+        for bg, zc, et_en in plan:
+            bench.queue(bench.block(bg, zc, et_en=et_en, offset=bench.rng.randrange(0, 6), max_iter=4, noise=0.9))
+        await bench.run_until_idle()
+        bench.log.info("offset tables: %d blocks bit-exact", bench.hd_count)
+    finally:
+        bench.set_tables()
+
+
+@cocotb.test()
+async def offset_saturation(dut):
+    """Layer offsets that saturate at 0 and at 15, and one that takes every message magnitude to zero."""
+    bench = CoreBench(dut, 910, "offset_saturation")
+    await bench.start()
+    rows = graph.ROWS
+    try:
+        # Saturate at 0 with job offset 0 and negative entries
+        negative = {bg: [bench.rng.randint(-8, -1) for _ in range(rows[bg])] for bg in (1, 2)}
+        bench.set_tables(negative[1], negative[2])
+        for bg, zc in ((1, 64), (2, 36)):
+            block = bench.block(bg, zc, offset=0, max_iter=5, noise=1.0, et_en=False)
+            plain = decoder.decode(block.llr, block.filler, bg, zc, block.kprime, 5, block.shift, 0, False)
+            assert np.array_equal(plain["hard"], block.expected["hard"]), "model: offset 0 table differs"
+            bench.queue(block)
+        await bench.run_until_idle()
+
+        # Saturate at 15 with job offset 15 and positive entries, and mixed entries around offset 4
+        positive = {bg: [bench.rng.randint(1, 7) for _ in range(rows[bg])] for bg in (1, 2)}
+        bench.set_tables(positive[1], positive[2])
+        for bg, zc in ((2, 64), (1, 40)):
+            bench.queue(bench.block(bg, zc, offset=15, max_iter=4, noise=0.8, shift=0))
+            bench.queue(bench.block(bg, zc, offset=9, max_iter=4, noise=1.5, shift=0))
+            bench.queue(bench.block(bg, zc, offset=12, max_iter=4, noise=1.5, shift=2))
+        await bench.run_until_idle()
+        spread = {bg: [(r % 16) - 8 for r in range(rows[bg])] for bg in (1, 2)}
+        bench.set_tables(spread[1], spread[2])
+        for bg, zc in ((1, 64), (2, 64)):
+            bench.queue(bench.block(bg, zc, offset=4, max_iter=6, noise=0.9))
+        await bench.run_until_idle()
+
+        # Keep every channel LLR within 15 so an offset of 15 zeroes every message
+        bench.set_tables([7] * rows[1], [7] * rows[2])
+        for bg, zc, et_en in ((1, 64, False), (2, 64, True), (2, 7, False)):
+            block = bench.block(bg, zc, offset=10, max_iter=3, noise=1.0, et_en=et_en, shift=1, channel_limit=15)
+            channel = decoder.quantize(block.llr, block.filler, block.shift)
+            assert np.abs(channel[~block.filler]).max() <= 15
+            hard = (channel < 0).astype(np.uint8)[:block.kprime]
+            assert np.array_equal(block.expected["hard"], hard), "model: zero messages changed a decision"
+            bench.queue(block)
+        await bench.run_until_idle()
+        bench.log.info("offset saturation: %d blocks bit-exact", bench.hd_count)
+    finally:
+        bench.set_tables()
