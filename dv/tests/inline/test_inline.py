@@ -45,6 +45,10 @@ def test_inline_order():
     run_inline("inline_order")
 
 
+def test_inline_offset():
+    run_inline("inline_offset")
+
+
 # Several code blocks need Zc of 208 or more, which only a full-width build decodes. That build costs
 # about 7 processor minutes for a run of seconds, so the test runs in make test-long.
 @pytest.mark.long

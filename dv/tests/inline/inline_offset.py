@@ -1,0 +1,339 @@
+"""Inline offset table tests"""
+import random
+
+import numpy as np
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from nrv_model import decoder, job
+from nrv_model.graph import ROWS
+from tb.clock import start_watchdog
+from tb.inline_env import REG_CMD_PUSH, REG_CMD_STATUS, REG_CMD_WORD, InlineEnv
+from tb.inline_stim import CHECKED_FIELDS, LANES, ST_OK, command, command_word, transmit
+
+REG_DEC_STATUS = 0x018
+TABLE_BASE = {1: 0x300, 2: 0x320}
+WORDS = 6
+OKAY, SLVERR = 0, 2
+
+
+def table_address(bg, word):
+    return TABLE_BASE[bg] + 4 * word
+
+
+def zero_tables():
+    return {bg: [0] * ROWS[bg] for bg in (1, 2)}
+
+
+def random_tables(rng):
+    return {bg: [rng.randint(-8, 7) for _ in range(ROWS[bg])] for bg in (1, 2)}
+
+
+def expect_with(desc, soft, tables):
+    """Model output of one command decoded with the given offset tables."""
+    result = job.decode_job(desc, np.frombuffer(bytes(soft), dtype=np.uint8), None, lanes=LANES, tables=tables)
+    record = result["record"]
+    assert record["status"] == ST_OK, f"tag {desc['tag']}: model status {record['status']}"
+    fields = {name: record[name] for name in CHECKED_FIELDS}
+    return {"tag": desc["tag"], "status": ST_OK, "payload": result["output"], "fields": fields,
+            "harq": result["harq"], "tbp": result["tbp"], "desc": desc, "blocks": result["blocks"]}
+
+
+def sensitive_command(rng, tag, tables, other, sigma=(8.0, 14.0), attempts=30, **fields):
+    """A command and its soft bits whose model output differs between the two sets of tables."""
+    for _ in range(attempts):
+        desc = command(tag, **fields)
+        _, soft = transmit(desc, rng, 24.0, rng.uniform(*sigma))
+        want = expect_with(desc, soft, tables)
+        if other is None:
+            return desc, soft, want
+        alternative = expect_with(desc, soft, other)
+        if alternative["payload"] != want["payload"] or alternative["fields"] != want["fields"]:
+            return desc, soft, want
+    raise AssertionError(f"tag {tag}: no command in {attempts} tries whose result depends on the table")
+
+
+class TableAccess:
+    """Register writes that return BRESP, alone or back to back."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.clk = env.clk
+        self.cycle = 0
+        cocotb.start_soon(self.count())
+
+    async def count(self):
+        while True:
+            await RisingEdge(self.clk)
+            self.cycle += 1
+
+    def present(self, address, data):
+        dut = self.dut
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_awaddr.value = address
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_wdata.value = data & 0xFFFFFFFF
+        dut.s_axil_wstrb.value = 0xF
+
+    async def writes(self, accesses, timeout=4000):
+        """Write each (address, data) in turn, presenting the next one in the cycle after the previous one is
+        accepted, and return the acceptance cycles and the responses."""
+        dut = self.dut
+        axil = self.env.axil
+        assert not axil.busy, "overlapping register accesses"
+        axil.busy = True
+        accepted, responses = [], []
+        index = 0
+        address_done = data_done = False
+        self.present(*accesses[0])
+        dut.s_axil_bready.value = 1
+        for _ in range(timeout):
+            await ReadOnly()
+            address_now = index < len(accesses) and not address_done and int(dut.s_axil_awready.value)
+            data_now = index < len(accesses) and not data_done and int(dut.s_axil_wready.value)
+            if int(dut.s_axil_bvalid.value):
+                responses.append(int(dut.s_axil_bresp.value))
+            await RisingEdge(self.clk)
+            address_done |= bool(address_now)
+            data_done |= bool(data_now)
+            if address_now:
+                dut.s_axil_awvalid.value = 0
+            if data_now:
+                dut.s_axil_wvalid.value = 0
+            if address_done and data_done and index < len(accesses):
+                accepted.append(self.cycle)
+                index += 1
+                address_done = data_done = False
+                if index < len(accesses):
+                    self.present(*accesses[index])
+            if len(responses) == len(accesses):
+                break
+        dut.s_axil_bready.value = 0
+        axil.busy = False
+        assert len(responses) == len(accesses), f"{len(responses)} responses to {len(accesses)} writes"
+        return accepted, responses
+
+    async def write(self, address, data):
+        _, responses = await self.writes([(address, data)])
+        return responses[0]
+
+    async def write_tables(self, tables, junk_rng=None):
+        responses = []
+        for bg in (1, 2):
+            words = decoder.table_words(bg, tables[bg])
+            if junk_rng is not None:
+                spare = 4 * (ROWS[bg] - 8 * (WORDS - 1))
+                words[WORDS - 1] |= junk_rng.getrandbits(32) & ~((1 << spare) - 1) & 0xFFFFFFFF
+            for word, value in enumerate(words):
+                responses.append(await self.write(table_address(bg, word), value))
+        return responses
+
+    async def read_tables(self):
+        return {bg: [await self.env.axil.read(table_address(bg, w)) for w in range(WORDS)] for bg in (1, 2)}
+
+    async def check_tables(self, tables, when):
+        seen = await self.read_tables()
+        for bg in (1, 2):
+            want = decoder.table_words(bg, tables[bg])
+            assert seen[bg] == want, (f"{when}: BG{bg} table reads {[hex(v) for v in seen[bg]]}, "
+                                      f"expected {[hex(v) for v in want]}")
+
+    async def dec_idle(self):
+        return await self.env.axil.read(REG_DEC_STATUS) & 1
+
+    async def write_command_words(self, desc):
+        word = command_word(desc)
+        for index in range(16):
+            await self.env.axil.write(REG_CMD_WORD + 4 * index, (word >> (32 * index)) & 0xFFFFFFFF)
+
+
+async def setup(dut, seed, name, cycles=200000):
+    env = InlineEnv(dut, seed=seed)
+    start_watchdog(env.clk, cycles, name)
+    await env.start(LANES)
+    return env, TableAccess(env), random.Random(seed), np.random.default_rng(seed)
+
+
+async def write_expect(access, tables, resp, when, log, junk_rng=None):
+    responses = await access.write_tables(tables, junk_rng)
+    assert all(r == resp for r in responses), f"{when}: table writes answered {responses}, expected {resp}"
+    log.info("%s: %d table writes answered %d", when, len(responses), resp)
+
+
+@cocotb.test()
+async def tables_while_idle(dut):
+    """Tables written while idle read back and decode commands of both graphs."""
+    env, access, rng, np_rng = await setup(dut, 81, "tables_while_idle")
+    log = dut._log
+    assert await access.dec_idle(), "DEC_STATUS busy after reset"
+    await access.check_tables(zero_tables(), "after reset")
+
+    # Write tables with bits past the last row set
+    tables = random_tables(rng)
+    await write_expect(access, tables, OKAY, "idle", log, junk_rng=rng)
+    await access.check_tables(tables, "idle")
+
+    # Decode commands of both graphs with them
+    tag = 0x0300
+    expected = []
+    for number, (bg2, a, g, offset) in enumerate(((0, 1000, 2400, 2), (1, 200, 1200, 0), (1, 560, 1800, 15),
+                                                 (0, 480, 1500, 6), (1, 1000, 3000, 1))):
+        desc, soft, want = sensitive_command(np_rng, tag + number, tables, zero_tables(), A=a, G=g, bg2=bg2,
+                                             offset=offset, max_iter=rng.randint(3, 12))
+        await env.push(command_word(desc))
+        assert not await access.dec_idle(), "DEC_STATUS idle with a command queued"
+        env.source.send(desc["tag"], soft)
+        expected.append(want)
+    await env.check(expected)
+    assert await access.dec_idle(), "DEC_STATUS busy after every command ended"
+
+    # Write other tables and decode again
+    other = random_tables(rng)
+    await write_expect(access, other, OKAY, "idle again", log)
+    await access.check_tables(other, "idle again")
+    base = len(env.sink.done)
+    tag += 5
+    more = []
+    for number, bg2 in enumerate((1, 0)):
+        desc, soft, want = sensitive_command(np_rng, tag + number, other, tables, A=560, G=1800, bg2=bg2)
+        await env.push(command_word(desc))
+        env.source.send(desc["tag"], soft)
+        more.append(want)
+    await env.check(more, base=base)
+    log.info("tables while idle: %d commands bit-exact", len(expected) + len(more))
+
+    # Check that a reset clears both tables
+    await env.reset()
+    assert await access.dec_idle(), "DEC_STATUS busy after a reset"
+    await access.check_tables(zero_tables(), "after a second reset")
+
+
+@cocotb.test()
+async def table_write_while_decoding(dut):
+    """A table write with commands queued or decoding is refused and changes no table and no result."""
+    env, access, rng, np_rng = await setup(dut, 82, "table_write_while_decoding", 300000)
+    log = dut._log
+    old, new = random_tables(rng), random_tables(rng)
+    await write_expect(access, old, OKAY, "before the commands", log)
+
+    # Queue a command with no soft bits yet
+    tag = 0x0400
+    plan = [(0, 1000, 2400), (1, 560, 1800), (0, 1000, 3000), (1, 1000, 3000)]
+    commands = [sensitive_command(np_rng, tag + n, old, new, sigma=(26.0, 34.0), A=a, G=g, bg2=bg2, et_en=1,
+                                  max_iter=rng.randint(20, 31), offset=rng.randint(0, 4))
+                for n, (bg2, a, g) in enumerate(plan)]
+    await env.push(command_word(commands[0][0]))
+    assert not await access.dec_idle(), "DEC_STATUS idle with a command queued"
+    await write_expect(access, new, SLVERR, "command queued", log)
+    await access.check_tables(old, "command queued")
+
+    # Stream every TB and write while both cores decode
+    for desc, _, _ in commands[1:]:
+        await env.push(command_word(desc))
+    for desc, soft, _ in commands:
+        env.source.send(desc["tag"], soft)
+    first_beats = sum(-(-desc["G"] // 64) for desc, _, _ in commands[:2])
+    while env.source.sent_beats < first_beats:
+        await RisingEdge(env.clk)
+    await env.cycles(200)
+    assert len(env.sink.done) < 2, "the first commands ended before the table write"
+    assert not await access.dec_idle(), "DEC_STATUS idle while commands decode"
+    await write_expect(access, new, SLVERR, "cores decoding", log)
+    await access.check_tables(old, "cores decoding")
+    ended = len(env.sink.done)
+    await env.check([want for _, _, want in commands])
+    log.info("%d commands bit-exact with the old tables, %d had ended at the refused write", len(commands), ended)
+
+    # Write once the last TLAST beat is out
+    assert await access.dec_idle(), "DEC_STATUS busy after every command ended"
+    await write_expect(access, new, OKAY, "after the commands", log)
+    await access.check_tables(new, "after the commands")
+
+
+@cocotb.test()
+async def table_race_with_push(dut):
+    """A table write accepted right after a CMD_PUSH is refused; one accepted right before it is used."""
+    env, access, rng, np_rng = await setup(dut, 83, "table_race_with_push")
+    log = dut._log
+    first, second = random_tables(rng), random_tables(rng)
+    await write_expect(access, first, OKAY, "start", log)
+
+    # Push and write a table word in the next cycle
+    tag = 0x0500
+    desc, soft, want = sensitive_command(np_rng, tag, first, second, A=560, G=1800, bg2=1)
+    await access.write_command_words(desc)
+    word = decoder.table_words(1, second[1])[2]
+    accepted, responses = await access.writes([(REG_CMD_PUSH, 1), (table_address(1, 2), word)])
+    log.info("CMD_PUSH accepted at cycle %d, table word at %d, answered %s", accepted[0], accepted[1], responses)
+    assert responses[0] == OKAY, f"CMD_PUSH answered {responses[0]}"
+    assert responses[1] == SLVERR, f"table write {accepted[1] - accepted[0]} cycles after CMD_PUSH answered " \
+                                   f"{responses[1]}"
+    await access.check_tables(first, "after the push race")
+    env.source.send(desc["tag"], soft)
+    await env.check([want])
+
+    # Write the last table word and push in the next cycle
+    words = {bg: decoder.table_words(bg, second[bg]) for bg in (1, 2)}
+    for bg in (1, 2):
+        for index in range(WORDS - (bg == 2)):
+            assert await access.write(table_address(bg, index), words[bg][index]) == OKAY
+    desc, soft, want = sensitive_command(np_rng, tag + 1, second, first, A=1000, G=2400, bg2=0)
+    await access.write_command_words(desc)
+    accepted, responses = await access.writes([(table_address(2, WORDS - 1), words[2][WORDS - 1]),
+                                               (REG_CMD_PUSH, 1)])
+    log.info("last table word accepted at cycle %d, CMD_PUSH at %d, answered %s", accepted[0], accepted[1],
+             responses)
+    assert responses == [OKAY, OKAY], f"table write ahead of CMD_PUSH answered {responses}"
+    await access.check_tables(second, "written ahead of the push")
+    env.source.send(desc["tag"], soft)
+    await env.check([want], base=1)
+    log.info("push race: both commands bit-exact")
+
+
+@cocotb.test()
+async def dec_status_through_command_life(dut):
+    """DEC_STATUS against CMD_STATUS and the TLAST beat, through the life of two commands."""
+    env, access, rng, np_rng = await setup(dut, 84, "dec_status_through_command_life")
+    log = dut._log
+    samples = []
+
+    async def sample(phase, want=None):
+        queued = await env.queued()
+        idle = await access.dec_idle()
+        samples.append((phase, idle))
+        if want is not None:
+            assert idle == want, f"{phase}: DEC_STATUS idle {idle}, expected {want} (CMD_STATUS {queued})"
+        elif queued:
+            assert not idle, f"{phase}: DEC_STATUS idle with {queued} commands queued"
+
+    await sample("reset", 1)
+    tables = zero_tables()
+    # Keep each payload within one output beat, so the first beat presented carries TLAST
+    commands = [sensitive_command(np_rng, 0x0600 + n, tables, None, A=256, G=1200, bg2=n, et_en=0, max_iter=12)
+                for n in range(2)]
+    for desc, _, _ in commands:
+        await env.push(command_word(desc))
+    await sample("pushed", 0)
+
+    # Hold the output so the last TLAST beat waits on TREADY
+    env.sink.ready = 0.0
+    for desc, soft, _ in commands:
+        env.source.send(desc["tag"], soft)
+    while not (int(dut.m_axis_dec_tvalid.value) and int(dut.m_axis_dec_tlast.value)):
+        await sample("decoding", 0)
+    await env.cycles(50)
+    await sample("first TLAST presented", 0)
+    env.sink.ready = 1.0
+    await env.sink.wait_for(1)
+    env.sink.ready = 0.0
+    while not (int(dut.m_axis_dec_tvalid.value) and int(dut.m_axis_dec_tlast.value)):
+        await sample("second decoding", 0)
+    await env.cycles(50)
+    await sample("last TLAST presented", 0)
+    env.sink.ready = 0.7
+    await env.check([want for _, _, want in commands])
+    await sample("ended", 1)
+    log.info("DEC_STATUS: %d samples, %s", len(samples),
+             " ".join(f"{phase}={idle}" for phase, idle in dict(samples).items()))

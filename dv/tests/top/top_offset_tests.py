@@ -1,0 +1,402 @@
+"""Lookaside offset table tests"""
+import sys
+from pathlib import Path
+
+sys.path[:0] = [str(Path(__file__).resolve().parents[2]), str(Path(__file__).resolve().parents[2] / "model")]
+
+import cocotb
+import numpy as np
+import pyuvm
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from nrv_model import decoder
+from nrv_model import job as model_job
+from nrv_model.graph import ROWS
+from tb.top_env import RING_CTRL, RING_HEAD, RING_TAIL, STATE_RUNNING, ring_register
+from top_base import TopTest
+
+DECODE_RING, SECOND_RING, ENCODE_RING = 0, 3, 5
+REG_DEC_STATUS = 0x018
+TABLE_BASE = {1: 0x300, 2: 0x320}
+WORDS = 6
+OKAY, SLVERR = 0, 2
+STATUS_IN_FLIGHT = 1 << 4
+
+
+def table_address(bg, word):
+    return TABLE_BASE[bg] + 4 * word
+
+
+def table_text(tables):
+    return ", ".join(f"BG{bg} " + "".join(f"{e & 0xF:x}" for e in tables[bg]) for bg in (1, 2))
+
+
+class RegisterWatch:
+    """Cycle numbers of the writes accepted on the register port, with their responses."""
+
+    def __init__(self, dut, clk):
+        self.dut = dut
+        self.clk = clk
+        self.cycle = 0
+        self.accepted = []
+        self.responses = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(self.clk)
+            self.cycle += 1
+            await ReadOnly()
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                self.accepted.append((self.cycle, int(dut.s_axil_awaddr.value)))
+            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+                self.responses.append((self.cycle, int(dut.s_axil_bresp.value)))
+
+    def accept_cycle(self, address, after=0):
+        """Cycle of the first write to address accepted at or after the given cycle."""
+        return next((cycle for cycle, seen in self.accepted if seen & 0xFFC == address and cycle >= after), None)
+
+
+class OffsetTest(TopTest):
+    """Table access, DEC_STATUS and decode jobs predicted with the tables in place."""
+
+    register_pause = 0.0
+
+    def build_phase(self):
+        super().build_phase()
+        self.tables = {1: [0] * ROWS[1], 2: [0] * ROWS[2]}
+        self.watch = RegisterWatch(self.dut, self.clk)
+
+    def random_tables(self, low=-8, high=7):
+        return {bg: [self.rng.randint(low, high) for _ in range(ROWS[bg])] for bg in (1, 2)}
+
+    async def write_word(self, address, value):
+        """Write one register and return its BRESP."""
+        response = await self.env.registers.master.write(address, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
+        return int(response.resp)
+
+    async def write_tables(self, tables, junk=False):
+        """Write both tables, with random bits past the last row when junk is set, and return every BRESP."""
+        responses = []
+        for bg in (1, 2):
+            words = decoder.table_words(bg, tables[bg])
+            if junk:
+                spare = 4 * (ROWS[bg] - 8 * (WORDS - 1))
+                words[WORDS - 1] |= self.rng.getrandbits(32) & ~((1 << spare) - 1) & 0xFFFFFFFF
+            for word, value in enumerate(words):
+                responses.append(await self.write_word(table_address(bg, word), value))
+        return responses
+
+    async def read_tables(self):
+        """Read both tables, every read answered OKAY."""
+        words = {1: [], 2: []}
+        for bg in (1, 2):
+            for word in range(WORDS):
+                response = await self.env.registers.master.read(table_address(bg, word), 4)
+                if int(response.resp) != OKAY:
+                    self.env.scoreboard.fail(f"read of BG{bg} word {word} answered {int(response.resp)}")
+                words[bg].append(int.from_bytes(response.data, "little"))
+        return words
+
+    async def check_tables(self, tables, when):
+        """Read both tables back and compare with the expected entries, the bits past the last row at zero."""
+        seen = await self.read_tables()
+        for bg in (1, 2):
+            want = decoder.table_words(bg, tables[bg])
+            if seen[bg] != want:
+                self.env.scoreboard.fail(f"{when}: BG{bg} table reads {[hex(v) for v in seen[bg]]}, "
+                                         f"expected {[hex(v) for v in want]}")
+
+    async def dec_idle(self):
+        return await self.env.registers.read(REG_DEC_STATUS) & 1
+
+    async def write_tables_expect(self, tables, resp, when, junk=False):
+        """Write both tables, check every response, and keep the model's tables in step with the block."""
+        responses = await self.write_tables(tables, junk)
+        wrong = [r for r in responses if r != resp]
+        if wrong:
+            self.env.scoreboard.fail(f"{when}: table writes answered {responses}, expected {resp} on every word")
+        if resp == OKAY:
+            self.tables = {bg: list(tables[bg]) for bg in (1, 2)}
+        await self.check_tables(self.tables, when)
+        self.logger.info("%s: %d table writes answered %d", when, len(responses), resp)
+
+    def predict(self, item, tables):
+        soft = np.frombuffer(item.data, dtype=np.uint8)
+        return model_job.decode_job(item.desc, soft, item.harq_in, lanes=self.lanes, tables=tables)
+
+    def table_job(self, ring, bg2, tables, other=None, name="offset", size=(200, 1200), sigma=(9.0, 16.0),
+                  attempts=30, **fields):
+        """A decode job predicted with tables, whose record or output differs under the other tables if given."""
+        for _ in range(attempts):
+            a, g = self.valid_size(bg2, *size, g_rate=self.rng.uniform(1.4, 2.6))
+            item = self.decode_job(ring, bg2, a, g, sigma=self.rng.uniform(*sigma), name=name, **fields)
+            item.expected = self.predict(item, tables)
+            if other is None:
+                return item
+            alternative = self.predict(item, other)
+            if (alternative["record"] != item.expected["record"]
+                    or alternative["output"] != item.expected["output"]):
+                return item
+        raise AssertionError(f"{name}: no job in {attempts} tries whose result depends on the table")
+
+    async def wait_for_reads(self, item):
+        """Wait until the soft bits of a job have been requested."""
+        last_byte = item.desc["in_addr"] + len(item.data) - 1
+        while not any(addr <= last_byte < addr + 64 * beats for _, addr, beats, _ in self.env.memory.model.read_log):
+            await ClockCycles(self.clk, 20)
+
+    async def wait_idle(self, limit=4000):
+        for _ in range(limit):
+            if await self.dec_idle():
+                return
+            await ClockCycles(self.clk, 10)
+        raise AssertionError("DEC_STATUS never showed the decode path idle")
+
+
+@pyuvm.test()
+class TablesWhileIdle(OffsetTest):
+    """Tables written while idle read back and decode jobs of both graphs."""
+
+    async def scenario(self):
+        env = self.env
+
+        # Check reset values
+        assert await self.dec_idle(), "DEC_STATUS busy after reset"
+        await self.check_tables(self.tables, "after reset")
+
+        # Write with bits past the last row set, and one byte lane alone
+        tables = self.random_tables()
+        await self.write_tables_expect(tables, OKAY, "idle", junk=True)
+        response = await env.registers.master.write(table_address(2, 1) + 2, bytes([0x5A]))
+        assert int(response.resp) == OKAY, f"strobed table write answered {int(response.resp)}"
+        words = decoder.table_words(2, self.tables[2])
+        words[1] = (words[1] & ~0x00FF0000) | 0x005A0000
+        self.tables[2] = decoder.table_from_words(2, words)
+        await self.check_tables(self.tables, "after a one-byte write")
+        self.logger.info("tables: %s", table_text(self.tables))
+
+        # Run jobs of both graphs with the tables
+        await env.configure_ring(DECODE_RING)
+        assert not await self.dec_idle(), "DEC_STATUS idle with a decode ring running"
+        items = []
+        for number, bg2 in enumerate((0, 1, 1, 0, 1, 0)):
+            offset = (0, 2, 15, 5, 1, 9)[number]
+            items.append(self.table_job(DECODE_RING, bg2, self.tables, offset=offset, name=f"idle{number}",
+                                        et_en=int(number != 3), max_iter=self.rng.randint(3, 10)))
+        await self.run_and_wait(items)
+        self.logger.info("first tables: %d jobs bit-exact", len(items))
+
+        # Stop the ring, write other tables and decode again
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        await self.wait_idle()
+        first = self.tables
+        second = self.random_tables()
+        await self.write_tables_expect(second, OKAY, "ring stopped")
+        await env.enable_ring(DECODE_RING)
+        items = [self.table_job(DECODE_RING, bg2, second, first, name=f"second{n}", offset=self.rng.randint(0, 6))
+                 for n, bg2 in enumerate((1, 0, 1, 0))]
+        await self.run_and_wait(items)
+        self.logger.info("second tables: %d jobs bit-exact", len(items))
+
+        # Check that an encode ring leaves the decode path idle
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        await self.wait_idle()
+        await env.configure_ring(ENCODE_RING, encode=True)
+        encode = self.encode_job(ENCODE_RING, 0, 1000, 2400)
+        await env.run_jobs([encode])
+        while not encode.completed:
+            if not await self.dec_idle():
+                env.scoreboard.fail("DEC_STATUS busy while only an encode ring runs")
+                break
+            await ClockCycles(self.clk, 40)
+        await self.write_tables_expect(self.random_tables(), OKAY, "encode ring running")
+        await env.settle([encode])
+
+
+@pyuvm.test()
+class TableWriteWhileDecoding(OffsetTest):
+    """A table write while both cores decode is refused and changes no table and no result."""
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self):
+        env = self.env
+        old = self.random_tables()
+        new = self.random_tables()
+        await self.write_tables_expect(old, OKAY, "before the jobs")
+        await env.configure_ring(DECODE_RING)
+
+        # Long jobs of both graphs, predicted with the old tables and sensitive to the new ones
+        items = []
+        for number, bg2 in enumerate((0, 1, 0, 1, 1)):
+            items.append(self.table_job(DECODE_RING, bg2, old, new, name=f"long{number}", sigma=(26.0, 34.0),
+                                        et_en=1, max_iter=self.rng.randint(20, 31), offset=self.rng.randint(0, 4)))
+        await env.run_jobs(items)
+        await self.wait_for_reads(items[3])
+        await ClockCycles(self.clk, 200)
+        running = [item for item in items[:2] if not item.completed]
+        assert len(running) == 2, "the first jobs completed before the table write"
+
+        # Write while the ring runs and the cores decode
+        assert not await self.dec_idle(), "DEC_STATUS idle while jobs decode"
+        await self.write_tables_expect(new, SLVERR, "cores decoding")
+        refused = self.watch.cycle
+
+        # Stop the ring and write again while its jobs are in flight
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        status = await env.ring_status(DECODE_RING)
+        assert status & STATUS_IN_FLIGHT, "no job in flight after the ring stopped"
+        assert not await self.dec_idle(), "DEC_STATUS idle with jobs in flight"
+        await self.write_tables_expect(new, SLVERR, "ring stopped, jobs in flight")
+        await env.settle(items)
+        done = [item for item in items if item.completed]
+        self.logger.info("all %d jobs bit-exact with the old tables, the first records %d and %d cycles after the "
+                         "refused write", len(done), items[0].result_cycle - refused, items[1].result_cycle - refused)
+
+        # Write once the last record is out
+        while await env.ring_status(DECODE_RING) & STATUS_IN_FLIGHT:
+            await ClockCycles(self.clk, 10)
+        assert await self.dec_idle(), "DEC_STATUS busy after the last record"
+        await self.write_tables_expect(new, OKAY, "after the jobs")
+        await env.enable_ring(DECODE_RING)
+        after = [self.table_job(DECODE_RING, bg2, new, old, name=f"new{n}") for n, bg2 in enumerate((0, 1))]
+        await self.run_and_wait(after)
+        self.logger.info("new tables: %d jobs bit-exact", len(after))
+
+
+@pyuvm.test()
+class TableRaceWithHead(OffsetTest):
+    """Table writes accepted right after a HEAD or CTRL write, and right before a CTRL enable."""
+
+    async def scenario(self):
+        env = self.env
+        master = env.registers.master
+        first = self.random_tables()
+        await self.write_tables_expect(first, OKAY, "start")
+        ring = await env.configure_ring(DECODE_RING)
+
+        # Refuse a write with the ring running and empty
+        await self.write_tables_expect(self.random_tables(), SLVERR, "ring running, no job")
+
+        # Post a job and write a table word in the next access
+        item = self.table_job(DECODE_RING, 1, first, self.random_tables(), name="head-race")
+        start = self.watch.cycle
+        post = cocotb.start_soon(env.driver.post(item))
+        other = self.random_tables()
+        word = decoder.table_words(1, other[1])[0]
+        table = cocotb.start_soon(master.write(table_address(1, 0), word.to_bytes(4, "little")))
+        await post
+        response = await table
+        head_cycle = self.watch.accept_cycle(ring_register(DECODE_RING, RING_HEAD), start)
+        table_cycle = self.watch.accept_cycle(table_address(1, 0), start)
+        self.logger.info("HEAD accepted at cycle %s, table word at %s, answered %d", head_cycle, table_cycle,
+                         int(response.resp))
+        assert head_cycle is not None and table_cycle is not None and head_cycle < table_cycle
+        if int(response.resp) != SLVERR:
+            env.scoreboard.fail(f"table write {table_cycle - head_cycle} cycles after HEAD answered "
+                                f"{int(response.resp)}")
+        await self.check_tables(self.tables, "after the HEAD race")
+        await env.settle([item])
+
+        # Enable the ring and write a table word in the next access
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        await self.wait_idle()
+        start = self.watch.cycle
+        enable = cocotb.start_soon(env.enable_ring(DECODE_RING))
+        table = cocotb.start_soon(master.write(table_address(2, 3), (0x77777777).to_bytes(4, "little")))
+        await enable
+        response = await table
+        enable_cycle = self.watch.accept_cycle(ring_register(DECODE_RING, RING_CTRL), start)
+        table_cycle = self.watch.accept_cycle(table_address(2, 3), start)
+        assert enable_cycle is not None and table_cycle is not None and enable_cycle < table_cycle
+        if int(response.resp) != SLVERR:
+            env.scoreboard.fail(f"table write {table_cycle - enable_cycle} cycles after the CTRL enable answered "
+                                f"{int(response.resp)}")
+        await self.check_tables(self.tables, "after the CTRL race")
+
+        # Write the whole tables with the ring stopped, then enable and post in the next accesses
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        await self.wait_idle()
+        second = self.random_tables()
+        words = {bg: decoder.table_words(bg, second[bg]) for bg in (1, 2)}
+        for bg in (1, 2):
+            for index in range(WORDS - (bg == 2)):
+                assert await self.write_word(table_address(bg, index), words[bg][index]) == OKAY
+        items = [self.table_job(DECODE_RING, bg2, second, first, name=f"after-race{bg2}") for bg2 in (0, 1)]
+        start = self.watch.cycle
+        last = cocotb.start_soon(master.write(table_address(2, WORDS - 1), words[2][WORDS - 1].to_bytes(4, "little")))
+        enable = cocotb.start_soon(env.enable_ring(DECODE_RING))
+        response = await last
+        await enable
+        table_cycle = self.watch.accept_cycle(table_address(2, WORDS - 1), start)
+        enable_cycle = self.watch.accept_cycle(ring_register(DECODE_RING, RING_CTRL), start)
+        self.logger.info("last table word accepted at cycle %s, CTRL enable at %s, answered %d", table_cycle,
+                         enable_cycle, int(response.resp))
+        assert table_cycle is not None and enable_cycle is not None and table_cycle < enable_cycle
+        assert int(response.resp) == OKAY, f"table write ahead of the enable answered {int(response.resp)}"
+        self.tables = second
+        await self.check_tables(self.tables, "written ahead of the enable")
+        await self.run_and_wait(items)
+        tail = await env.registers.read(ring_register(DECODE_RING, RING_TAIL))
+        self.logger.info("jobs after the race bit-exact with the new tables, TAIL %d of ring %d", tail & 0xFFFF,
+                         ring.number)
+
+
+@pyuvm.test()
+class DecStatusThroughJobLife(OffsetTest):
+    """DEC_STATUS against the ring state and jobs in flight, sampled through the life of two jobs."""
+
+    watchdog_cycles = 250_000
+
+    async def scenario(self):
+        env = self.env
+        self.samples = []
+        await self.sample()
+        await env.configure_ring(SECOND_RING)
+        await env.registers.write(ring_register(SECOND_RING, RING_CTRL), 0)
+        await self.sample()
+        await env.enable_ring(SECOND_RING)
+        await self.sample()
+
+        # Post two long jobs, stop the ring once both are taken, and sample until both records are out
+        items = [self.table_job(SECOND_RING, bg2, self.tables, name=f"life{bg2}", et_en=0, max_iter=24)
+                 for bg2 in (0, 1)]
+        await env.run_jobs(items)
+        stopped = False
+        while not all(item.completed for item in items):
+            await self.sample()
+            if not stopped and await env.registers.read(ring_register(SECOND_RING, RING_TAIL)) & 0xFFFF == 2:
+                await env.registers.write(ring_register(SECOND_RING, RING_CTRL), 0)
+                stopped = True
+                self.samples.append("stop")
+        await env.settle(items)
+        for _ in range(3):
+            await self.sample()
+
+        # Check the order: idle, busy through the jobs, idle once the last record is written
+        values = [s[1] for s in self.samples if s != "stop"]
+        changes = [values[0]] + [v for previous, v in zip(values, values[1:]) if v != previous]
+        after_stop = self.samples[self.samples.index("stop") + 1:] if stopped else []
+        held = [s for s in after_stop if s[2] and s[1] == 0]
+        self.logger.info("DEC_STATUS: %d samples, values in order %s, %d busy samples with the ring stopped",
+                         len(values), changes, len(held))
+        assert changes == [1, 0, 1], f"DEC_STATUS went through {changes}"
+        assert stopped and held, "no sample with the ring stopped and a job in flight"
+
+    async def sample(self):
+        """Read STATUS, DEC_STATUS and STATUS, and check DEC_STATUS where both STATUS reads agree."""
+        address = ring_register(SECOND_RING, 0x28)
+        before = await self.env.registers.read(address)
+        idle = await self.dec_idle()
+        after = await self.env.registers.read(address)
+
+        def busy(status):
+            return status & 3 == STATE_RUNNING or bool(status & STATUS_IN_FLIGHT)
+
+        if busy(before) and busy(after) and idle:
+            self.env.scoreboard.fail(f"DEC_STATUS idle between STATUS reads {before:#x} and {after:#x}")
+        if not busy(before) and not busy(after) and not idle:
+            self.env.scoreboard.fail(f"DEC_STATUS busy between STATUS reads {before:#x} and {after:#x}")
+        self.samples.append((self.watch.cycle, idle, busy(before) and busy(after)))
