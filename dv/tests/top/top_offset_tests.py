@@ -252,8 +252,9 @@ class TableWriteWhileDecoding(OffsetTest):
         await self.write_tables_expect(new, SLVERR, "ring stopped, jobs in flight")
         await env.settle(items)
         done = [item for item in items if item.completed]
-        self.logger.info("all %d jobs bit-exact with the old tables, the first records %d and %d cycles after the "
-                         "refused write", len(done), items[0].result_cycle - refused, items[1].result_cycle - refused)
+        self.logger.info("%d jobs completed and compared with the old tables, the first records %d and %d cycles "
+                         "after the refused write", len(done), items[0].result_cycle - refused,
+                         items[1].result_cycle - refused)
 
         # Write once the last record is out
         while await env.ring_status(DECODE_RING) & STATUS_IN_FLIGHT:
