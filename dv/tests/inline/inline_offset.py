@@ -299,41 +299,47 @@ async def dec_status_through_command_life(dut):
     log = dut._log
     samples = []
 
-    async def sample(phase, want=None):
+    async def sample(phase, want):
         queued = await env.queued()
         idle = await access.dec_idle()
-        samples.append((phase, idle))
-        if want is not None:
-            assert idle == want, f"{phase}: DEC_STATUS idle {idle}, expected {want} (CMD_STATUS {queued})"
-        elif queued:
-            assert not idle, f"{phase}: DEC_STATUS idle with {queued} commands queued"
+        samples.append(idle)
+        assert idle == want, f"{phase}: DEC_STATUS idle {idle}, expected {want} (CMD_STATUS {queued})"
+
+    async def hold_last_beat(phase):
+        """Sample while the command decodes, until its TLAST beat waits on TREADY."""
+        env.sink.ready = 0.0
+        while not (int(dut.m_axis_dec_tvalid.value) and int(dut.m_axis_dec_tlast.value)):
+            await sample(phase, 0)
+        await env.cycles(50)
+        await sample(f"{phase}, TLAST presented", 0)
 
     await sample("reset", 1)
     tables = zero_tables()
-    # Keep each payload within one output beat, so the first beat presented carries TLAST
-    commands = [sensitive_command(np_rng, 0x0600 + n, tables, None, A=256, G=1200, bg2=n, et_en=0, max_iter=12)
-                for n in range(2)]
-    for desc, _, _ in commands:
-        await env.push(command_word(desc))
-    await sample("pushed", 0)
 
-    # Hold the output so the last TLAST beat waits on TREADY
-    env.sink.ready = 0.0
-    for desc, soft, _ in commands:
-        env.source.send(desc["tag"], soft)
-    while not (int(dut.m_axis_dec_tvalid.value) and int(dut.m_axis_dec_tlast.value)):
-        await sample("decoding", 0)
-    await env.cycles(50)
-    await sample("first TLAST presented", 0)
-    env.sink.ready = 1.0
-    await env.sink.wait_for(1)
-    env.sink.ready = 0.0
-    while not (int(dut.m_axis_dec_tvalid.value) and int(dut.m_axis_dec_tlast.value)):
-        await sample("second decoding", 0)
-    await env.cycles(50)
-    await sample("last TLAST presented", 0)
+    # Keep each payload within one output beat, so the first beat presented carries TLAST
+    desc, soft, want = sensitive_command(np_rng, 0x0600, tables, None, A=256, G=1200, bg2=0, et_en=0, max_iter=12)
+    await env.push(command_word(desc))
+    await sample("pushed", 0)
+    env.source.send(desc["tag"], soft)
+    await hold_last_beat("first command")
+    response = await access.write(table_address(1, 0), 0x11111111)
+    assert response == SLVERR, f"table write with a TLAST beat waiting answered {response}"
+    await access.check_tables(tables, "TLAST beat waiting")
     env.sink.ready = 0.7
-    await env.check([want for _, _, want in commands])
-    await sample("ended", 1)
-    log.info("DEC_STATUS: %d samples, %s", len(samples),
-             " ".join(f"{phase}={idle}" for phase, idle in dict(samples).items()))
+    await env.check([want])
+    await sample("first command ended", 1)
+
+    # Write tables between the commands and decode the second with them
+    second = random_tables(rng)
+    await write_expect(access, second, OKAY, "between commands", log)
+    desc, soft, want = sensitive_command(np_rng, 0x0601, second, tables, A=256, G=1200, bg2=1, max_iter=12)
+    await env.push(command_word(desc))
+    await sample("second pushed", 0)
+    env.source.send(desc["tag"], soft)
+    await hold_last_beat("second command")
+    env.sink.ready = 0.7
+    await env.check([want], base=1)
+    await sample("second command ended", 1)
+    changes = [samples[0]] + [v for previous, v in zip(samples, samples[1:]) if v != previous]
+    log.info("DEC_STATUS: %d samples, values in order %s", len(samples), changes)
+    assert changes == [1, 0, 1, 0, 1], f"DEC_STATUS went through {changes}"
