@@ -179,7 +179,7 @@ async def tables_while_idle(dut):
     tag = 0x0300
     expected = []
     for number, (bg2, a, g, offset) in enumerate(((0, 1000, 2400, 2), (1, 200, 1200, 0), (1, 560, 1800, 15),
-                                                 (0, 480, 1500, 6), (1, 1000, 3000, 1))):
+                                                 (0, 480, 1500, 6), (1, 560, 2400, 1))):
         desc, soft, want = sensitive_command(np_rng, tag + number, tables, zero_tables(), A=a, G=g, bg2=bg2,
                                              offset=offset, max_iter=rng.randint(3, 12))
         await env.push(command_word(desc))
@@ -220,7 +220,7 @@ async def table_write_while_decoding(dut):
 
     # Queue a command with no soft bits yet
     tag = 0x0400
-    plan = [(0, 1000, 2400), (1, 560, 1800), (0, 1000, 3000), (1, 1000, 3000)]
+    plan = [(0, 1000, 2400), (1, 560, 1800), (0, 1000, 3000), (1, 560, 2400)]
     commands = [sensitive_command(np_rng, tag + n, old, new, sigma=(26.0, 34.0), A=a, G=g, bg2=bg2, et_en=1,
                                   max_iter=rng.randint(20, 31), offset=rng.randint(0, 4))
                 for n, (bg2, a, g) in enumerate(plan)]

@@ -12,7 +12,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from nrv_model import decoder
 from nrv_model import job as model_job
 from nrv_model.graph import ROWS
-from tb.top_env import RING_CTRL, RING_HEAD, RING_TAIL, STATE_RUNNING, ring_register
+from tb.top_env import CTRL_ABORT, RING_CTRL, RING_HEAD, RING_TAIL, STATE_RUNNING, ring_register
+from tb.top_jobs import ST_ABORTED, ST_OK
 from top_base import TopTest
 
 DECODE_RING, SECOND_RING, ENCODE_RING = 0, 3, 5
@@ -401,3 +402,54 @@ class DecStatusThroughJobLife(OffsetTest):
         if not busy(before) and not busy(after) and not idle:
             self.env.scoreboard.fail(f"DEC_STATUS busy between STATUS reads {before:#x} and {after:#x}")
         self.samples.append((self.watch.cycle, idle, busy(before) and busy(after)))
+
+
+@pyuvm.test()
+class TableAfterAbort(OffsetTest):
+    """After an abort in mid-decode, table writes follow DEC_STATUS, and the next jobs use the new tables."""
+
+    watchdog_cycles = 250_000
+
+    async def scenario(self):
+        env = self.env
+        old = self.random_tables()
+        new = self.random_tables()
+        await self.write_tables_expect(old, OKAY, "before the jobs")
+        await env.configure_ring(DECODE_RING)
+        items = [self.table_job(DECODE_RING, bg2, old, name=f"aborted{n}", et_en=0, max_iter=31,
+                                allowed={ST_ABORTED: 0, ST_OK: 0}) for n, bg2 in enumerate((0, 1, 0))]
+        await env.run_jobs(items)
+        await self.wait_for_reads(items[1])
+        await ClockCycles(self.clk, 500)
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), CTRL_ABORT)
+        self.logger.info("ring %d aborted", DECODE_RING)
+
+        # Write one word at a time until DEC_STATUS shows idle
+        word = decoder.table_words(1, new[1])[0]
+        refused = 0
+        for _ in range(2000):
+            before = await self.dec_idle()
+            response = await self.write_word(table_address(1, 0), word)
+            after = await self.dec_idle()
+            if not before and not after and response != SLVERR:
+                env.scoreboard.fail(f"table write between two busy DEC_STATUS reads answered {response}")
+            if before and response != OKAY:
+                env.scoreboard.fail(f"table write after DEC_STATUS showed idle answered {response}")
+            if response == OKAY:
+                break
+            refused += 1
+            await ClockCycles(self.clk, 20)
+        assert response == OKAY, "no table write accepted after the abort"
+        await env.settle(items)
+        statuses = [item.result["status"] for item in items]
+        self.logger.info("after the abort: %d writes refused, then accepted, job statuses %s", refused, statuses)
+        assert refused, "the first table write after the abort was accepted with aborted jobs in flight"
+
+        # Write the rest of the tables and decode with them
+        self.tables[1] = decoder.table_from_words(1, [word] + decoder.table_words(1, old[1])[1:])
+        await self.check_tables(self.tables, "first word after the abort")
+        await self.write_tables_expect(new, OKAY, "after the abort")
+        await env.enable_ring(DECODE_RING)
+        after = [self.table_job(DECODE_RING, bg2, new, old, name=f"after-abort{n}") for n, bg2 in enumerate((1, 0))]
+        await self.run_and_wait(after)
+        self.logger.info("after the abort: %d jobs bit-exact with the new tables", len(after))
