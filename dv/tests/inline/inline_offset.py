@@ -10,9 +10,13 @@ from nrv_model import decoder, job
 from nrv_model.graph import ROWS
 from tb.clock import start_watchdog
 from tb.inline_env import REG_CMD_PUSH, REG_CMD_STATUS, REG_CMD_WORD, InlineEnv
-from tb.inline_stim import CHECKED_FIELDS, LANES, ST_OK, command, command_word, transmit
+from tb.inline_stim import (CHECKED_FIELDS, LANES, ST_OK, command, command_word, either, expect_empty, expect_failed,
+                            transmit)
 
 REG_DEC_STATUS = 0x018
+REG_CMD_CTRL = 0x448
+CMD_ABORT = 1 << 0
+ST_ABORTED = 4
 TABLE_BASE = {1: 0x300, 2: 0x320}
 WORDS = 6
 OKAY, SLVERR = 0, 2
@@ -343,3 +347,62 @@ async def dec_status_through_command_life(dut):
     changes = [samples[0]] + [v for previous, v in zip(samples, samples[1:]) if v != previous]
     log.info("DEC_STATUS: %d samples, values in order %s", len(samples), changes)
     assert changes == [1, 0, 1, 0, 1], f"DEC_STATUS went through {changes}"
+
+
+@cocotb.test()
+async def table_after_abort(dut):
+    """After a command abort in mid-decode, table writes follow DEC_STATUS, and later commands use the new tables."""
+    env, access, rng, np_rng = await setup(dut, 85, "table_after_abort")
+    log = dut._log
+    old, new = random_tables(rng), random_tables(rng)
+    await write_expect(access, old, OKAY, "before the commands", log)
+
+    # Decode long commands and abort them once both cores hold one
+    tag = 0x0700
+    commands = [sensitive_command(np_rng, tag + n, old, None, A=1000, G=2400, bg2=0, et_en=0, max_iter=31)
+                for n in range(3)]
+    for desc, soft, _ in commands:
+        await env.push(command_word(desc))
+        env.source.send(desc["tag"], soft)
+    first_beats = sum(-(-desc["G"] // 64) for desc, _, _ in commands[:2])
+    while env.source.sent_beats < first_beats:
+        await RisingEdge(env.clk)
+    await env.cycles(300)
+    await access.write(REG_CMD_CTRL, CMD_ABORT)
+    log.info("commands aborted")
+
+    # Write one word at a time until DEC_STATUS shows idle
+    word = decoder.table_words(2, new[2])[0]
+    refused = 0
+    for _ in range(2000):
+        before = await access.dec_idle()
+        response = await access.write(table_address(2, 0), word)
+        after = await access.dec_idle()
+        if not before and not after:
+            assert response == SLVERR, f"table write between two busy DEC_STATUS reads answered {response}"
+        if before:
+            assert response == OKAY, f"table write after DEC_STATUS showed idle answered {response}"
+        if response == OKAY:
+            break
+        refused += 1
+        await env.cycles(20)
+    assert response == OKAY, "no table write accepted after the abort"
+    assert refused, "the first table write after the abort was accepted with aborted commands unfinished"
+    outcomes = [either(expect_empty(desc["tag"], ST_ABORTED), expect_failed(desc["tag"], ST_ABORTED, desc["A"] // 8),
+                       want) for desc, _, want in commands]
+    await env.check(outcomes)
+    log.info("after the abort: %d writes refused, then accepted, statuses %s", refused,
+             [done["status"] for done in env.sink.done])
+
+    # Write the rest of the tables and decode with them
+    await write_expect(access, new, OKAY, "after the abort", log)
+    await access.check_tables(new, "after the abort")
+    base = len(env.sink.done)
+    later = []
+    for number, bg2 in enumerate((1, 0)):
+        desc, soft, want = sensitive_command(np_rng, tag + 3 + number, new, old, A=560, G=2400, bg2=bg2)
+        await env.push(command_word(desc))
+        env.source.send(desc["tag"], soft)
+        later.append(want)
+    await env.check(later, base=base)
+    log.info("after the abort: %d commands bit-exact with the new tables", len(later))
