@@ -73,13 +73,13 @@ class TableAccess:
             await RisingEdge(self.clk)
             self.cycle += 1
 
-    def present(self, address, data):
+    def present(self, address, data, strobe=0xF):
         dut = self.dut
         dut.s_axil_awvalid.value = 1
         dut.s_axil_awaddr.value = address
         dut.s_axil_wvalid.value = 1
         dut.s_axil_wdata.value = data & 0xFFFFFFFF
-        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_wstrb.value = strobe
 
     async def writes(self, accesses, timeout=4000):
         """Write each (address, data) in turn, presenting the next one in the cycle after the previous one is
@@ -119,8 +119,8 @@ class TableAccess:
         assert len(responses) == len(accesses), f"{len(responses)} responses to {len(accesses)} writes"
         return accepted, responses
 
-    async def write(self, address, data):
-        _, responses = await self.writes([(address, data)])
+    async def write(self, address, data, strobe=0xF):
+        _, responses = await self.writes([(address, data, strobe)])
         return responses[0]
 
     async def write_tables(self, tables, junk_rng=None):
@@ -246,6 +246,11 @@ async def table_write_while_decoding(dut):
     assert not await access.dec_idle(), "DEC_STATUS idle while commands decode"
     await write_expect(access, new, SLVERR, "cores decoding", log)
     await access.check_tables(old, "cores decoding")
+
+    # Write with no strobe, which counts as a table write
+    response = await access.write(table_address(2, 4), 0x12345678, strobe=0)
+    assert response == SLVERR, f"table write without strobes while decoding answered {response}"
+    await access.check_tables(old, "write without strobes")
     ended = len(env.sink.done)
     await env.check([want for _, _, want in commands])
     log.info("%d commands bit-exact with the old tables, %d had ended at the refused write", len(commands), ended)

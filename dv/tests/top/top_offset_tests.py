@@ -12,7 +12,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from nrv_model import decoder
 from nrv_model import job as model_job
 from nrv_model.graph import ROWS
-from tb.top_env import CTRL_ABORT, RING_CTRL, RING_HEAD, RING_TAIL, STATE_RUNNING, ring_register
+from tb.top_env import CTRL_ABORT, CTRL_ENABLE, CTRL_ENCODE, RING_CTRL, RING_HEAD, RING_TAIL, STATE_RUNNING, ring_register
 from tb.top_jobs import ST_ABORTED, ST_OK
 from top_base import TopTest
 
@@ -245,6 +245,12 @@ class TableWriteWhileDecoding(OffsetTest):
         await self.write_tables_expect(new, SLVERR, "cores decoding")
         refused = self.watch.cycle
 
+        # Write one byte lane, which counts as a table write
+        response = await env.registers.master.write(table_address(1, 2) + 1, bytes([0x3C]))
+        if int(response.resp) != SLVERR:
+            env.scoreboard.fail(f"one-byte table write while the cores decode answered {int(response.resp)}")
+        await self.check_tables(self.tables, "one-byte write while decoding")
+
         # Stop the ring and write again while its jobs are in flight
         await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
         status = await env.ring_status(DECODE_RING)
@@ -344,6 +350,19 @@ class TableRaceWithHead(OffsetTest):
         tail = await env.registers.read(ring_register(DECODE_RING, RING_TAIL))
         self.logger.info("jobs after the race bit-exact with the new tables, TAIL %d of ring %d", tail & 0xFFFF,
                          ring.number)
+
+        # Post to the stopped ring, then write tables, which its jobs take once it is enabled
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        await self.wait_idle()
+        third = self.random_tables()
+        items = [self.table_job(DECODE_RING, bg2, third, second, name=f"posted-stopped{bg2}") for bg2 in (1, 0)]
+        for item in items:
+            await env.driver.post(item)
+        assert await self.dec_idle(), "DEC_STATUS busy with descriptors posted to a stopped ring"
+        await self.write_tables_expect(third, OKAY, "descriptors posted to the stopped ring")
+        await env.enable_ring(DECODE_RING)
+        await env.settle(items)
+        self.logger.info("descriptors posted before the table write decode with it once the ring is enabled")
 
 
 @pyuvm.test()
@@ -453,3 +472,34 @@ class TableAfterAbort(OffsetTest):
         after = [self.table_job(DECODE_RING, bg2, new, old, name=f"after-abort{n}") for n, bg2 in enumerate((1, 0))]
         await self.run_and_wait(after)
         self.logger.info("after the abort: %d jobs bit-exact with the new tables", len(after))
+
+
+@pyuvm.test()
+class TableRingTypeChange(OffsetTest):
+    """Decode jobs of a ring switched to encode still hold the decode path until they complete."""
+
+    watchdog_cycles = 250_000
+
+    async def scenario(self):
+        env = self.env
+        old = self.random_tables()
+        await self.write_tables_expect(old, OKAY, "before the jobs")
+        await env.configure_ring(SECOND_RING)
+        items = [self.table_job(SECOND_RING, bg2, old, name=f"retyped{bg2}", et_en=0, max_iter=31) for bg2 in (0, 1)]
+        await env.run_jobs(items)
+        await self.wait_for_reads(items[1])
+        await ClockCycles(self.clk, 200)
+        assert not any(item.completed for item in items), "a job completed before the type change"
+
+        # Make the running ring an encode ring while it holds decode jobs
+        await env.registers.write(ring_register(SECOND_RING, RING_CTRL), CTRL_ENABLE | CTRL_ENCODE)
+        assert not await self.dec_idle(), "DEC_STATUS idle with decode jobs of a retyped ring in flight"
+        await self.write_tables_expect(self.random_tables(), SLVERR, "ring retyped, decode jobs in flight")
+        await env.settle(items)
+
+        # Write once the decode jobs have completed, with the ring still running as an encode ring
+        await self.wait_idle()
+        status = await env.ring_status(SECOND_RING)
+        assert status & 3 == STATE_RUNNING, f"retyped ring in state {status & 3}"
+        await self.write_tables_expect(self.random_tables(), OKAY, "retyped ring running as encode")
+        self.logger.info("retyped ring: decode jobs bit-exact with the old tables, tables written after them")
