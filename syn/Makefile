@@ -111,20 +111,49 @@ $(SYNTH_WORK)/%_384_synth.rpt: FORCE
 
 FORCE:
 
-# Place and route the decoder core at a reduced lane count
-pnr:
-	$(ORFS) WORK_HOME=$(WORK)/pnr TOP=nrv_dec_core LANES=$(LANES) finish
-	@$(call sta_report,final,$(WORK)/pnr,nrv_dec_core,$(LANES))
+# Units of the decoder core, each laid out on its own from the same
+# configuration and constraints. The whole core at 16 lanes (about 67,000
+# cells) runs out of memory in detailed routing.
+PNR_UNITS ?= nrv_dec_input nrv_layer_sched nrv_dec_datapath nrv_dec_output
+PNR_WORK = $(WORK)/pnr
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+pnr_results = $(PNR_WORK)/results/asap7/$(1)_$(LANES)/base
+pnr_reports = $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/$(unit)_$(LANES)_final.rpt)
 
-# Report a layout run again, after any stage (synth or final)
+# Report one unit at a stage, with its routed net count after layout
+unit_report = $(if $(filter final,$(2)),NRV_STAGE=nets NRV_RESULTS=$(call pnr_results,$(1)) NRV_TOP=$(1) \
+  NRV_REPORT=$(PNR_WORK)/$(1)_$(LANES)_nets.txt openroad -no_splash -exit sta_report.tcl && ) \
+  NRV_NETS=$(PNR_WORK)/$(1)_$(LANES)_nets.txt $(call sta_report,$(2),$(PNR_WORK),$(1),$(LANES))
+
+# Collect the unit reports, and fail on a missing run or line, a DRC
+# violation, an unrouted net or a negative slack
+pnr_summary = NRV_STAGE=pnr-summary NRV_REPORT=$(PNR_WORK)/summary_$(LANES).rpt NRV_REPORTS="$(pnr_reports)" \
+  sta -no_splash -exit sta_report.tcl; status=$$?; cat $(PNR_WORK)/summary_$(LANES).rpt 2>/dev/null; exit $$status
+
+# Lay out every unit, two at a time, then check the summary
+pnr:
+	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(pnr_reports)
+	@$(pnr_summary)
+
+$(PNR_WORK)/%_$(LANES)_final.rpt: FORCE
+	@echo "pnr: $* at $(LANES) lanes"
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk PROJECT=$(PROJECT) \
+	  NRV_ROOT=$(NRV_ROOT) NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK) TOP=$* LANES=$(LANES) finish
+	@$(call unit_report,$*,final)
+
+# Report the layout runs again after any stage (synth or final)
 STAGE ?= final
 pnr-report:
-	@$(call sta_report,$(STAGE),$(WORK)/pnr,nrv_dec_core,$(LANES))
+	@$(foreach unit,$(PNR_UNITS),$(call unit_report,$(unit),$(STAGE)) && ) true
+	@$(if $(filter final,$(STAGE)),$(pnr_summary))
 
-# Run the core tests on the netlist of the last layout run, and on the RTL at the same lane count
+# Run the core tests on the core glue with every unit replaced by its routed
+# netlist, and on the RTL at the same lane count
 PYTHON ?= python3
-GATE_NETLIST ?= $(WORK)/pnr/results/asap7/nrv_dec_core_$(LANES)/base/1_2_yosys.v
+GATE_NETLISTS ?= $(foreach unit,$(PNR_UNITS),$(call pnr_results,$(unit))/6_final.v)
 gate:
-	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make pnr first"; exit 1; }
-	cd $(PROJECT) && NRV_NETLIST=$(GATE_NETLIST) NRV_GATE_LANES=$(LANES) FLOW_HOME=$(FLOW_HOME) \
+	@for netlist in $(GATE_NETLISTS); do \
+	  test -f $$netlist || { echo "gate: no netlist at $$netlist, run make pnr first"; exit 1; }; done
+	cd $(PROJECT) && NRV_NETLISTS="$(GATE_NETLISTS)" NRV_GATE_LANES=$(LANES) FLOW_HOME=$(FLOW_HOME) \
 	  $(PYTHON) -m pytest -p no:cacheprovider -s -rfE dv/gate

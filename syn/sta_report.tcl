@@ -146,6 +146,108 @@ if {$stage == "budget"} {
   exit 0
 }
 
+# Count the signal nets of a routed database that have no wire. This stage
+# runs in openroad, because OpenSTA does not read the routing.
+if {$stage == "nets"} {
+  read_db $::env(NRV_RESULTS)/6_final.odb
+  set total 0
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net isSpecial] || [lsearch -exact {POWER GROUND} [$net getSigType]] >= 0} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    incr total
+    if {[$net getWire] == "NULL"} {
+      incr unrouted
+    }
+  }
+  set out [open $report w]
+  puts $out [format "%s: %d of %d signal nets routed, %d unrouted" $::env(NRV_TOP) [expr {$total - $unrouted}] \
+    $total $unrouted]
+  close $out
+  puts "sta: $total signal nets, $unrouted unrouted"
+  exit 0
+}
+
+# Collect the header lines of the layout reports into one table. Every run
+# must be there with every line, and the table lists each run before the
+# release checks stop on the first violation.
+if {$stage == "pnr-summary"} {
+  set number {(-?[0-9.]+)}
+  set patterns [list \
+    cells "^(\\S+): (\\d+) cells \\((\\d+) macros, 0 unit instances\\), area $number um2, (\\d+) of (\\d+) endpoints untimed\$" \
+    models {^\S+ models: none$} \
+    wc_setup "^\\S+ WC setup: worst $number ps, total $number ps, " \
+    wc_hold "^\\S+ WC hold: worst $number ps, total $number ps, " \
+    bc_setup "^\\S+ BC setup: worst $number ps, total $number ps, " \
+    bc_hold "^\\S+ BC hold: worst $number ps, total $number ps, " \
+    route "^\\S+: routed wire length $number um, (\\d+) router DRC violations\$" \
+    nets {^\S+: (\d+) of (\d+) signal nets routed, (\d+) unrouted$} \
+    run "^\\S+: peak memory (\\d+) MB in (\\S+), run time $number min over (\\d+) stages\$"]
+  set rows {}
+  set violations {}
+  foreach path $::env(NRV_REPORTS) {
+    if {![file exists $path]} {
+      fail "missing layout report $path"
+    }
+    set in [open $path r]
+    set run [regsub {_final\.rpt$} [file tail $path] {}]
+    foreach {section pattern} $patterns {
+      if {[gets $in line] < 0} {
+        fail "$path ends before its $section line"
+      }
+      set fields [regexp -inline -- $pattern $line]
+      if {[llength $fields] == 0} {
+        fail "unparsed $section line in $path: $line"
+      }
+      set value($section) [lrange $fields 1 end]
+    }
+    close $in
+    lassign $value(cells) top cells macros area untimed endpoints
+    lassign $value(route) wire drc
+    lassign $value(nets) routed nets unrouted
+    lassign $value(run) memory memory_stage minutes stages
+    if {$untimed > 0} {
+      lappend violations "$run: $untimed of $endpoints endpoints untimed"
+    }
+    if {$drc > 0} {
+      lappend violations "$run: $drc router DRC violations"
+    }
+    if {$unrouted > 0} {
+      lappend violations "$run: $unrouted of $nets signal nets unrouted"
+    }
+    set slacks {}
+    foreach check {wc_setup wc_hold bc_setup bc_hold} {
+      lassign $value($check) worst total
+      if {$worst < 0} {
+        lappend violations "$run: [string map {_ { }} $check] worst slack $worst ps"
+      }
+      lappend slacks $worst $total
+    }
+    lappend rows [format "%-24s %7d %3d %9.1f %9.0f %4d %5d %8.1f %9.1f %7.1f %7.1f %8.1f %9.1f %7.1f %7.1f %6d %6.1f" \
+      $run $cells $macros $area $wire $drc $unrouted {*}$slacks $memory $minutes]
+  }
+  set out [open $report w]
+  puts $out [format "%-24s %7s %3s %9s %9s %4s %5s %8s %9s %7s %7s %8s %9s %7s %7s %6s %6s" \
+    run cells mac "area um2" "wire um" drc open "WC setup" "TNS" "WC hold" "TNS" "BC setup" "TNS" \
+    "BC hold" "TNS" "MB" "min"]
+  foreach row $rows {
+    puts $out $row
+  }
+  puts $out "Slack and total negative slack in ps, peak memory of the worst stage in MB, run time in minutes."
+  foreach violation $violations {
+    puts $out "violation: $violation"
+  }
+  close $out
+  if {[llength $violations] > 0} {
+    fail "[llength $violations] layout violations, see $report"
+  }
+  exit 0
+}
+
 set results $::env(NRV_RESULTS)
 set top $::env(NRV_TOP)
 
@@ -344,6 +446,43 @@ if {$stage == "final"} {
   }
   lappend lines [format "%s: routed wire length %.0f um, %d router DRC violations" $top $route(wire_length) \
     $route(drc)]
+
+  # Take the routed net count from the openroad pass over the same run
+  if {![file exists $::env(NRV_NETS)]} {
+    fail "no routed net count at $::env(NRV_NETS)"
+  }
+  set nets_in [open $::env(NRV_NETS) r]
+  lappend lines [gets $nets_in]
+  close $nets_in
+
+  # Sum the run time and find the peak memory over the flow's stage logs
+  set peak 0
+  set peak_stage none
+  set minutes 0.0
+  set stages 0
+  foreach log [lsort [glob -nocomplain $logs/*.log]] {
+    set log_in [open $log r]
+    set log_text [read $log_in]
+    close $log_in
+    if {![regexp {Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB} $log_text -> \
+          hours mins secs kb]} {
+      fail "no run time and peak memory in $log"
+    }
+    if {$hours == ""} {
+      set hours 0
+    }
+    set minutes [expr {$minutes + $hours * 60 + [scan $mins %d] + $secs / 60.0}]
+    incr stages
+    if {$kb > $peak} {
+      set peak $kb
+      set peak_stage [file rootname [file tail $log]]
+    }
+  }
+  if {![file exists $logs/6_report.log]} {
+    fail "no final report log in $logs"
+  }
+  lappend lines [format "%s: peak memory %d MB in %s, run time %.1f min over %d stages" $top [expr {$peak / 1024}] \
+    $peak_stage $minutes $stages]
 }
 
 set out [open $report w]

@@ -20,6 +20,17 @@ CONTROL_INPUTS = ("s_load_valid", "abort_valid", "pool_grant_valid", "pool_req_r
 RESET_CYCLES = 4
 IDLE_CYCLES = 40
 LANES = int(os.environ.get("NRV_GATE_LANES", "16"))
+NETLIST = os.environ.get("NRV_GATE_NETLIST") == "1"
+
+
+class NetlistBench(CoreBench):
+    """Core bench that reads only the ports of the routed units."""
+
+    def watch_writes(self):
+        pass
+
+    def check_parity(self, block, slot, iters):
+        pass
 
 
 def unknown(dut, names):
@@ -69,7 +80,10 @@ async def reset_from_x(dut):
 @cocotb.test()
 async def blocks(dut):
     """Blocks that change graph, Zc, shift and fillers, back to back and with output stalls."""
-    bench = CoreBench(dut, 909, "gate_blocks", watchdog=60000)
+    bench = (NetlistBench if NETLIST else CoreBench)(dut, 909, "gate_blocks", watchdog=60000)
+    if NETLIST:
+        bench.log.info("gate_blocks: the posterior writes are inside the datapath netlist, so every block is "
+                       "checked by its hard decisions and status against the model")
     await bench.start()
     cocotb.start_soon(watch_controls(dut, bench.clk, bench))
 

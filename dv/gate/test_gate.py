@@ -1,5 +1,6 @@
 """Decoder core netlist checks against the reduced-lane RTL"""
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -22,24 +23,42 @@ def test_core_rtl():
         defines={"NRV_LANES": LANES}, test_dir=HERE, filelists=["rtl/core.f"])
 
 
-def test_core_netlist():
-    """The layout netlist with the PDK's cell models and the project's macro models, in Icarus"""
-    netlist = Path(os.environ.get("NRV_NETLIST", ""))
-    assert netlist.is_file(), f"no netlist at '{netlist}': run make pnr first or set NRV_NETLIST"
-    cells = sorted(CELL_MODELS.glob("*RVT*.v"))
-    assert cells, f"no ASAP7 RVT cell models in {CELL_MODELS}"
-    macros = sorted([*HERE.glob("nrv_gate_*.v"), *HERE.glob("fake*.v")])
-    print(f"gate: netlist {netlist}, {len(cells)} cell libraries, {len(macros)} macro models", flush=True)
+def lane_netlist(netlist, build_dir):
+    """Copy a unit netlist and declare the LANES parameter that the core glue passes to the unit."""
+    text = netlist.read_text()
+    header = re.search(r"^module (\w+)\s*\(.*?\);", text, re.S | re.M)
+    assert header, f"no module header in {netlist}"
+    copy = build_dir / f"{header.group(1)}.v"
+    copy.write_text(f"{text[:header.end()]}\n  parameter LANES = {LANES};\n{text[header.end():]}")
+    return header.group(1), copy
 
-    build_dir = ROOT / "build" / "gate" / netlist.stem
+
+def test_core_netlist():
+    """The core glue with every unit replaced by its routed netlist, in Icarus"""
+    netlists = [Path(name) for name in os.environ.get("NRV_NETLISTS", "").split()]
+    assert netlists, "no unit netlists given: run make pnr first or set NRV_NETLISTS"
+    for netlist in netlists:
+        assert netlist.is_file(), f"no netlist at '{netlist}': run make pnr first"
+    cells = [path for path in sorted(CELL_MODELS.glob("*RVT*.v")) if "_SEQ_" not in path.name]
+    assert cells, f"no ASAP7 RVT cell models in {CELL_MODELS}"
+    models = sorted([*HERE.glob("nrv_gate_*.v"), *HERE.glob("fake*.v"), *HERE.glob("*_ASAP7_75t_R.v")])
+
+    # Build the core from its own RTL with the routed units below it
+    build_dir = ROOT / "build" / "gate" / f"dec_core_{LANES}"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    units = dict(lane_netlist(netlist, build_dir) for netlist in netlists)
+    print(f"gate: units {', '.join(units)} from routed netlists, {len(cells)} cell libraries, "
+          f"{len(models)} macro and flip-flop models", flush=True)
     runner = get_runner("icarus")
-    runner.build(sources=[netlist, *cells, CELL_MODELS / "empty.v", *macros], hdl_toplevel="nrv_dec_core",
-                 build_dir=build_dir, timescale=("1ns", "1ps"), always=True)
+    runner.build(sources=[ROOT / "rtl" / "core" / "nrv_dec_core.v", *units.values(), *cells, CELL_MODELS / "empty.v",
+                          *models],
+                 includes=[ROOT / "rtl" / "common"], defines={"NRV_LANES": LANES}, parameters={"LANES": LANES},
+                 hdl_toplevel="nrv_dec_core", build_dir=build_dir, timescale=("1ns", "1ps"), always=True)
     results_xml = build_dir / "results.xml"
     results_xml.unlink(missing_ok=True)
     results = runner.test(hdl_toplevel="nrv_dec_core", test_module="gate_core_tests", build_dir=build_dir,
                           test_dir=HERE, results_xml=str(results_xml),
-                          extra_env={"PYTHONPATH": str(HERE), "NRV_GATE_LANES": str(LANES)})
+                          extra_env={"PYTHONPATH": str(HERE), "NRV_GATE_LANES": str(LANES), "NRV_GATE_NETLIST": "1"})
     total, failed = get_results(results)
     assert total > 0, "no cocotb test ran on the netlist"
     assert failed == 0, f"{failed} of {total} cocotb tests failed on the netlist"

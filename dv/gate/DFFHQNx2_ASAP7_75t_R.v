@@ -1,0 +1,14 @@
+// Simulation model of the DFFHQNx2_ASAP7_75t_R flip-flop
+
+module DFFHQNx2_ASAP7_75t_R (
+    output reg QN,
+    input  wire D,
+    input  wire CLK
+);
+
+  // Update with a nonblocking assignment, so every flip-flop samples its input before any of them
+  // changes. The clock tree of a routed netlist puts a different number of zero-delay buffers in
+  // front of each flip-flop, and the library's own model would race through them.
+  always @(posedge CLK) QN <= ~D;
+
+endmodule
