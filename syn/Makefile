@@ -126,14 +126,30 @@ unit_report = $(if $(filter final,$(2)),NRV_STAGE=nets NRV_RESULTS=$(call pnr_re
   NRV_REPORT=$(PNR_WORK)/$(1)_$(LANES)_nets.txt openroad -no_splash -exit sta_report.tcl && ) \
   NRV_NETS=$(PNR_WORK)/$(1)_$(LANES)_nets.txt $(call sta_report,$(2),$(PNR_WORK),$(1),$(LANES))
 
-# Collect the unit reports, and fail on a missing run or line, a DRC
-# violation, an unrouted net or a negative slack
-pnr_summary = NRV_STAGE=pnr-summary NRV_REPORT=$(PNR_WORK)/summary_$(LANES).rpt NRV_REPORTS="$(pnr_reports)" \
-  sta -no_splash -exit sta_report.tcl; status=$$?; cat $(PNR_WORK)/summary_$(LANES).rpt 2>/dev/null; exit $$status
+# Time the core assembled from its glue and the routed units, with the
+# parameter overrides of the unit instances stripped for OpenSTA
+PNR_GLUE = $(PNR_WORK)/nrv_dec_core_$(LANES)_glue.v
+PNR_CORE = $(PNR_WORK)/nrv_dec_core_$(LANES)_core.rpt
+define core_report
+cd $(NRV_ROOT) && yosys -q -p "read_slang -Irtl/common -DNRV_LANES=$(LANES) -f rtl/core.f --top nrv_dec_core \
+  $(foreach unit,$(PNR_UNITS),--blackboxed-module $(unit)); write_verilog -noattr $(PNR_GLUE).raw"
+awk '/^  [A-Za-z0-9_$$]+ #\($$/ {name = $$1; skip = 1; next} \
+  skip && /^  \) / {sub(/^  \) /, "  " name " "); skip = 0} !skip {print}' $(PNR_GLUE).raw > $(PNR_GLUE)
+NRV_STAGE=core NRV_TOP=nrv_dec_core NRV_GLUE=$(PNR_GLUE) NRV_SDC=constraint.sdc NRV_REPORT=$(PNR_CORE) \
+  NRV_RESULTS="$(foreach unit,$(PNR_UNITS),$(call pnr_results,$(unit)))" \
+  WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" sta -no_splash -exit sta_report.tcl
+endef
+
+# Collect the unit and core reports, and fail on a missing run or line, a
+# DRC violation, an unrouted net or a negative slack
+pnr_summary = NRV_STAGE=pnr-summary NRV_REPORT=$(PNR_WORK)/summary_$(LANES).rpt \
+  NRV_REPORTS="$(pnr_reports) $(PNR_CORE)" sta -no_splash -exit sta_report.tcl; status=$$?; \
+  cat $(PNR_WORK)/summary_$(LANES).rpt 2>/dev/null; exit $$status
 
 # Lay out every unit, two at a time, then check the summary
 pnr:
 	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(pnr_reports)
+	$(core_report)
 	@$(pnr_summary)
 
 $(PNR_WORK)/%_$(LANES)_final.rpt: FORCE
@@ -146,7 +162,10 @@ $(PNR_WORK)/%_$(LANES)_final.rpt: FORCE
 STAGE ?= final
 pnr-report:
 	@$(foreach unit,$(PNR_UNITS),$(call unit_report,$(unit),$(STAGE)) && ) true
-	@$(if $(filter final,$(STAGE)),$(pnr_summary))
+ifeq ($(STAGE),final)
+	$(core_report)
+	@$(pnr_summary)
+endif
 
 # Run the core tests on the core glue with every unit replaced by its routed
 # netlist, and on the RTL at the same lane count

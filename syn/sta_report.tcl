@@ -194,8 +194,15 @@ if {$stage == "pnr-summary"} {
       fail "missing layout report $path"
     }
     set in [open $path r]
-    set run [regsub {_final\.rpt$} [file tail $path] {}]
-    foreach {section pattern} $patterns {
+    set run [regsub {_(final|core)\.rpt$} [file tail $path] {}]
+
+    # The assembled core has timing lines only
+    set core [string match *_core.rpt $path]
+    set sections $patterns
+    if {$core} {
+      set sections [lrange $patterns 0 11]
+    }
+    foreach {section pattern} $sections {
       if {[gets $in line] < 0} {
         fail "$path ends before its $section line"
       }
@@ -207,16 +214,20 @@ if {$stage == "pnr-summary"} {
     }
     close $in
     lassign $value(cells) top cells macros area untimed endpoints
-    lassign $value(route) wire drc
-    lassign $value(nets) routed nets unrouted
-    lassign $value(run) memory memory_stage minutes stages
+    if {$core} {
+      lassign {- - - - -} wire drc unrouted memory minutes
+    } else {
+      lassign $value(route) wire drc
+      lassign $value(nets) routed nets unrouted
+      lassign $value(run) memory memory_stage minutes stages
+    }
     if {$untimed > 0} {
       lappend violations "$run: $untimed of $endpoints endpoints untimed"
     }
-    if {$drc > 0} {
+    if {!$core && $drc > 0} {
       lappend violations "$run: $drc router DRC violations"
     }
-    if {$unrouted > 0} {
+    if {!$core && $unrouted > 0} {
       lappend violations "$run: $unrouted of $nets signal nets unrouted"
     }
     set slacks {}
@@ -227,7 +238,12 @@ if {$stage == "pnr-summary"} {
       }
       lappend slacks $worst $total
     }
-    lappend rows [format "%-24s %7d %3d %9.1f %9.0f %4d %5d %8.1f %9.1f %7.1f %7.1f %8.1f %9.1f %7.1f %7.1f %6d %6.1f" \
+    if {!$core} {
+      set wire [format %.0f $wire]
+      set memory [format %d $memory]
+      set minutes [format %.1f $minutes]
+    }
+    lappend rows [format "%-24s %7d %3d %9.1f %9s %4s %5s %8.1f %9.1f %7.1f %7.1f %8.1f %9.1f %7.1f %7.1f %6s %6s" \
       $run $cells $macros $area $wire $drc $unrouted {*}$slacks $memory $minutes]
   }
   set out [open $report w]
@@ -281,7 +297,7 @@ proc worst_path {corner min_max} {
 }
 
 # Read libraries per corner
-if {$stage == "final"} {
+if {$stage == "final" || $stage == "core"} {
   set corners {WC BC}
 } else {
   set corners {WC}
@@ -308,7 +324,25 @@ foreach model $models {
 }
 
 # Read the netlist and its constraints
-if {$stage == "final"} {
+if {$stage == "core"} {
+  # Assemble the core from its glue and the routed units, each with its own
+  # clock tree and parasitics, and time it against the core's own ports
+  read_verilog $::env(NRV_GLUE)
+  foreach unit_results $results {
+    read_verilog $unit_results/6_final.v
+  }
+  link_design $top
+  read_sdc $::env(NRV_SDC)
+  set_propagated_clock [all_clocks]
+  foreach unit_results $results {
+    set module [regsub {_\d+$} [file tail [file dirname $unit_results]] {}]
+    set instances [get_cells -filter "ref_name == $module" *]
+    if {[llength $instances] != 1} {
+      fail "expected one instance of $module in $top, found [llength $instances]"
+    }
+    read_spef -path [get_full_name [lindex $instances 0]] $unit_results/6_final.spef
+  }
+} elseif {$stage == "final"} {
   read_verilog $results/6_final.v
   link_design $top
   read_sdc $results/6_final.sdc
@@ -368,7 +402,7 @@ set unconstrained [expr {$endpoints - [llength [find_timing_paths -path_delay ma
 
 # Write the summary
 set checks {max setup}
-if {$stage == "final"} {
+if {$stage == "final" || $stage == "core"} {
   lappend checks min hold
 }
 set lines [list [format "%s: %d cells (%d macros, %d unit instances), area %.1f um2, %d of %d endpoints untimed" \

@@ -17,10 +17,11 @@ not installed in `/opt/orfs/flow`.
 | --- | --- | --- |
 | `make synth` | every unit and every level above the units of both tops at 384 lanes, synthesized and timed at the slow corner | `synth/summary.rpt`, `synth/<run>_384_synth.rpt` |
 | `make synth UNITS="nrv_job_queue" GLUE=` | one unit again | `synth/nrv_job_queue_384_synth.rpt` |
-| `make pnr` | the decoder core (`nrv_dec_core`) at 16 lanes through the full flow, timed at both corners | `pnr/nrv_dec_core_16_final.rpt` |
-| `make pnr LANES_PNR=32` | the same core at 32 lanes | `pnr/nrv_dec_core_32_final.rpt` |
-| `make -C syn pnr-report STAGE=synth` | the timing report of the layout netlist before placement | `pnr/nrv_dec_core_16_synth.rpt` |
-| `make gate` | the core tests on the layout netlist in Icarus, and the same tests on the 16-lane RTL | `gate/`, `sim/dec_core_tb_16` |
+| `make pnr` | the four units of the decoder core at 16 lanes through the full flow, each timed at both corners | `pnr/summary_16.rpt`, `pnr/<unit>_16_final.rpt` |
+| `make pnr LANES_PNR=32` | the same units at 32 lanes | `pnr/summary_32.rpt` |
+| `make -C syn pnr-report` | the unit reports and the summary again, from the finished runs | `pnr/summary_16.rpt` |
+| `make -C syn pnr-report STAGE=synth` | the timing reports of the unit netlists before placement | `pnr/<unit>_16_synth.rpt` |
+| `make gate` | the core tests on the core with its routed units in Icarus, and the same tests on the 16-lane RTL | `gate/dec_core_16`, `sim/dec_core_tb_16` |
 
 Each report begins with the cell count, the area, the number of untimed
 endpoints, the timing models it read, and one line per corner and check,
@@ -32,24 +33,46 @@ a report is missing, when a header line does not parse, and when any endpoint
 of any run is untimed. Flow logs and layouts are in `synth/logs`,
 `pnr/logs` and `pnr/results`.
 
-A layout run takes more than an hour on a shared machine, so you should start
-it on its own copy of the tree. Pass the copy with `NRV_ROOT`, for example
-`make -C syn pnr NRV_ROOT=$PWD/build/syn/snapshot`. The Makefile limits the flow
-to four threads (`NUM_CORES`).
+A layout report adds the routed wire length and the router's DRC count, the
+number of unrouted signal nets (counted by OpenROAD in `6_final.odb`), and the
+run time and peak memory taken from the flow's stage logs. `summary_16.rpt`
+holds one line per unit. It fails when a unit report is missing, when a line
+does not parse, and on any DRC violation, unrouted net, untimed endpoint or
+negative setup or hold slack at either corner. `make -C syn pnr-report`
+reads the finished runs again without running the flow.
+
+A unit layout takes up to an hour and a half on a shared machine. `make pnr`
+runs two units at once (`PNR_JOBS`) with two threads each (`PNR_CORES`), and
+the flow continues a run from its last finished stage. You should start it on
+its own copy of the tree and pass the copy with `NRV_ROOT`, for example
+`make -C syn pnr NRV_ROOT=$PWD/build/syn/snapshot`.
 
 ## Netlist checks
 
-`make gate` runs `dv/gate/test_gate.py` on the netlist of the last `make pnr`
-run (`GATE_NETLIST`, by default the synthesized netlist `1_2_yosys.v` in the
-run's results folder) and fails when that netlist is missing. The netlist is
-simulated in Icarus with the PDK's RVT cell models and `empty.v`, and with the
-macro models in `dv/gate/`, because the platform's own models do not match
-the macro views. Every flip-flop starts unknown.
+`make gate` builds the decoder core in Icarus from its own RTL
+(`nrv_dec_core.v`) with each of the four units replaced by its routed netlist
+(`6_final.v`), and runs `dv/gate/test_gate.py` on it. It fails when a netlist
+is missing. The netlists are simulated with the PDK's RVT cell models and
+`empty.v`, and with the macro and flip-flop models in `dv/gate/`. The
+platform's macro models do not match the macro views. Its flip-flop models
+update their output as soon as the clock edge reaches them, so in a
+zero-delay simulation a flip-flop late on the clock tree could already see
+the new value of an earlier one. The models in `dv/gate/` update with a
+nonblocking assignment instead. Every flip-flop starts unknown. The test copies
+each netlist into `build/gate/dec_core_16` and declares the `LANES` parameter
+that the core passes to the unit, which the netlist no longer has.
 
 | Test | Check |
 | --- | --- |
 | `reset_from_x` | every valid and ready output is low at the end of reset, and every control output (`s_load_ready`, `load_free`, `pool_req_valid`, `done_valid`, `m_hd_valid`) is 0 or 1 in each of the 40 cycles after reset, with the data inputs left unknown |
 | `blocks` | six code blocks that change graph, Zc, shift and fillers, back to back and with the output held back, checked bit for bit against the reference model, with every control output known in every cycle |
+
+The layer scheduler and the output unit have no test of their own at gate
+level. They are driven through the core by the same stimulus and checked
+through its ports. The RTL bench also checks the posterior writes of each
+converged block against the parity checks. Those writes are inside the
+datapath netlist, so on the netlist every block is checked by its hard
+decisions, iteration count and status against the model.
 
 The same test module also runs on the RTL at the lane count of the layout, so
 the netlist and the RTL see the same stimulus and the same model check. The
@@ -125,12 +148,28 @@ the flow's memory limit to 4,608 bits to accept it.
 
 ## Reduced-size layout
 
-The decoder core is laid out at 16 lanes from the same configuration, because
-the 384-lane core (about 630,000 cells and 198 macros) cannot be routed on
-these machines. The core holds the same pipeline at any lane count, so the logic depth of
-every path is unchanged, and the fanout of the lane-wide control signals
-grows with the lane count. At 16 lanes the core has about 67,000 cells and 12
-macros on a 196 um square die.
+The decoder core is laid out at 16 lanes and unit by unit, from the same
+configuration and constraint file. The 384-lane core (about 630,000 cells and
+198 macros) cannot be routed on these machines. The whole core at 16 lanes
+(about 67,000 cells and 12 macros) did not route either: the detailed router
+of that run grew to 18.3 GB at 20 % of its first pass, with two threads, and
+was stopped by the kernel. A unit under about 35,000 cells routes within the
+machine's memory, so `make pnr` lays out the four units of the core
+separately.
+
+| Unit | Contents | Lanes | Cells after synthesis | Macros |
+| --- | --- | --- | --- | --- |
+| `nrv_dec_input` | input buffer RAM and column assembly | 16 | 14,394 | 2 |
+| `nrv_layer_sched` | layer scheduler with its ROMs and scoreboard | none (built at 16) | 26,769 | 0 |
+| `nrv_dec_datapath` | posterior, minimum, sign and Q memories, check nodes, shift network | 16 | 18,103 | 10 |
+| `nrv_dec_output` | hard-decision buffer and 1-bit rotator | 16 | 12,516 | 0 |
+
+The core holds the same pipeline at any lane count, so the logic depth of
+every path is unchanged, and the fanout of the lane-wide control signals grows
+with the lane count. A 16-lane build accepts every lifting size up to 16. Each
+unit boundary is timed against the port delays of `constraint.sdc`, the same
+budget that every unit has in `make synth`. The core holds no logic between
+its units. No unit is optimized across its boundary.
 
 ## Results
 
