@@ -153,9 +153,8 @@ configuration and constraint file. The 384-lane core (about 630,000 cells and
 198 macros) cannot be routed on these machines. The whole core at 16 lanes
 (about 67,000 cells and 12 macros) did not route either: the detailed router
 of that run grew to 18.3 GB at 20 % of its first pass, with two threads, and
-was stopped by the kernel. A unit under about 35,000 cells routes within the
-machine's memory, so `make pnr` lays out the four units of the core
-separately.
+was stopped by the kernel. `make pnr` therefore lays out the four units of
+the core separately, each under 27,000 cells.
 
 | Unit | Contents | Lanes | Cells after synthesis | Macros |
 | --- | --- | --- | --- | --- |
@@ -241,16 +240,34 @@ The job queue registers its per-ring eligibility from the next ring state and
 its record order check from the next ring index, which took its worst path
 from 34 logic levels and -196 ps to 18 levels and +199 ps.
 
-| Layout of `nrv_dec_core` at 16 lanes | Value |
-| --- | --- |
-| Cells after synthesis | 68,155 (12 macros), 13,248 um2 |
-| Design area after CTS | 14,101 um2, 37 % utilization, with 5,919 hold buffers |
-| After global routing (flow metrics, with timing repair) | no overflow on any layer, 650,762 um of wire, setup +49.6 ps, no hold violation |
-| Detailed routing | stopped by the kernel at 20 % (no violation so far) for lack of memory, peak 18.3 GB of the machine's 23 GB with two threads |
+### Layout of the decoder core units
 
-The figures come from the last `make pnr` run (`NUM_CORES=2`), started on a
-copy of the tree on a machine shared with other jobs. They are the flow's own
-metrics and reports. The router's memory grew from 7.6 GB at 10 % to 15.9 GB
-at 20 % of the first pass. An earlier run on the previous RTL timed the
-fast corner after CTS with OpenSTA and found -5.4 ps hold before the repair
-after global routing.
+The whole core at 16 lanes (68,155 cells and 12 macros after synthesis,
+14,101 um2 after CTS with 5,919 hold buffers) passed global routing with no
+overflow, 650,762 um of wire and +49.6 ps setup slack, and was stopped by the
+kernel at 20 % of the first detailed routing pass. The router had grown from
+7.6 GB at 10 % to 15.9 GB at 20 % with two threads.
+
+The unit runs below were started by `make pnr` with two threads each, two at
+a time, on a machine shared with other jobs. Memory is the resident size of
+the flow's largest process.
+
+| Unit at 16 lanes | Cells after synthesis | Hold buffers after CTS | Global routing | Detailed routing | Peak memory | Run time |
+| --- | --- | --- | --- | --- | --- | --- |
+| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | DATAPATH_DRT | DATAPATH_MEM | DATAPATH_TIME |
+| `nrv_layer_sched` | 26,769 | 27 | no overflow, 270,580 um, +239 ps setup | stopped by hand at 30 % of the first pass (2,560 violations so far), because the machine ran short of memory | 7.0 GB | 1 h 35 min |
+| `nrv_dec_input` | 14,394 (2 macros) | INPUT_HOLD | INPUT_GRT | INPUT_DRT | INPUT_MEM | INPUT_TIME |
+| `nrv_dec_output` | 12,516 | not started | | | | |
+
+The detailed router grows in the same way in every unit, with and without
+macros: about 2 GB for each of the first 10 % steps of its first pass,
+flattening later (datapath 2.8 GB at 10 %, 5.7 GB at 20 %, 6.7 GB at 50 %,
+7.8 GB at 80 %; scheduler 3.2 GB, 5.8 GB and 6.7 GB at 10 %, 20 % and 30 %).
+In the datapath, the steep part is the band along the bottom edge of the die
+where the macro placer put all ten macros, and the scheduler has none, so the
+macros are not the only cause. Global routing shows no congestion in either
+unit. Pin access alone takes about 20 minutes in the global routing step and
+again at the start of detailed routing, for 1,324 (scheduler) and 2,890
+(datapath) unique pins. `make pnr` therefore does not yet finish within the machine's memory
+and time, and no unit has a routed report or a `make gate` result on routed
+netlists.
