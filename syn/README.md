@@ -248,15 +248,15 @@ overflow, 650,762 um of wire and +49.6 ps setup slack, and was stopped by the
 kernel at 20 % of the first detailed routing pass. The router had grown from
 7.6 GB at 10 % to 15.9 GB at 20 % with two threads.
 
-The unit runs below were started by `make pnr` with two threads each, two at
-a time, on a machine shared with other jobs. Memory is the resident size of
-the flow's largest process.
+The runs below are the unit runs of `make pnr`, with the same flow command,
+two threads each and two at a time, on a machine shared with other jobs.
+Memory is the resident size of the flow's largest process.
 
 | Unit at 16 lanes | Cells after synthesis | Hold buffers after CTS | Global routing | Detailed routing | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | DATAPATH_DRT | DATAPATH_MEM | DATAPATH_TIME |
+| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | first pass ended with 3,463 violations, repair passes still running | 8.3 GB | DATAPATH_TIME |
 | `nrv_layer_sched` | 26,769 | 27 | no overflow, 270,580 um, +239 ps setup | stopped by hand at 30 % of the first pass (2,560 violations so far), because the machine ran short of memory | 7.0 GB | 1 h 35 min |
-| `nrv_dec_input` | 14,394 (2 macros) | INPUT_HOLD | INPUT_GRT | INPUT_DRT | INPUT_MEM | INPUT_TIME |
+| `nrv_dec_input` | 14,394 (2 macros) | 116 | no overflow, 96,843 um, +294 ps setup | INPUT_DRT | INPUT_MEM | INPUT_TIME |
 | `nrv_dec_output` | 12,516 | not started | | | | |
 
 The detailed router grows in the same way in every unit, with and without
@@ -265,9 +265,9 @@ flattening later (datapath 2.8 GB at 10 %, 5.7 GB at 20 %, 6.7 GB at 50 %,
 7.8 GB at 80 %; scheduler 3.2 GB, 5.8 GB and 6.7 GB at 10 %, 20 % and 30 %).
 In the datapath, the steep part is the band along the bottom edge of the die
 where the macro placer put all ten macros, and the scheduler has none, so the
-macros are not the only cause. Global routing shows no congestion in either
-unit. Pin access alone takes about 20 minutes in the global routing step and
-again at the start of detailed routing, for 1,324 (scheduler) and 2,890
-(datapath) unique pins. `make pnr` therefore does not yet finish within the machine's memory
+macros are not the only cause. Global routing shows no congestion in any
+unit. Pin access took about 20 minutes in the global routing step and again
+at the start of detailed routing for the datapath and the scheduler while the
+machine was fully loaded, and 4 minutes for the input buffer later. `make pnr` therefore does not yet finish within the machine's memory
 and time, and no unit has a routed report or a `make gate` result on routed
 netlists.
