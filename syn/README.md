@@ -35,11 +35,14 @@ of any run is untimed. Flow logs and layouts are in `synth/logs`,
 
 A layout report adds the routed wire length and the router's DRC count, the
 number of unrouted signal nets (counted by OpenROAD in `6_final.odb`), and the
-run time and peak memory taken from the flow's stage logs. `summary_16.rpt`
-holds one line per unit. It fails when a unit report is missing, when a line
-does not parse, and on any DRC violation, unrouted net, untimed endpoint or
-negative setup or hold slack at either corner. `make -C syn pnr-report`
-reads the finished runs again without running the flow.
+run time and peak memory taken from the flow's stage logs. The core is also
+timed as a whole in `nrv_dec_core_16_core.rpt`, from its own glue netlist and
+the four routed units, each with its own clock tree and parasitics, against
+the ports of the core. `summary_16.rpt` holds one line per unit and one for
+the core. It fails when a report is missing, when a line does not parse, and
+on any DRC violation, unrouted net, untimed endpoint or negative setup or hold
+slack at either corner. `make -C syn pnr-report` reads the finished runs again
+without running the flow.
 
 A unit layout takes up to an hour and a half on a shared machine. `make pnr`
 runs two units at once (`PNR_JOBS`) with two threads each (`PNR_CORES`), and
@@ -67,9 +70,8 @@ that the core passes to the unit, which the netlist no longer has.
 | `reset_from_x` | every valid and ready output is low at the end of reset, and every control output (`s_load_ready`, `load_free`, `pool_req_valid`, `done_valid`, `m_hd_valid`) is 0 or 1 in each of the 40 cycles after reset, with the data inputs left unknown |
 | `blocks` | six code blocks that change graph, Zc, shift and fillers, back to back and with the output held back, checked bit for bit against the reference model, with every control output known in every cycle |
 
-The layer scheduler and the output unit have no test of their own at gate
-level. They are driven through the core by the same stimulus and checked
-through its ports. The RTL bench also checks the posterior writes of each
+No unit has a gate-level test of its own. Each is driven through the core
+by the same stimulus and checked through the core's ports. The RTL bench also checks the posterior writes of each
 converged block against the parity checks. Those writes are inside the
 datapath netlist, so on the netlist every block is checked by its hard
 decisions, iteration count and status against the model.
