@@ -273,3 +273,7 @@ at the start of detailed routing for the datapath and the scheduler while the
 machine was fully loaded, and 4 minutes for the input buffer later. `make pnr` therefore does not yet finish within the machine's memory
 and time, and no unit has a routed report or a `make gate` result on routed
 netlists.
+
+With `GATE_NETLISTS` set to the four synthesized unit netlists of these runs
+(`1_2_yosys.v`), `make gate` passes both tests on the netlist build
+(`blocks` checks six blocks bit-exact in 4,854 cycles) and on the 16-lane RTL.
