@@ -274,6 +274,6 @@ machine was fully loaded, and 4 minutes for the input buffer later. `make pnr` t
 and time, and no unit has a routed report or a `make gate` result on routed
 netlists.
 
-With `GATE_NETLISTS` set to the four synthesized unit netlists of these runs
-(`1_2_yosys.v`), `make gate` passes both tests on the netlist build
+With `GATE_NETLISTS` set to the four unit netlists synthesized from the same
+configuration (`1_2_yosys.v`), `make gate` passes both tests on the netlist build
 (`blocks` checks six blocks bit-exact in 4,854 cycles) and on the 16-lane RTL.
