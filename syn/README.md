@@ -256,9 +256,9 @@ Memory is the resident size of the flow's largest process.
 
 | Unit at 16 lanes | Cells after synthesis | Hold buffers after CTS | Global routing | Detailed routing | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | first pass ended with 3,463 violations, second pass at 50 % at 03:42 UTC and still running | 8.8 GB so far | 2 h 13 min so far |
+| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | first pass ended with 3,463 violations, second pass at 50 %, still running when this table was written | 8.8 GB so far | 2 h 13 min so far |
 | `nrv_layer_sched` | 26,769 | 27 | no overflow, 270,580 um, +239 ps setup | stopped by hand at 30 % of the first pass (2,560 violations so far), because the machine ran short of memory | 7.0 GB | 1 h 35 min |
-| `nrv_dec_input` | 14,394 (2 macros) | 116 | no overflow, 96,843 um, +294 ps setup | first pass at 60 % (1,637 violations) at 03:42 UTC and still running | 4.3 GB so far | 36 min so far |
+| `nrv_dec_input` | 14,394 (2 macros) | 116 | no overflow, 96,843 um, +294 ps setup | first pass at 60 % (1,637 violations), still running when this table was written | 4.3 GB so far | 36 min so far |
 | `nrv_dec_output` | 12,516 | not started, waiting for a free slot | | | | |
 
 The detailed router grows in the same way in every unit, with and without
