@@ -17,10 +17,11 @@ not installed in `/opt/orfs/flow`.
 | --- | --- | --- |
 | `make synth` | every unit and every level above the units of both tops at 384 lanes, synthesized and timed at the slow corner | `synth/summary.rpt`, `synth/<run>_384_synth.rpt` |
 | `make synth UNITS="nrv_job_queue" GLUE=` | one unit again | `synth/nrv_job_queue_384_synth.rpt` |
-| `make pnr` | the decoder core (`nrv_dec_core`) at 16 lanes through the full flow, timed at both corners | `pnr/nrv_dec_core_16_final.rpt` |
-| `make pnr LANES_PNR=32` | the same core at 32 lanes | `pnr/nrv_dec_core_32_final.rpt` |
-| `make -C syn pnr-report STAGE=synth` | the timing report of the layout netlist before placement | `pnr/nrv_dec_core_16_synth.rpt` |
-| `make gate` | the core tests on the layout netlist in Icarus, and the same tests on the 16-lane RTL | `gate/`, `sim/dec_core_tb_16` |
+| `make pnr` | the four units of the decoder core at 16 lanes through the full flow, each timed at both corners | `pnr/summary_16.rpt`, `pnr/<unit>_16_final.rpt` |
+| `make pnr LANES_PNR=32` | the same units at 32 lanes | `pnr/summary_32.rpt` |
+| `make -C syn pnr-report` | the unit reports and the summary again, from the finished runs | `pnr/summary_16.rpt` |
+| `make -C syn pnr-report STAGE=synth` | the timing reports of the unit netlists before placement | `pnr/<unit>_16_synth.rpt` |
+| `make gate` | the core tests on the core with its routed units in Icarus, and the same tests on the 16-lane RTL | `gate/dec_core_16`, `sim/dec_core_tb_16` |
 
 Each report begins with the cell count, the area, the number of untimed
 endpoints, the timing models it read, and one line per corner and check,
@@ -32,24 +33,48 @@ a report is missing, when a header line does not parse, and when any endpoint
 of any run is untimed. Flow logs and layouts are in `synth/logs`,
 `pnr/logs` and `pnr/results`.
 
-A layout run takes more than an hour on a shared machine, so you should start
-it on its own copy of the tree. Pass the copy with `NRV_ROOT`, for example
-`make -C syn pnr NRV_ROOT=$PWD/build/syn/snapshot`. The Makefile limits the flow
-to four threads (`NUM_CORES`).
+A layout report adds the routed wire length and the router's DRC count, the
+number of unrouted signal nets (counted by OpenROAD in `6_final.odb`), and the
+run time and peak memory taken from the flow's stage logs. The core is also
+timed as a whole in `nrv_dec_core_16_core.rpt`, from its own glue netlist and
+the four routed units, each with its own clock tree and parasitics, against
+the ports of the core. `summary_16.rpt` holds one line per unit and one for
+the core. It fails when a report is missing, when a line does not parse, and
+on any DRC violation, unrouted net, untimed endpoint or negative setup or hold
+slack at either corner. `make -C syn pnr-report` reads the finished runs again
+without running the flow.
+
+A unit layout takes up to an hour and a half on a shared machine. `make pnr`
+runs two units at once (`PNR_JOBS`) with two threads each (`PNR_CORES`), and
+the flow continues a run from its last finished stage. You should start it on
+its own copy of the tree and pass the copy with `NRV_ROOT`, for example
+`make -C syn pnr NRV_ROOT=$PWD/build/syn/snapshot`.
 
 ## Netlist checks
 
-`make gate` runs `dv/gate/test_gate.py` on the netlist of the last `make pnr`
-run (`GATE_NETLIST`, by default the synthesized netlist `1_2_yosys.v` in the
-run's results folder) and fails when that netlist is missing. The netlist is
-simulated in Icarus with the PDK's RVT cell models and `empty.v`, and with the
-macro models in `dv/gate/`, because the platform's own models do not match
-the macro views. Every flip-flop starts unknown.
+`make gate` builds the decoder core in Icarus from its own RTL
+(`nrv_dec_core.v`) with each of the four units replaced by its routed netlist
+(`6_final.v`), and runs `dv/gate/test_gate.py` on it. It fails when a netlist
+is missing. The netlists are simulated with the PDK's RVT cell models and
+`empty.v`, and with the macro and flip-flop models in `dv/gate/`. The
+platform's macro models do not match the macro views. Its flip-flop models
+update their output as soon as the clock edge reaches them, so in a
+zero-delay simulation a flip-flop late on the clock tree could already see
+the new value of an earlier one. The models in `dv/gate/` update with a
+nonblocking assignment instead. Every flip-flop starts unknown. The test copies
+each netlist into `build/gate/dec_core_16` and declares the `LANES` parameter
+that the core passes to the unit, which the netlist no longer has.
 
 | Test | Check |
 | --- | --- |
 | `reset_from_x` | every valid and ready output is low at the end of reset, and every control output (`s_load_ready`, `load_free`, `pool_req_valid`, `done_valid`, `m_hd_valid`) is 0 or 1 in each of the 40 cycles after reset, with the data inputs left unknown |
 | `blocks` | six code blocks that change graph, Zc, shift and fillers, back to back and with the output held back, checked bit for bit against the reference model, with every control output known in every cycle |
+
+No unit has a gate-level test of its own. Each is driven through the core
+by the same stimulus and checked through the core's ports. The RTL bench also checks the posterior writes of each
+converged block against the parity checks. Those writes are inside the
+datapath netlist, so on the netlist every block is checked by its hard
+decisions, iteration count and status against the model.
 
 The same test module also runs on the RTL at the lane count of the layout, so
 the netlist and the RTL see the same stimulus and the same model check. The
@@ -125,12 +150,27 @@ the flow's memory limit to 4,608 bits to accept it.
 
 ## Reduced-size layout
 
-The decoder core is laid out at 16 lanes from the same configuration, because
-the 384-lane core (about 630,000 cells and 198 macros) cannot be routed on
-these machines. The core holds the same pipeline at any lane count, so the logic depth of
-every path is unchanged, and the fanout of the lane-wide control signals
-grows with the lane count. At 16 lanes the core has about 67,000 cells and 12
-macros on a 196 um square die.
+The decoder core is laid out at 16 lanes and unit by unit, from the same
+configuration and constraint file. The 384-lane core (about 630,000 cells and
+198 macros) cannot be routed on these machines. The whole core at 16 lanes
+(about 67,000 cells and 12 macros) did not route either: the detailed router
+of that run grew to 18.3 GB at 20 % of its first pass, with two threads, and
+was stopped by the kernel. `make pnr` therefore lays out the four units of
+the core separately, each under 27,000 cells.
+
+| Unit | Contents | Lanes | Cells after synthesis | Macros |
+| --- | --- | --- | --- | --- |
+| `nrv_dec_input` | input buffer RAM and column assembly | 16 | 14,394 | 2 |
+| `nrv_layer_sched` | layer scheduler with its ROMs and scoreboard | none (built at 16) | 26,769 | 0 |
+| `nrv_dec_datapath` | posterior, minimum, sign and Q memories, check nodes, shift network | 16 | 18,103 | 10 |
+| `nrv_dec_output` | hard-decision buffer and 1-bit rotator | 16 | 12,516 | 0 |
+
+The core holds the same pipeline at any lane count, so the logic depth of
+every path is unchanged, and the fanout of the lane-wide control signals grows
+with the lane count. A 16-lane build accepts every lifting size up to 16. Each
+unit boundary is timed against the port delays of `constraint.sdc`, the same
+budget that every unit has in `make synth`. The core holds no logic between
+its units. No unit is optimized across its boundary.
 
 ## Results
 
@@ -202,16 +242,38 @@ The job queue registers its per-ring eligibility from the next ring state and
 its record order check from the next ring index, which took its worst path
 from 34 logic levels and -196 ps to 18 levels and +199 ps.
 
-| Layout of `nrv_dec_core` at 16 lanes | Value |
-| --- | --- |
-| Cells after synthesis | 68,155 (12 macros), 13,248 um2 |
-| Design area after CTS | 14,101 um2, 37 % utilization, with 5,919 hold buffers |
-| After global routing (flow metrics, with timing repair) | no overflow on any layer, 650,762 um of wire, setup +49.6 ps, no hold violation |
-| Detailed routing | stopped by the kernel at 20 % (no violation so far) for lack of memory, peak 18.3 GB of the machine's 23 GB with two threads |
+### Layout of the decoder core units
 
-The figures come from the last `make pnr` run (`NUM_CORES=2`), started on a
-copy of the tree on a machine shared with other jobs. They are the flow's own
-metrics and reports. The router's memory grew from 7.6 GB at 10 % to 15.9 GB
-at 20 % of the first pass. An earlier run on the previous RTL timed the
-fast corner after CTS with OpenSTA and found -5.4 ps hold before the repair
-after global routing.
+The whole core at 16 lanes (68,155 cells and 12 macros after synthesis,
+14,101 um2 after CTS with 5,919 hold buffers) passed global routing with no
+overflow, 650,762 um of wire and +49.6 ps setup slack, and was stopped by the
+kernel at 20 % of the first detailed routing pass. The router had grown from
+7.6 GB at 10 % to 15.9 GB at 20 % with two threads.
+
+The runs below are the unit runs of `make pnr`, with the same flow command,
+two threads each and two at a time, on a machine shared with other jobs.
+Memory is the resident size of the flow's largest process.
+
+| Unit at 16 lanes | Cells after synthesis | Hold buffers after CTS | Global routing | Detailed routing | Peak memory | Run time |
+| --- | --- | --- | --- | --- | --- | --- |
+| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | first pass ended with 3,463 violations, second pass at 50 %, still running when this table was written | 8.8 GB so far | 2 h 13 min so far |
+| `nrv_layer_sched` | 26,769 | 27 | no overflow, 270,580 um, +239 ps setup | stopped by hand at 30 % of the first pass (2,560 violations so far), because the machine ran short of memory | 7.0 GB | 1 h 35 min |
+| `nrv_dec_input` | 14,394 (2 macros) | 116 | no overflow, 96,843 um, +294 ps setup | first pass at 60 % (1,637 violations), still running when this table was written | 4.3 GB so far | 36 min so far |
+| `nrv_dec_output` | 12,516 | not started, waiting for a free slot | | | | |
+
+The detailed router grows in the same way in every unit, with and without
+macros: about 2 GB for each of the first 10 % steps of its first pass,
+flattening later (datapath 2.8 GB at 10 %, 5.7 GB at 20 %, 6.7 GB at 50 %,
+7.8 GB at 80 %; scheduler 3.2 GB, 5.8 GB and 6.7 GB at 10 %, 20 % and 30 %).
+In the datapath, the steep part is the band along the bottom edge of the die
+where the macro placer put all ten macros, and the scheduler has none, so the
+macros are not the only cause. Global routing shows no congestion in any
+unit. Pin access took about 20 minutes in the global routing step and again
+at the start of detailed routing for the datapath and the scheduler while the
+machine was fully loaded, and 4 minutes for the input buffer later. `make pnr` therefore does not yet finish within the machine's memory
+and time, and no unit has a routed report or a `make gate` result on routed
+netlists.
+
+With `GATE_NETLISTS` set to the four unit netlists synthesized from the same
+configuration (`1_2_yosys.v`), `make gate` passes both tests on the netlist build
+(`blocks` checks six blocks bit-exact in 4,854 cycles) and on the 16-lane RTL.
