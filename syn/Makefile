@@ -10,13 +10,15 @@ LANES ?= 16
 # Units of both tops, each synthesized on its own at 384 lanes. A flat
 # synthesis of a whole top (about two million cells) does not finish within
 # the 40-minute budget on a shared machine.
-UNITS ?= nrv_dec_cnu nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly \
+UNITS_ALL := nrv_dec_cnu nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly \
   nrv_enc_path nrv_dma nrv_job_queue nrv_regfile nrv_regfile_inline nrv_cmd_fifo nrv_inline_in \
   nrv_inline_out
+UNITS ?= $(UNITS_ALL)
 
 # Levels above the units, synthesized with their units as black boxes and
 # timed with the units' timing models, in this order
-GLUE ?= nrv_dec_path nrv_sys_shell nrv_sys_shell_inline nrv_ldpc_lookaside_top nrv_ldpc_inline_top
+GLUE_ALL := nrv_dec_path nrv_sys_shell nrv_sys_shell_inline nrv_ldpc_lookaside_top nrv_ldpc_inline_top
+GLUE ?= $(GLUE_ALL)
 
 # Module, file list, top parameters and black boxes of each run
 module = $(or $(module_$(1)),$(1))
@@ -66,15 +68,27 @@ sta_report = NRV_STAGE=$(1) NRV_RESULTS=$(2)/results/asap7/$(3)_$(4)/base NRV_TO
 # corner and collect the figures in one summary
 synth: $(SYNTH_WORK)/summary.rpt
 
-$(SYNTH_WORK)/summary.rpt: $(foreach run,$(filter-out $(BUDGET),$(UNITS)) $(GLUE),$(SYNTH_WORK)/$(run)_384_synth.rpt)
-	@NRV_STAGE=summary NRV_REPORT=$@ NRV_REPORTS="$^" sta -no_splash -exit sta_report.tcl
+# The summary covers every run of both tops. Runs left out of UNITS and GLUE
+# keep the report and model of their last run, so that one unit or glue level
+# can be synthesized again without the units below it.
+RUNS = $(filter-out $(BUDGET),$(UNITS) $(GLUE))
+report = $(SYNTH_WORK)/$(1)_384_synth.rpt
+
+$(SYNTH_WORK)/summary.rpt: $(foreach run,$(RUNS),$(call report,$(run))) FORCE
+	@NRV_STAGE=summary NRV_REPORT=$@ \
+	  NRV_REPORTS="$(foreach run,$(filter-out $(BUDGET),$(UNITS_ALL) $(GLUE_ALL)),$(call report,$(run)))" \
+	  sta -no_splash -exit sta_report.tcl
 	@cat $@
 
 # Glue levels need the models of their units
 $(foreach run,$(GLUE) nrv_dec_core,$(eval $(SYNTH_WORK)/$(run)_384_synth.rpt: \
   $(foreach box,$(blackboxes_$(run)),$(MODELS)/$(call model_name,$(run),$(box)).lib)))
 
-$(MODELS)/%.lib: $(SYNTH_WORK)/%_384_synth.rpt ;
+# A model is written again only by a run named in UNITS or GLUE. Every other
+# model is read as it is, and a missing one stops the run.
+$(foreach run,$(RUNS),$(eval $(MODELS)/$(run).lib: $(call report,$(run)) ;))
+$(MODELS)/%.lib:
+	@test -f $@ || { echo "synth: no model of $*, run make synth UNITS=$* GLUE= first"; exit 1; }
 
 # Units named in BUDGET are not synthesized. Their model is written from
 # their port list and the port budget of constraint.sdc, and every report
@@ -107,7 +121,7 @@ $(SYNTH_WORK)/%_384_synth.rpt: FORCE
 	  $(foreach box,$(blackboxes_$*),| sed 's/^  $(box) /  $(call model_name,$*,$(box)) /') \
 	  > $(SYNTH_WORK)/results/asap7/$*_384/base/1_2_yosys_sta.v
 	NRV_MODELS="$(foreach box,$(blackboxes_$*),$(MODELS)/$(call model_name,$*,$(box)).lib)" \
-	  NRV_BUDGET="$(BUDGET)" NRV_MODEL_OUT=$(MODELS)/$*.lib NRV_MODEL_NAME=$* $(call sta_report,synth,$(SYNTH_WORK),$*,384)
+	  NRV_MODEL_OUT=$(MODELS)/$*.lib NRV_MODEL_NAME=$* $(call sta_report,synth,$(SYNTH_WORK),$*,384)
 
 FORCE:
 

@@ -13,6 +13,7 @@ set report $::env(NRV_REPORT)
 if {$stage == "summary"} {
   set rows {}
   set budget_notes {}
+  set violation_notes {}
   foreach path $::env(NRV_REPORTS) {
     if {![file exists $path]} {
       fail "missing report $path"
@@ -21,6 +22,7 @@ if {$stage == "summary"} {
     set cells_line [gets $in]
     set models_line [gets $in]
     set setup_line [gets $in]
+    set body [read $in]
     close $in
     set run [regsub {_384_synth\.rpt$} [file tail $path] {}]
     if {![regexp {^(\S+): (\d+) cells \((\d+) macros, (\d+) unit instances\), area ([0-9.]+) um2, (\d+) of (\d+) endpoints untimed$} \
@@ -42,6 +44,11 @@ if {$stage == "summary"} {
     if {$untimed > 0} {
       fail "$untimed of $endpoints endpoints of $run are untimed"
     }
+    if {[regexp {Drivers of slew and capacitance violations\n\n((?:[^\n]+\n)+)} $body -> driver_lines]} {
+      set driver_count [llength [regexp -all -inline -line {^\S.*$} $driver_lines]]
+      set register_count [llength [regexp -all -inline -line {^register } $driver_lines]]
+      lappend violation_notes "$run: $driver_count drivers, $register_count of them registers"
+    }
     lappend rows [format "%-24s %9d %6d %6d %11.1f %10.1f %12.1f  %s" \
       $run $cells $macros $units $area $worst $total $path]
   }
@@ -53,6 +60,9 @@ if {$stage == "summary"} {
   }
   foreach note $budget_notes {
     puts $out "timed against a port budget, not a netlist: $note"
+  }
+  foreach note $violation_notes {
+    puts $out "slew or capacitance violations: $note"
   }
   close $out
   exit 0
@@ -197,12 +207,22 @@ if {[info exists ::env(NRV_MODELS)]} {
   set models $::env(NRV_MODELS)
 }
 set model_cells {}
+set budget_models {}
 foreach model $models {
   if {![file exists $model]} {
     fail "missing unit model $model"
   }
   read_liberty -corner WC $model
   lappend model_cells [file rootname [file tail $model]]
+
+  # Tell a port budget model by its comment, because a budget run leaves it in
+  # the place of the synthesized model
+  set model_in [open $model r]
+  set model_head [read $model_in 200]
+  close $model_in
+  if {[string match {*comment : "port budget of*} $model_head]} {
+    lappend budget_models [file rootname [file tail $model]]
+  }
 }
 
 # Read the netlist and its constraints
@@ -271,13 +291,9 @@ if {$stage == "final"} {
 }
 set lines [list [format "%s: %d cells (%d macros, %d unit instances), area %.1f um2, %d of %d endpoints untimed" \
   $top $cell_count $macro_count $unit_count $area $unconstrained $endpoints]]
-set budget_units {}
-if {[info exists ::env(NRV_BUDGET)]} {
-  set budget_units $::env(NRV_BUDGET)
-}
 set model_notes {}
 foreach cell $model_cells {
-  if {[lsearch -exact $budget_units $cell] >= 0} {
+  if {[lsearch -exact $budget_models $cell] >= 0} {
     lappend model_notes "$cell (port budget)"
   } else {
     lappend model_notes "$cell (synthesized)"
@@ -362,7 +378,67 @@ foreach corner $corners {
       -fields {fanout cap slew} -digits 1 >> $report
   }
 }
-report_check_types -max_slew -max_capacitance -max_fanout -violators >> $report
+sta::redirect_string_begin
+report_check_types -max_slew -max_capacitance -max_fanout -violators
+set violators [sta::redirect_string_end]
+set out [open $report a]
+puts -nonewline $out $violators
+
+# Name the driver of every slew or capacitance violation, whether it is a
+# register, and how many macro pins it drives
+set drivers [dict create]
+set section ""
+foreach line [split $violators "\n"] {
+  if {[regexp {^max (slew|capacitance|fanout)} $line -> section]} {
+    continue
+  }
+  if {$section == "fanout" || ![regexp {^(\S+)\s.*VIOLATED} $line -> name]} {
+    continue
+  }
+  set pin [get_pins -quiet $name]
+  if {[llength $pin] == 0} {
+    set pin [get_ports -quiet $name]
+  }
+  set net [get_nets -quiet -of_objects $pin]
+  if {[llength $net] == 0} {
+    continue
+  }
+  foreach driver [sta::net_driver_pins $net] {
+    dict set drivers [get_full_name $driver] $net
+  }
+}
+puts $out "\nDrivers of slew and capacitance violations\n"
+set registers [dict create]
+if {[dict size $drivers] > 0} {
+  foreach inst [all_registers -cells] {
+    dict set registers [get_full_name $inst] 1
+  }
+}
+dict for {driver net} $drivers {
+  set kind port
+  set cell_name ""
+  set pin [get_pins -quiet $driver]
+  if {[llength $pin] > 0} {
+    set inst [get_cells -of_objects $pin]
+    set cell_name [get_property $inst ref_name]
+    set kind logic
+    if {[dict exists $registers [get_full_name $inst]]} {
+      set kind register
+    } elseif {[lsearch -exact $model_cells $cell_name] >= 0} {
+      set kind unit
+    }
+  }
+  set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+  set macro_loads 0
+  foreach load $loads {
+    if {[regexp {^fake} [get_property [get_cells -of_objects $load] ref_name]]} {
+      incr macro_loads
+    }
+  }
+  puts $out [format "%-8s %-22s %5d loads %4d macro pins  %s" $kind $cell_name [llength $loads] $macro_loads \
+    $driver]
+}
+close $out
 
 # List the nets with more than 256 loads, because before placement their
 # missing buffer trees are only partly visible in the slack

@@ -26,11 +26,13 @@ Each report begins with the cell count, the area, the number of untimed
 endpoints, the timing models it read, and one line per corner and check,
 which gives the worst slack, the total negative slack and the start, end and
 logic depth of the worst path. The 40 worst endpoints, the five worst paths in
-full, the slew and capacitance violators and the nets with more than 256 loads
-follow. `make synth` ends with `summary.rpt`, one line per run. It fails when
-a report is missing, when a header line does not parse, and when any endpoint
-of any run is untimed. Flow logs and layouts are in `synth/logs`,
-`pnr/logs` and `pnr/results`.
+full, the slew and capacitance violators, the driver of each violating net
+(register, logic or unit, with its loads and macro pins) and the nets with
+more than 256 loads follow. `make synth` ends with `summary.rpt`, one line
+per run, followed by the runs timed against a port budget and the number of
+violating drivers in each run. It fails when a report is missing, when a
+header line does not parse, and when any endpoint of any run is untimed. Flow
+logs and layouts are in `synth/logs`, `pnr/logs` and `pnr/results`.
 
 A layout run takes more than an hour on a shared machine, so you should start
 it on its own copy of the tree. Pass the copy with `NRV_ROOT`, for example
@@ -111,13 +113,28 @@ Every register of both builds is timed in exactly one run, and every unit
 boundary is timed in the run of the level above it. A unit is not optimized
 across its boundary.
 
-A unit can be left out of a run with `BUDGET` (for example
+`UNITS` and `GLUE` select the runs that are synthesized again. A run that
+you leave out keeps the report and model of its last run, so you can
+synthesize one unit and the levels above it without the units beside and
+below it, for example:
+
+```
+make synth UNITS="nrv_dma" GLUE="nrv_sys_shell nrv_sys_shell_inline nrv_ldpc_lookaside_top nrv_ldpc_inline_top"
+```
+
+A level above a unit reads whatever model that unit's last run wrote, so you
+must run every unit that a change touches before the levels above it.
+`summary.rpt` always lists every run of both tops, and the run stops when a
+model or report that it needs has never been written.
+
+A unit can also be left out with `BUDGET` (for example
 `make synth BUDGET="nrv_dec_core"`). Its model is then written from its port
 list alone: outputs valid 30 % of the period after the clock and inputs
 needed 30 % of the period before the next one, the same budget that a unit
-gets at its ports. Every report above such a unit names it as a port budget,
-and `summary.rpt` lists it, because its boundary is then timed only against
-that budget.
+gets at its ports. The budget model takes the place of the synthesized one
+until that unit is synthesized again. Every report above such a unit names
+it as a port budget, and `summary.rpt` lists it, because its boundary is then
+timed only against that budget.
 
 Yosys infers the two-column assembly register of `nrv_dec_input` as a memory
 of 2 x 2304 bits at 384 lanes. It maps to flip-flops, and `config.mk` raises
