@@ -155,64 +155,76 @@ The tables below give the figures of the last runs. Slack is in ps at the WC
 corner before placement, and the worst path is the one with the least setup
 slack.
 
-The units below were synthesized and timed from this version of the tree with
-`make synth`. Each row is one run, and its report is
-`build/syn/synth/<run>_384_synth.rpt`.
+The runs below were made with `make synth` from this version of the tree.
+Each row is one run, and its report is `build/syn/synth/<run>_384_synth.rpt`.
+The total negative slack of every run is 0, and no endpoint of any run is
+untimed.
 
 | Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_job_queue` | 42,376 | 8 | 7,421 | 230 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 18 levels |
-| `nrv_regfile` | 12,832 | 0 | 1,604 | 993 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
-| `nrv_regfile_inline` | 15,654 | 0 | 1,993 | 1,013 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
+| `nrv_dec_cnu` (one lane) | 848 | 0 | 115 | 202 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
+| `nrv_dec_core` (lanes as 384 instances of the lane run) | 326,136 | 198 | 121,954 | 484 | `u_input.lane_pos_reg` to output `s_load_ready`, 20 levels |
+| `nrv_rx_front` | 163,381 | 48 | 34,371 | 365 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
+| `nrv_dispatch` | 28,035 | 0 | 3,751 | 380 | `abort_ring` to `pool_job_valid`, 13 levels |
+| `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
+| `nrv_reassembly` | 11,015 | 0 | 1,462 | 372 | `s_order_data` to `s_order_ready`, 12 levels |
+| `nrv_enc_path` | 142,110 | 14 | 21,307 | 395 | `abort_ring` to `u_encoder.in_buf_reg`, 29 levels |
+| `nrv_dma` | 239,934 | 72 | 46,078 | 622 | `rd_req_len` to a read command FIFO entry, 15 levels |
+| `nrv_job_queue` | 42,212 | 8 | 7,405 | 200 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 19 levels |
+| `nrv_regfile` | 14,950 | 0 | 1,878 | 948 | `stat_job_valid` to `stat_errors_reg`, 9 levels |
+| `nrv_regfile_inline` | 18,871 | 0 | 2,376 | 1,023 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
 | `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 815 | `push` to `drop`, 2 levels |
 | `nrv_inline_in` | 2,025 | 0 | 197 | 323 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
 | `nrv_inline_out` | 5,217 | 0 | 721 | 554 | `s_cpl_record` to `m_axis_tuser`, 7 levels |
-| `nrv_dispatch` | 27,273 | 0 | 3,668 | 466 | `abort_ring` to `pool_job_valid`, 11 levels |
-| `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
-| `nrv_reassembly` | 11,065 | 0 | 1,471 | 274 | `s_order_data` to `s_order_ready`, 14 levels |
-| `nrv_enc_path` | 142,903 | 14 | 21,354 | 505 | `abort_ring` to `u_encoder.in_buf_reg`, 25 levels |
-| `nrv_dec_core` (lanes as 384 instances of the lane run) | 325,029 | 198 | 121,704 | 460 | `u_sched.u_issue.p_rd_col` to `u_sched.u_issue.ib_rd_en_reg`, 23 levels |
-| `nrv_dec_cnu` (one lane) | 848 | 0 | 115 | 202 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
-| `nrv_rx_front` | 163,381 | 48 | 34,371 | 365 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
-| `nrv_dma` | 239,934 | 72 | 46,078 | 622 | `rd_req_len` to a read command FIFO entry, 15 levels |
 
-The glue levels were last timed before the units above were all synthesized
-again, so the DMA engine, the decode path, the job queue and the encode path
-entered them as port budget models, and their boundaries are timed against
-the port budget only. Each report names its models.
+The levels above the units were timed with the synthesized model of every
+unit below them, and no port budget model. A path that crosses a level is
+therefore timed from the launching register inside one unit to the
+capturing register inside another. In the table, a level count of 0 means
+that the path passes no cell of the level itself.
 
-| Glue level | Cells | Unit instances | Worst setup slack | Worst path |
+| Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_path` | 23 | 6 | 124 | core clock through `nrv_iter_pool` (`pool_req_tag` to `pool_req_ready`) back into the same core |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 801 | `m_axi_arready` into `u_dma` (port budget) |
-| `nrv_ldpc_lookaside_top` | 1 | 3 | 801 | `m_axi_arready` into `u_shell` |
-| `nrv_ldpc_inline_top` | 6 | 4 | 349 | `s_axis_soft_tuser` through `u_inline_in` to `s_axis_soft_tready`, 3 levels |
+| `nrv_dec_path` | 70 | 6 | 226 | core 0 (`s_load_ready`) through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready` |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 222 | `u_dec_path` (`m_harq_rd_ready`, 1,286 ps after the clock) into `u_dma` (`rd_ready`, 664 ps setup), 0 levels |
+| `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` (`m_cpl_valid`) into `u_job_queue` (`s_enc_cpl_valid`, 1,306 ps setup), 0 levels |
+| `nrv_ldpc_inline_top` | 7 | 4 | 348 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
-No endpoint of any of these runs is untimed. The shell holds the port gating
-register and its gates, and `nrv_dec_path` holds no register at all.
-`nrv_dec_path` was timed before the shell was introduced.
+The worst path of the shell starts at the core register `lane_pos_reg` and
+passes the core's `s_load_ready`, the dispatcher and rate recovery before it
+reaches the DMA engine. The shell holds the port gating register and its
+gates, and `nrv_dec_path` holds the job counter behind its `idle` output.
 
-Two decoder cores and the other units add up to about 1.9 million cells and
-0.44 mm2 of cell and macro area.
+Two decoder cores (each 326,136 cells and 384 lanes of 848) and the other
+units add up to about 1.95 million cells and 0.45 mm2 of cell and macro area
+in the lookaside build.
 
 Every lane-wide control of the decoder core leaves a register copy per group
-of 16 lanes, the enable, write enable and address of the minimum-memory
-macros come straight from registers of the write sequencer, the read ports
-of the other memories have register copies loaded from the next issue state,
-and the parity and changed-sign reductions are registered per group. This
-took the core from -9,830 ps through -401 ps to +460 ps. The check-node lane
-on its own shows 202 ps, because its changed-sign output is now a
-combinational path that meets the 840 ps budget between unit ports. Inside
-the core that path is timed end to end. Before placement, the registers that
-drive many macros with no logic between (the Q-buffer slot to 60 macros, the
-posterior address and enable to 54) exceed the slew and capacitance limits,
-which buffering in layout is expected to fix. Synthesis merged the column
-field of the issue stage into its posterior-address copy, so that one
-register drives both.
+of 16 lanes, and the parity and changed-sign reductions are registered per
+group. The enable, write enable and address of the posterior, Q-buffer,
+minimum-memory and input-buffer macros come from registered copies, each
+driving its own group of macros. The check-node lane on its own shows
+202 ps, because its changed-sign output is a combinational path that meets
+the 840 ps budget between unit ports. Inside the core that path is timed
+end to end, and the worst endpoint at a register of the core has 974 ps of
+slack.
+
+The registers that drive the sign memory have no copies. The read address
+(`u_sched.u_issue.sign_rd_edge`, 7 bits) and the write address
+(`u_sched.u_write.wb_edge`, 7 bits) each drive 18 macro pins with no logic
+between, and their output slew exceeds the 320 ps limit by 7.8 ps and
+6.0 ps before placement. No other register of the core exceeds a slew or
+capacitance limit. In `nrv_rx_front` the two access address registers of
+rate recovery (`u_rate_recover.access_addr0_reg` and `access_addr1_reg`,
+7 bits each) drive 24 macro pins each, exceed the slew limit by up to
+131 ps and also exceed the capacitance limit. Every other slew or
+capacitance violation of the units is on a logic cell that drives 4 to 24
+macro pins. Buffering in layout is expected to fix these, and the glue
+levels have none.
 
 The transmit path has no data net with more than 256 loads at 384 lanes. In
 `nrv_enc_path` the only such nets are the clock and two constant nets that
-tie the write masks of its RAM macros (896 and 413 loads), so the encoder,
+tie the write masks of its RAM macros (896 and 411 loads), so the encoder,
 rate matcher, packer and parameter unit need no replicated control registers.
 
 The job queue registers its per-ring eligibility from the next ring state and
