@@ -158,12 +158,16 @@ slack.
 The runs below were made with `make synth` from this version of the tree.
 Each row is one run, and its report is `build/syn/synth/<run>_384_synth.rpt`.
 The total negative slack of every run is 0, and no endpoint of any run is
-untimed.
+untimed. The units other than the decoder core, its lane, the job queue and
+the command FIFO were last synthesized before the RAM wrappers gained port
+copies. They use one copy, which leaves their logic as it was, and the job
+queue and the command FIFO gave the same figures before and after that
+change.
 
 | Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
 | `nrv_dec_cnu` (one lane) | 848 | 0 | 115 | 202 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
-| `nrv_dec_core` (lanes as 384 instances of the lane run) | 326,136 | 198 | 121,954 | 484 | `u_input.lane_pos_reg` to output `s_load_ready`, 20 levels |
+| `nrv_dec_core` (lanes as 384 instances of the lane run) | 326,541 | 198 | 121,979 | 564 | `u_input.lane_pos_reg` to output `s_load_ready`, 19 levels |
 | `nrv_rx_front` | 163,381 | 48 | 34,371 | 365 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
 | `nrv_dispatch` | 28,035 | 0 | 3,751 | 380 | `abort_ring` to `pool_job_valid`, 13 levels |
 | `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
@@ -185,8 +189,8 @@ that the path passes no cell of the level itself.
 
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_path` | 70 | 6 | 226 | core 0 (`s_load_ready`) through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready` |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 222 | `u_dec_path` (`m_harq_rd_ready`, 1,286 ps after the clock) into `u_dma` (`rd_ready`, 664 ps setup), 0 levels |
+| `nrv_dec_path` | 70 | 6 | 329 | core 0 (`s_load_ready`) through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready` |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 345 | `u_dec_path` (`m_harq_rd_ready`, 1,163 ps after the clock) into `u_dma` (`rd_ready`, 664 ps setup), 0 levels |
 | `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` (`m_cpl_valid`) into `u_job_queue` (`s_enc_cpl_valid`, 1,306 ps setup), 0 levels |
 | `nrv_ldpc_inline_top` | 7 | 4 | 348 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
@@ -195,29 +199,27 @@ passes the core's `s_load_ready`, the dispatcher and rate recovery before it
 reaches the DMA engine. The shell holds the port gating register and its
 gates, and `nrv_dec_path` holds the job counter behind its `idle` output.
 
-Two decoder cores (each 326,136 cells and 384 lanes of 848) and the other
+Two decoder cores (each 326,541 cells and 384 lanes of 848) and the other
 units add up to about 1.95 million cells and 0.45 mm2 of cell and macro area
 in the lookaside build.
 
 Every lane-wide control of the decoder core leaves a register copy per group
 of 16 lanes, and the parity and changed-sign reductions are registered per
 group. The enable, write enable and address of the posterior, Q-buffer,
-minimum-memory and input-buffer macros come from registered copies, each
-driving its own group of macros. The check-node lane on its own shows
+minimum-memory, input-buffer and sign macros come from registered copies,
+each driving its own group of macros. The check-node lane on its own shows
 202 ps, because its changed-sign output is a combinational path that meets
 the 840 ps budget between unit ports. Inside the core that path is timed
-end to end, and the worst endpoint at a register of the core has 974 ps of
+end to end, and the worst endpoint at a register of the core has 950 ps of
 slack.
 
-The registers that drive the sign memory have no copies. The read address
-(`u_sched.u_issue.sign_rd_edge`, 7 bits) and the write address
-(`u_sched.u_write.wb_edge`, 7 bits) each drive 18 macro pins with no logic
-between, and their output slew exceeds the 320 ps limit by 7.8 ps and
-6.0 ps before placement. No other register of the core exceeds a slew or
-capacitance limit. In `nrv_rx_front` the two access address registers of
-rate recovery (`u_rate_recover.access_addr0_reg` and `access_addr1_reg`,
-7 bits each) drive 24 macro pins each, exceed the slew limit by up to
-131 ps and also exceed the capacitance limit. Every other slew or
+No cell of the core exceeds a slew or capacitance limit before placement.
+Without copies, the read and write addresses of the sign memory each drove
+18 macro pins and exceeded the 320 ps slew limit by up to 7.8 ps. In
+`nrv_rx_front` the two access address registers of rate recovery
+(`u_rate_recover.access_addr0_reg` and `access_addr1_reg`, 7 bits each)
+drive 24 macro pins each, exceed the slew limit by up to 131 ps and also
+exceed the capacitance limit. Every other slew or
 capacitance violation of the units is on a logic cell that drives 4 to 24
 macro pins. Buffering in layout is expected to fix these, and the glue
 levels have none.
