@@ -12,6 +12,7 @@ set report $::env(NRV_REPORT)
 # Collect the first lines of every synthesis report into one table
 if {$stage == "summary"} {
   set rows {}
+  set negative_runs {}
   set budget_notes {}
   set violation_notes {}
   foreach path $::env(NRV_REPORTS) {
@@ -51,6 +52,9 @@ if {$stage == "summary"} {
     }
     lappend rows [format "%-24s %9d %6d %6d %11.1f %10.1f %12.1f  %s" \
       $run $cells $macros $units $area $worst $total $path]
+    if {$worst < 0} {
+      lappend negative_runs $run
+    }
   }
   set out [open $report w]
   puts $out [format "%-24s %9s %6s %6s %11s %10s %12s  %s" \
@@ -65,6 +69,11 @@ if {$stage == "summary"} {
     puts $out "slew or capacitance violations: $note"
   }
   close $out
+
+  # Fail on negative setup slack once the table is written
+  if {[llength $negative_runs] > 0} {
+    fail "negative setup slack at the slow corner in [join $negative_runs {, }]"
+  }
   exit 0
 }
 
