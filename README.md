@@ -44,7 +44,8 @@ The status of each unit is listed under Results, and every gap is in
   and CRC24B, fillers, limited-buffer rate matching, every redundancy version
   and Qm of 1, 2, 4, 6 and 8.
 - Decoder cores with 6-bit channel LLRs, 9-bit posteriors, a programmable
-  offset and shift, early termination and an iteration pool per TB.
+  shift and offset, an offset adjustment per base-graph row, early
+  termination and an iteration pool per TB.
 - HARQ combining with saturating 8-bit buffers held in memory.
 
 ## Documents
@@ -73,13 +74,13 @@ packages of `dv/requirements.txt`, which `.ci/run` installs (with make and
 ccache) before it runs the command. Test builds that share a top and a lane
 count are built once, and their C++ is compiled at `-O1` through ccache.
 
-The 384-lane builds of the two tops count no coverage and are compiled at
-`-O0`, which brings each from about 17 to about 7 processor minutes. Their RTL
-is counted by the 64-lane top builds and by the 384-lane core build. The core
-build keeps its coverage because the decoder input takes a column wider than
-one 64-LLR beat only above 64 lanes. On the data of a full `make test`, the
-line and branch figures without the two top builds equal those with them
-(1,364 of 1,368 lines and 1,631 of 1,646 branches). Mutants are built without
+The 384-lane builds of the two tops count no line coverage and are compiled
+at `-O0`, which brings each from about 17 to about 7 processor minutes. Their
+RTL lines are counted by the 64-lane top builds and by the 384-lane core build.
+The 384-lane lookaside build still counts cover points, because the DMA write
+clients reach 16 bursts in flight only at lifting sizes above 64. The core
+build keeps its line coverage because the decoder input takes a column wider
+than one 64-LLR beat only above 64 lanes. Mutants are built without
 coverage at `-O0`, one make job each, and run side by side, each against the
 test named in its row of `dv/mutants/mutants.tsv`.
 
@@ -100,9 +101,9 @@ and `pip`.
 | `make mutants` | one-line RTL mutants (deliberate test bugs on copies) against the tests that should catch them |
 | `make coverage` | line, branch and cover-point coverage from the data that `make test` wrote |
 | `make fer` | frame error rate of the fixed-point model against layered sum-product and py3gpp's decoder |
-| `make synth` | synthesis of every unit and of the glue of both tops at 384 lanes, timed at the slow corner |
-| `make pnr` | the OpenROAD flow on the decoder core at a reduced lane count (`LANES_PNR`, 16 by default) |
-| `make gate` | the core tests on the netlist of the last layout run, in Icarus, including a reset from X |
+| `make synth` | synthesis of every unit and of the glue of both tops at 384 lanes, timed at the slow corner, failing on negative slack |
+| `make pnr` | the OpenROAD flow on the four units of the decoder core at a reduced lane count (`LANES_PNR`, 16 by default), and a timing report of the core assembled from them |
+| `make gate` | the core tests in Icarus on the core glue with every unit replaced by its routed netlist, including a reset from X |
 
 ## Results
 
@@ -114,30 +115,31 @@ those of the requirements.
 | Core, BG1 Zc 384, cycles per iteration | 336 (94.0 % check-node use) | at most 371 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg1 |
 | Core, BG2 Zc 384, cycles per iteration | 226 (87.2 %) | at most 231 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg2 |
 | Core, BG1 Zc 384, 8 iterations, back to back | 2,696 cycles per 8,448-bit block, 1.41 Gb/s at 450 MHz | at most 3,800 cycles, 1.0 Gb/s | `dec_core` test_dec_core_lanes384, perf_bg1 |
-| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations | 5.20 bits per cycle over the run, 5.59 in steady state (2.52 Gb/s) | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, Throughput |
+| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations, 20-cycle memory | 6.25 bits per cycle over the last 16 of 18 back-to-back jobs (2.81 Gb/s at 450 MHz), 5.85 over the run | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, Throughput |
+| The same with DDR-like memory (reads 100 to 200 cycles, ready 80 %) | 4.73 bits per cycle over the last 16 jobs (2.13 Gb/s), 4.17 over the run | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, ThroughputDdr |
 | Rate recovery and combine, BG1 Zc 384, E = Ncb, HARQ on | 818 cycles per code block | about (E + N)/64 plus two latencies (832) | `rx_front` throughput_bg1_zc384 |
 | Encoder, BG1 Zc 384 | 322 cycles per code block | one circulant a cycle | `encoder` |
 | Rate matcher, E = 25,344, Qm 2 | 411 cycles per code block | | `rate_match` |
 | DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
 | DMA at the lookaside top, 64 lanes | 16 reads and 16 writes in flight over all clients | 16 and 16 | `top` top_cover_tests, ClientLatency |
-| Coverage of `make test` | 99.7 % of lines, 99.1 % of branches, 41 of 49 cover points hit and 8 per-client DMA points waived | 90 %, 90 %, every point | `make coverage` |
-| Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift and offset (95 % interval) | BG1 R 1/3: 0.29 dB (0.28 to 0.31), BG1 R 2/3: 0.15 dB (0.14 to 0.17), BG2 R 1/5: 0.35 dB (0.32 to 0.38), BG2 R 1/2: 0.19 dB (0.16 to 0.21) | at most 0.3 dB | `make fer` |
-| Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.6 to 1.3 dB better on all four codes | | `make fer` |
-| Every other unit at 384 lanes, before placement, slow corner | positive slack, +124 ps to +1,013 ps (the glue levels timed with port budgets for some units, see `syn/README.md`) | 2,222 ps | `make synth` |
-| Job queue before placement, slow corner | +229.7 ps slack (18 levels) | 2,222 ps | `make synth` |
-| Decoder core at 384 lanes before placement, slow corner | +460 ps slack, total negative slack 0 (was -401 ps), 325,029 cells and 198 macros | 2,222 ps | `make synth` |
-| Decoder core at 64 lanes before placement, slow corner (before the latest core change) | +569 ps slack, 132,533 cells | 2,222 ps | `make synth` flow with `LANES=64` |
+| DMA write clients at the lookaside top, 384 lanes, write responses held | 16 bursts in flight for the HARQ write-back, decoded-TB and coded-bit clients | 16 | `top` test_top_lanes384, ClientWrites |
+| Coverage of `make test` | COVERAGE_FIGURES | 90 %, 90 %, every point | `make coverage` |
+| Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables (95 % interval) | BG1 R 1/3: 0.26 dB (0.25 to 0.28), BG1 R 2/3: 0.14 dB (0.13 to 0.16), BG2 R 1/5: 0.32 dB (0.30 to 0.35), BG2 R 1/2: 0.15 dB (0.13 to 0.18) | at most 0.3 dB | `make fer` (18.5 minutes on two workers) |
+| Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.65 to 1.35 dB better on all four codes | | `make fer` |
+| Decoder core at 384 lanes before placement, slow corner | +564.3 ps slack, total negative slack 0, 326,541 cells and 198 macros, at most 15 macros on any register, no slew or capacitance violation | 2,222 ps | `make synth` |
+| Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros | 2,222 ps | `make synth` flow with `LANES=64` |
+| Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` |
 | CI on two cores | 51 minutes for `make ci`: lint 274 s, test 1,980 s, coverage 3 s, elab 237 s, mutants 539 s, with the proofs (1,349 s) beside them | half an hour | `taskset -c 0,1 bash .ci/run` |
 | CI on six cores | 25 minutes for `make ci`: test 740 s, mutants 291 s, proofs 588 s beside the other steps | half an hour | `taskset -c 2-7 bash .ci/run` |
 
-`make pnr` runs the decoder core at a reduced lane count (16 lanes by
-default) from the same configuration and constraints as the full design,
-because the 384-lane core is far beyond what the flow routes in an hour. Its
-last run passed global routing with no overflow, +49.6 ps setup and no hold
-violation, and the router was stopped by the kernel for lack of memory in
-detailed routing (20 % done, no violation), so no routed result exists yet. `make synth` synthesizes each unit at 384
-lanes and then the glue of `nrv_dec_path` and both tops with the units as timing models, because a flat
-run of a whole top does not finish in reasonable time. The frame-error-rate
-gap on BG2 rate 1/5, the layout and the other open points are listed in
-[doc/known_issues.rst](doc/known_issues.rst). See [syn/README.md](syn/README.md)
-for the synthesis and layout figures.
+`make pnr` lays out the decoder core unit by unit at 16 lanes
+(`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
+each under 27,000 cells) from the same configuration and constraints as the
+full design, because the whole 16-lane core (about 68,000 cells) ran out of
+memory in detailed routing. No unit has finished detailed routing yet, so
+`make pnr` has not passed and this tree is not a release. `make synth`
+synthesizes each unit at 384 lanes and then the glue levels with the units
+as timing models, because a flat run of a whole top does not finish in
+reasonable time. The frame-error-rate gap on BG2 rate 1/5, the layout and the
+other open points are listed in [doc/known_issues.rst](doc/known_issues.rst).
+See [syn/README.md](syn/README.md) for the synthesis and layout figures.
