@@ -13,50 +13,68 @@ data corruption or hang.
    * - Issue
      - Reason
    * - Frame error rate against sum-product
-     - ``make fer`` puts the fixed-point model 0.352 dB (95 % interval 0.321
-       to 0.376) behind a floating-point layered sum-product decoder at FER
-       1e-2 on BG2 rate 1/5 with the recommended shift and offset, over the
-       0.3 dB target. BG1 rate 1/3 is at 0.294 dB (0.281 to 0.306), so its
-       interval also reaches past the target. Offset min-sum without any
-       quantization is itself about 0.30 dB behind on BG2 rate 1/5, and the
-       format changes tried (6-bit magnitudes, half-step offsets, a min1
-       correction table) gain at most 0.05 dB (``dv/fer.py --variants``). A
-       second offset for rows of degree 4 or less would bring BG2 rate 1/5 to
-       about 0.30 dB but needs a descriptor field and a core change. This is
-       the best figure after two attempts.
-   * - Frame error rate run time
-     - ``make fer`` took about 75 minutes on two workers on a heavily loaded
-       machine, over the 30-minute aim. It has not been timed on an idle
-       machine.
+     - ``make fer`` puts the fixed-point model 0.324 dB (95 % interval 0.304
+       to 0.347) behind a floating-point layered sum-product decoder at FER
+       1e-2 on BG2 rate 1/5 with the recommended shift, offset and adjustment
+       table, over the 0.3 dB target, so ``make fer`` fails. The other three
+       codes meet it, BG1 rate 1/3 at 0.263 dB (0.248 to 0.276). The table
+       gained about 0.03 dB on this code over one offset per code block
+       (0.352 dB). Its entries lie between -2 and 1, so the 4-bit range is
+       not the limit, and a step of one in any group of rows or in the job
+       offset raises the error count at the tuning point. Half-step offsets
+       gain about 0.01 dB more, and offset min-sum without quantization is
+       itself about 0.30 dB behind on this code. The channel quantization
+       ``x >>> shift`` rounds toward minus infinity, which biases every
+       channel LLR by about -1/16 at shift 1 and matters a little at this
+       low SNR. This is the best figure after two attempts with the offset
+       per layer.
    * - Decoder core timing, full size
-     - ``make synth`` gives the 384-lane core +460.4 ps of setup slack at the
-       slow corner before placement, but the full-size core is never placed,
-       so that figure holds no wire delay. Registers that drive many macros
-       with no logic between (the Q-buffer slot to 60 macros, the posterior
-       address and enable to 54) exceed the slew and capacitance limits
-       before placement and rely on buffering in layout. Synthesis merged the
-       column field of the issue stage into its posterior-address copy, so
-       that one register drives both the issue logic and the 54 macros; a
-       keep attribute on the issue stage would separate them. The 64-lane
-       core (+569 ps) was last synthesized before the latest core change.
+     - ``make synth`` gives the 384-lane core +564.3 ps of setup slack at the
+       slow corner before placement, with no register driving more than 15
+       macros and no slew or capacitance violation. The full-size core is
+       never placed, so that figure holds no wire delay. The original
+       registers that share a next state with their per-group copies (for
+       example the write-back and Q-buffer read controls) are merged by
+       synthesis into one kept copy, which then carries their logic loads as
+       well as its macros.
    * - Layout
-     - ``make pnr`` on the 16-lane core has not finished routing. The last
-       run, on the present RTL with the flow limited to two threads
-       (``NUM_CORES=2``), passed global routing with no overflow, 650,762 um
-       of wire, +49.6 ps setup and no hold violation in the flow's report
-       after timing repair. Detailed routing reached 20 % with no violation,
-       and the kernel then stopped the router for lack of memory at a peak of
-       18.3 GB of the machine's 23 GB. The router's memory grew from 7.6 GB at
-       10 % to 15.9 GB at 20 %, so fewer threads did not help. No router DRC
-       count, routed wire length or routed slack at both corners exists yet.
-       The fast corner was last timed after clock-tree synthesis of an
-       earlier run, with -5.4 ps hold.
+     - ``make pnr`` has not passed, so the tree is not a release. The whole
+       16-lane core (68,155 cells and 12 macros) ran out of memory in
+       detailed routing in earlier runs, so ``make pnr`` now lays out its
+       four units on their own at 16 lanes (``nrv_dec_input`` 14,394 cells,
+       ``nrv_layer_sched`` 26,769, ``nrv_dec_datapath`` 18,103 with 10
+       macros, ``nrv_dec_output`` 12,516). Every unit that reached global
+       routing passed it with no overflow and positive setup slack, but no
+       unit finished detailed routing. The router's memory grows by about
+       2 GB for each of the first 10 % steps of its first pass in every unit,
+       with and without macros (datapath 8.8 GB in its second pass, scheduler
+       7.0 GB at 30 % of its first pass, when it was stopped because the
+       machine ran short of memory), and the datapath's first pass ended with
+       3,463 violations. No router DRC count, routed wire length or routed
+       slack at both corners exists, and the output unit has not been
+       started.
+   * - Unit port budgets
+     - Each unit is timed with 30 % of the period for its input and its
+       output delay, so a path that leaves one unit and enters another may
+       use up to 70 % of the period on each side. ``make pnr`` therefore also
+       times the core assembled from its routed units against the core's own
+       ports, but that report has not yet run on routed data. ``make synth``
+       times every unit boundary end to end in the level above it.
+   * - Hold buffers in the datapath
+     - After clock-tree synthesis the 16-lane datapath needed 2,057 hold
+       buffers at 1,043 endpoints. The macro clock pins sit about 94 ps
+       earlier on the clock tree than the flip-flops (270 ps against 364 ps),
+       which is the likely cause. No clock-tree setting was tried.
    * - Netlist checks
-     - ``make gate`` runs the core tests on the synthesized netlist of the
-       layout run (``1_2_yosys.v``), because no final netlist exists yet. The
-       macro models start with random contents instead of X, because the core
-       reads never-written sign words in iteration 1 with a zero magnitude,
-       which X propagation turns into unknown outputs.
+     - ``make gate`` builds the core from its own RTL glue with every unit
+       replaced by its routed netlist, and fails because no routed netlist
+       exists. Pointed at the four synthesized unit netlists
+       (``GATE_NETLISTS``), both gate tests pass. On netlists the bench's
+       parity check of internal posterior writes is off, and blocks are
+       checked against the model through their hard decisions and status.
+       The macro models start with random contents instead of X, because the
+       core reads never-written sign words in iteration 1 with a zero
+       magnitude, which X propagation turns into unknown outputs.
    * - Scoreboard proof depth
      - ``formal/scoreboard_issue.sby`` proves the read-issue scoreboard
        unbounded by k-induction, with the write pipeline cut away and its
@@ -71,13 +89,6 @@ data corruption or hang.
      - ``formal/reassembly.sby`` proves record order, marker count and
        progress bounded at depth 20, with the real receive segmentation.
        ``formal/reassembly_retire.sby`` proves the retire order unbounded.
-   * - Inline flush of a presented TB
-     - A CMD_CTRL flush ends a command that the decode path has not taken,
-       even when its TB is already presented, for example right behind the
-       previous TB or while the dispatcher is busy. The command FIFO's bound
-       checker asserts the flush marks cycle by cycle, but the top-level test
-       ``inline_queue_tests.flush_around_pop`` presents the racing TB with the
-       decode path idle, so these two windows are not exercised at the top.
    * - Ring index wrap run time
      - ``top_queue_wrap_tests.IndexWrap`` wraps HEAD, TAIL and CPL_HEAD
        through 0xFFFF with two flushes of 32,760 descriptors, about 0.9
@@ -102,19 +113,17 @@ data corruption or hang.
        the tree with it. The ring index wrap test and the inline multi-block
        case run only in ``make test-long``.
    * - Coverage
-     - ``make coverage`` passes with 99.7 % of lines and 99.1 % of branches
-       and 41 of 49 cover points hit, but eight per-client DMA points (a
-       client at 16 bursts in flight) are waived in
-       ``dv/coverage_exclusions.tsv``. For five clients the design caps the
-       client below 16. The HARQ write-back, decoded-TB and coded-bit clients
-       can reach 16 only at lifting sizes above 64 with write responses held,
-       and no test does that, so those three are a weaker check. The engine
-       totals of 16 reads and 16 writes in flight are hit in the 64-lane
-       lookaside build. ``nrv_inline_in.v`` alone is at 88.5 % of lines,
-       below 90 %, though the total meets the target.
-       ``cover_completion_ring_full`` is hit only by posting a descriptor
-       whose completion slot still holds an unread record, which the
-       specification does not allow software to do.
+     - Five per-client DMA cover points (a client at 16 bursts in flight)
+       are waived in ``dv/coverage_exclusions.tsv``, because the design caps
+       those clients below 16. ``cover_completion_ring_full`` is hit only by
+       posting a descriptor whose completion slot still holds an unread
+       record, which the specification does not allow software to do.
+   * - Command count after an inline flush
+     - After a CMD_CTRL flush with the decode path busy, CMD_STATUS keeps
+       counting the flushed commands until the soft-bit adapter reaches them.
+       The specification does not say when a flushed command leaves the
+       count, so the tests check for zero only after the flushed commands
+       complete.
    * - Inline multi-block case
      - ``test_inline_multi_block`` needs its own 384-lane build of the inline
        top (about 7 processor minutes for seconds of simulation), so it runs
