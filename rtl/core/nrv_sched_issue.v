@@ -370,7 +370,7 @@ module nrv_sched_issue #(
     if (r0_load) side_wr_col_reg <= r0_item_next[F_COL+:7];
   end
 
-  // Register one posterior read port copy per group of macros
+  // Register one read-port copy per group of macros
   genvar copy;
   generate
     for (copy = 0; copy < SIGN_COPIES; copy = copy + 1) begin : g_sign_rd

@@ -48,6 +48,7 @@ module nrv_rate_recover #(
   localparam S_WORDS = (66 * LANES + 63) / 64;
   localparam BANK_DEPTH = (S_WORDS + 1) / 2;
   localparam BANK_AW = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam BANK_COPIES = 2;
   localparam WORD_AW = BANK_AW + 1;
 
 
@@ -548,6 +549,26 @@ module nrv_rate_recover #(
     access_written1_reg <= written1_reg[issue_addr1];
   end
 
+  // Copy the write-port controls once per half of the bank macros. The copies are kept apart
+  // because each bank spreads over 24 macros, too many for one register to drive.
+  reg [BANK_COPIES-1:0] bank_wr_en0_reg;
+  reg [BANK_COPIES-1:0] bank_wr_en1_reg;
+  reg [BANK_COPIES*BANK_AW-1:0] bank_wr_addr0_reg;
+  reg [BANK_COPIES*BANK_AW-1:0] bank_wr_addr1_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_wr_en0_reg <= {BANK_COPIES{1'b0}};
+      bank_wr_en1_reg <= {BANK_COPIES{1'b0}};
+    end else begin
+      bank_wr_en0_reg <= {BANK_COPIES{issue_en0}};
+      bank_wr_en1_reg <= {BANK_COPIES{issue_en1}};
+    end
+    bank_wr_addr0_reg <= {BANK_COPIES{issue_addr0}};
+    bank_wr_addr1_reg <= {BANK_COPIES{issue_addr1}};
+  end
+
   wire [WORD_W-1:0] ram_rd_data0;
   wire [WORD_W-1:0] ram_rd_data1;
   wire [WORD_W-1:0] sum0;
@@ -661,28 +682,30 @@ module nrv_rate_recover #(
   nrv_ram_1r1w #(
       .WIDTH (WORD_W),
       .DEPTH (BANK_DEPTH),
-      .ADDR_W(BANK_AW)
+      .ADDR_W(BANK_AW),
+      .COPIES(BANK_COPIES)
   ) u_bank0 (
       .clk    (clk),
-      .wr_en  (access_valid0_reg),
-      .wr_addr(access_addr0_reg),
+      .wr_en  (bank_wr_en0_reg),
+      .wr_addr(bank_wr_addr0_reg),
       .wr_data(sum0),
-      .rd_en  (issue_en0 || (drain_issue && !drain_word_reg[0])),
-      .rd_addr((state_reg == ST_DRAIN) ? drain_addr : issue_addr0),
+      .rd_en  ({BANK_COPIES{issue_en0 || (drain_issue && !drain_word_reg[0])}}),
+      .rd_addr({BANK_COPIES{(state_reg == ST_DRAIN) ? drain_addr : issue_addr0}}),
       .rd_data(ram_rd_data0)
   );
 
   nrv_ram_1r1w #(
       .WIDTH (WORD_W),
       .DEPTH (BANK_DEPTH),
-      .ADDR_W(BANK_AW)
+      .ADDR_W(BANK_AW),
+      .COPIES(BANK_COPIES)
   ) u_bank1 (
       .clk    (clk),
-      .wr_en  (access_valid1_reg),
-      .wr_addr(access_addr1_reg),
+      .wr_en  (bank_wr_en1_reg),
+      .wr_addr(bank_wr_addr1_reg),
       .wr_data(sum1),
-      .rd_en  (issue_en1 || (drain_issue && drain_word_reg[0])),
-      .rd_addr((state_reg == ST_DRAIN) ? drain_addr : issue_addr1),
+      .rd_en  ({BANK_COPIES{issue_en1 || (drain_issue && drain_word_reg[0])}}),
+      .rd_addr({BANK_COPIES{(state_reg == ST_DRAIN) ? drain_addr : issue_addr1}}),
       .rd_data(ram_rd_data1)
   );
 
