@@ -198,9 +198,9 @@ slack.
 The runs below were made with `make synth` from this version of the tree.
 Each row is one run, and its report is `build/syn/synth/<run>_384_synth.rpt`.
 The total negative slack of every run is 0, and no endpoint of any run is
-untimed. The units other than the decoder core, its lane, the job queue and
-the command FIFO were last synthesized before the RAM wrappers gained port
-copies. They use one copy, which leaves their logic as it was, and the job
+untimed. The units other than the decoder core, its lane, rate recovery
+(`nrv_rx_front`), the job queue and the command FIFO were last synthesized
+before the RAM wrappers gained port copies. They use one copy, which leaves their logic as it was, and the job
 queue and the command FIFO gave the same figures before and after that
 change.
 
@@ -208,7 +208,7 @@ change.
 | --- | --- | --- | --- | --- | --- |
 | `nrv_dec_cnu` (one lane) | 848 | 0 | 115 | 202 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
 | `nrv_dec_core` (lanes as 384 instances of the lane run) | 326,541 | 198 | 121,979 | 564 | `u_input.lane_pos_reg` to output `s_load_ready`, 19 levels |
-| `nrv_rx_front` | 163,381 | 48 | 34,371 | 365 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
+| `nrv_rx_front` | 162,362 | 48 | 34,267 | 315 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 26 levels |
 | `nrv_dispatch` | 28,035 | 0 | 3,751 | 380 | `abort_ring` to `pool_job_valid`, 13 levels |
 | `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
 | `nrv_reassembly` | 11,015 | 0 | 1,462 | 372 | `s_order_data` to `s_order_ready`, 12 levels |
@@ -256,10 +256,11 @@ slack.
 No cell of the core exceeds a slew or capacitance limit before placement.
 Without copies, the read and write addresses of the sign memory each drove
 18 macro pins and exceeded the 320 ps slew limit by up to 7.8 ps. In
-`nrv_rx_front` the two access address registers of rate recovery
-(`u_rate_recover.access_addr0_reg` and `access_addr1_reg`, 7 bits each)
-drive 24 macro pins each, exceed the slew limit by up to 131 ps and also
-exceed the capacitance limit. Every other slew or
+`nrv_rx_front` the write-port address and enable of each soft-buffer bank
+drove 24 macro pins from one register and exceeded the slew limit by up to
+131 ps, so they now come from one registered copy per half of the bank.
+The glue levels were timed with the model of `nrv_rx_front` from before that
+change. Every other slew or
 capacitance violation of the units is on a logic cell that drives 4 to 24
 macro pins. Buffering in layout is expected to fix these, and the glue
 levels have none.
