@@ -229,8 +229,8 @@ that the path passes no cell of the level itself.
 
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_path` | 70 | 6 | 329 | core 0 (`s_load_ready`) through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready` |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 345 | `u_dec_path` (`m_harq_rd_ready`, 1,163 ps after the clock) into `u_dma` (`rd_ready`, 664 ps setup), 0 levels |
+| `nrv_dec_path` | 70 | 6 | 324 | core 0 (`s_load_ready`) through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready` |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 341 | `u_dec_path` (`m_harq_rd_ready`, 1,163 ps after the clock) into `u_dma` (`rd_ready`, 664 ps setup), 0 levels |
 | `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` (`m_cpl_valid`) into `u_job_queue` (`s_enc_cpl_valid`, 1,306 ps setup), 0 levels |
 | `nrv_ldpc_inline_top` | 7 | 4 | 348 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
@@ -258,9 +258,8 @@ Without copies, the read and write addresses of the sign memory each drove
 18 macro pins and exceeded the 320 ps slew limit by up to 7.8 ps. In
 `nrv_rx_front` the write-port address and enable of each soft-buffer bank
 drove 24 macro pins from one register and exceeded the slew limit by up to
-131 ps, so they now come from one registered copy per half of the bank.
-The glue levels were timed with the model of `nrv_rx_front` from before that
-change. Every other slew or
+131 ps, so they now come from one registered copy per half of the bank. Every
+other slew or
 capacitance violation of the units is on a logic cell that drives 4 to 24
 macro pins. Buffering in layout is expected to fix these, and the glue
 levels have none.
