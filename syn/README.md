@@ -230,7 +230,7 @@ that the path passes no cell of the level itself.
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
 | `nrv_dec_path` | 70 | 6 | 324 | core 0 (`s_load_ready`) through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready` |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 341 | `u_dec_path` (`m_harq_rd_ready`, 1,163 ps after the clock) into `u_dma` (`rd_ready`, 664 ps setup), 0 levels |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 341 | `u_dec_path` (`m_harq_rd_ready`, 1,167 ps after the clock) into `u_dma` (`rd_ready`, 664 ps setup), 0 levels |
 | `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` (`m_cpl_valid`) into `u_job_queue` (`s_enc_cpl_valid`, 1,306 ps setup), 0 levels |
 | `nrv_ldpc_inline_top` | 7 | 4 | 348 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
