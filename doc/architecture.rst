@@ -1277,4 +1277,26 @@ Test                                                  What it checks
                                                       reads, fetches on all eight rings), then those of all clients
                                                       until 16 reads and 16 writes are in flight, with CPL_HEAD held
                                                       until the B response and never more than 16 bursts each way
+``top_wide_tests.Throughput``                         18 back-to-back BG1 Zc 384 jobs with HARQ fetch and write-back
+                                                      on both cores at 384 lanes, at least 4.0 decoded bits a cycle
+                                                      over the last 16
+``top_wide_tests.ThroughputDdr``                      the same with reads taking 100 to 200 cycles and ready 80 %
+``top_wide_tests.ClientWrites``                       the write responses of the HARQ write-back, decoded-TB and
+                                                      coded-bit clients held in turn at 384 lanes, 16 bursts in
+                                                      flight for each
+``top_offset_tests.TablesWhileIdle``                  tables written while idle, read back with unused bits zero,
+                                                      then jobs of both graphs equal to the model with them
+``top_offset_tests.TableWriteWhileDecoding``          a table write while blocks decode on both cores gets SLVERR and
+                                                      changes neither the table nor any result
+``top_offset_tests.TableRaceWithHead``                table writes right after a HEAD write and a CTRL enable, and
+                                                      before them, against the rule of the specification
+``top_offset_tests.DecStatusThroughJobLife``          DEC_STATUS sampled through a job's life
+``top_offset_tests.TableAfterAbort``                  table writes refused until an aborted job has left the path
+``top_offset_tests.TableRingTypeChange``              a ring retyped while it holds decode jobs keeps the path held
+``inline_offset.*``                                   the same rules in the inline build, with the race against a
+                                                      CMD_PUSH
+``inline_queue_tests.flush_behind_tb``                CMD_CTRL flush swept across the take of a TB presented right
+                                                      behind a whole TB and behind one that ended early
+``inline_queue_tests.flush_busy_dispatcher``          CMD_CTRL flush while both cores decode and a TB waits presented
+``inline_queue_tests.flush_output_stalled``           CMD_CTRL flush with the output stalled and ten commands taken
 ====================================================  ==============================================================
