@@ -1247,9 +1247,8 @@ Test                                                  What it checks
 ``inline_queue_tests.command_flush``                  CMD_CTRL flush of the commands whose TB has not started
 ``inline_queue_tests.command_abort``                  CMD_CTRL abort with a TB half received
 ``inline_queue_tests.abort_with_tlast_stalled``       CMD_CTRL abort while a finished command's TLAST beat is
-                                                      presented with TREADY low: that command keeps status ok, the
-                                                      two behind it are aborted (marked as an expected failure,
-                                                      because the block changes the presented beat)
+                                                      presented with TREADY low: that command keeps status ok and the
+                                                      two behind it are aborted
 ``inline_queue_tests.abort_with_first_beat_stalled``  CMD_CTRL abort while a command's first output beat, without
                                                       TLAST, is presented with TREADY low: all A/8 bytes sent with
                                                       status aborted
