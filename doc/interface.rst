@@ -413,6 +413,12 @@ rest of a TB that was being received is dropped up to its TLAST, and a TB that
 arrives later with the tag of a flushed or aborted command is dropped as an
 older tag. A write with both bits set aborts.
 
+A command that CMD_CTRL ends still counts in CMD_STATUS until the soft-bit
+adapter reaches it, which is after the soft bits of every command taken
+before it have been read. While the output stream is stalled this takes
+longer, because the decode path holds a limited number of completions. So a
+flush with the decode path busy can leave CMD_STATUS above zero for some time.
+
 Rings
 -----
 

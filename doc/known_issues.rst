@@ -118,12 +118,6 @@ data corruption or hang.
        those clients below 16. ``cover_completion_ring_full`` is hit only by
        posting a descriptor whose completion slot still holds an unread
        record, which the specification does not allow software to do.
-   * - Command count after an inline flush
-     - After a CMD_CTRL flush with the decode path busy, CMD_STATUS keeps
-       counting the flushed commands until the soft-bit adapter reaches them.
-       The specification does not say when a flushed command leaves the
-       count, so the tests check for zero only after the flushed commands
-       complete.
    * - Inline multi-block case
      - ``test_inline_multi_block`` needs its own 384-lane build of the inline
        top (about 7 processor minutes for seconds of simulation), so it runs
