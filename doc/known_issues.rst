@@ -50,9 +50,15 @@ data corruption or hang.
        with and without macros (datapath 8.8 GB in its second pass, scheduler
        7.0 GB at 30 % of its first pass, when it was stopped because the
        machine ran short of memory), and the datapath's first pass ended with
-       3,463 violations. No router DRC count, routed wire length or routed
-       slack at both corners exists, and the output unit has not been
-       started.
+       3,463 violations. Only ``nrv_dec_input`` finished: 0 router DRC
+       violations, every net routed, 75,168 um of wire, WC setup +343.9 ps
+       and hold +36.6 ps, BC setup +951.3 ps, but BC hold -20.9 ps (total
+       -623.2 ps) at the write pins of its input-buffer macros, with a peak of
+       5.1 GB. The scheduler and datapath runs were stopped unfinished and
+       the output unit was not started. The timing report of the core
+       assembled from its units fails, because the glue netlist that
+       ``make pnr`` writes for it still holds the units' RTL instead of black
+       boxes.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may

@@ -287,10 +287,18 @@ Memory is the resident size of the flow's largest process.
 
 | Unit at 16 lanes | Cells after synthesis | Hold buffers after CTS | Global routing | Detailed routing | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | first pass ended with 3,463 violations, second pass at 50 %, still running when this table was written | 8.8 GB so far | 2 h 13 min so far |
+| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | first pass ended with 3,463 violations and the second reached 50 %, then the run was stopped unfinished | 8.8 GB | over 2 h 13 min |
 | `nrv_layer_sched` | 26,769 | 27 | no overflow, 270,580 um, +239 ps setup | stopped by hand at 30 % of the first pass (2,560 violations so far), because the machine ran short of memory | 7.0 GB | 1 h 35 min |
-| `nrv_dec_input` | 14,394 (2 macros) | 116 | no overflow, 96,843 um, +294 ps setup | first pass at 60 % (1,637 violations), still running when this table was written | 4.3 GB so far | 36 min so far |
-| `nrv_dec_output` | 12,516 | not started, waiting for a free slot | | | | |
+| `nrv_dec_input` | 14,394 (2 macros) | 116 | no overflow, 96,843 um, +294 ps setup | routed, 0 violations after five passes, 15,286 of 15,286 nets routed, 75,168 um | 5.1 GB | 90 min |
+| `nrv_dec_output` | 12,516 | not started | | | | |
+
+The routed input unit (`make -C syn pnr-report PNR_UNITS=nrv_dec_input`)
+has 14,593 cells and 2,178 um2. At WC its worst setup slack is +343.9 ps and
+its worst hold slack +36.6 ps. At BC the setup slack is +951.3 ps, but
+hold is missed by up to 20.9 ps (total -623.2 ps). The 40 worst endpoints
+listed in the report are all write address, data and enable pins of the
+input-buffer macros. The hold repair of the flow did not fix them at the BC
+corner, and the cause was not looked into.
 
 The detailed router grows in the same way in every unit, with and without
 macros: about 2 GB for each of the first 10 % steps of its first pass,
@@ -302,8 +310,10 @@ macros are not the only cause. Global routing shows no congestion in any
 unit. Pin access took about 20 minutes in the global routing step and again
 at the start of detailed routing for the datapath and the scheduler while the
 machine was fully loaded, and 4 minutes for the input buffer later. `make pnr` therefore does not yet finish within the machine's memory
-and time, and no unit has a routed report or a `make gate` result on routed
-netlists.
+and time. Only the input unit has a routed report, and `make gate` has no
+routed netlist of the other units to run on. The timing report of the core
+assembled from its units fails, because the glue netlist written for it still
+holds the RTL of the units instead of black boxes.
 
 With `GATE_NETLISTS` set to the four unit netlists synthesized from the same
 configuration (`1_2_yosys.v`), `make gate` passes both tests on the netlist build
