@@ -112,12 +112,16 @@ data corruption or hang.
        command's TLAST beat and its HARQ write response. Earlier states are
        checked through the later combines.
    * - CI time
-     - ``.ci/run`` pinned to two cores runs ``make ci`` in 51 minutes, within
-       the 60-minute limit for a two-core machine but over the half-hour aim,
-       which it meets on six cores (25 minutes). The two-core run was made on
-       the tree before the last decoder-core change, and the six-core run on
-       the tree with it. The ring index wrap test and the inline multi-block
-       case run only in ``make test-long``.
+     - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
+       empty ``HOME``) ran ``make ci`` in 70 minutes (4,174 s: lint 367 s,
+       test 2,796 s, coverage 3 s, elab 242 s, mutants 766 s, with the proofs
+       taking 1,576 s beside them), over the aim of an hour on a two-core
+       machine and the half-hour aim. The tests take 88.7 processor minutes,
+       of which the builds of the two 64-lane tops, the 384-lane lookaside
+       top and the 384-lane core take about 36. The 384-lane throughput and
+       write-client tests added this version take about 6 processor minutes.
+       An eight-core run was not timed for this version. The ring index wrap
+       test and the inline multi-block case run only in ``make test-long``.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

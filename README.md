@@ -84,11 +84,11 @@ than one 64-LLR beat only above 64 lanes. Mutants are built without
 coverage at `-O0`, one make job each, and run side by side, each against the
 test named in its row of `dv/mutants/mutants.tsv`.
 
-The CI figures under Results come from `bash .ci/run` in a clean clone with an
-empty `HOME` and compiler cache, pinned with `taskset` to two and to six cores
-while other jobs of the machine were kept off those cores. The packages were
-already installed on that machine, so a fresh one adds the time of `apt-get`
-and `pip`.
+The CI figure under Results comes from `bash .ci/run` in a clean clone with an
+empty `HOME` and compiler cache, pinned with `taskset` to two cores while the
+other jobs of the machine ran on other cores. The packages were already
+installed on that machine, so a fresh one adds the time of `apt-get` and
+`pip`.
 
 | Target | What it runs |
 | --- | --- |
@@ -123,14 +123,13 @@ those of the requirements.
 | DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
 | DMA at the lookaside top, 64 lanes | 16 reads and 16 writes in flight over all clients | 16 and 16 | `top` top_cover_tests, ClientLatency |
 | DMA write clients at the lookaside top, 384 lanes, write responses held | 16 bursts in flight for the HARQ write-back, decoded-TB and coded-bit clients | 16 | `top` test_top_lanes384, ClientWrites |
-| Coverage of `make test` | COVERAGE_FIGURES | 90 %, 90 %, every point | `make coverage` |
+| Coverage of `make test` | 99.7 % of lines, 99.2 % of branches, 44 of 49 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables (95 % interval) | BG1 R 1/3: 0.26 dB (0.25 to 0.28), BG1 R 2/3: 0.14 dB (0.13 to 0.16), BG2 R 1/5: 0.32 dB (0.30 to 0.35), BG2 R 1/2: 0.15 dB (0.13 to 0.18) | at most 0.3 dB | `make fer` (18.5 minutes on two workers) |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.65 to 1.35 dB better on all four codes | | `make fer` |
 | Decoder core at 384 lanes before placement, slow corner | +564.3 ps slack, total negative slack 0, 326,541 cells and 198 macros, at most 15 macros on any register, no slew or capacitance violation | 2,222 ps | `make synth` |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros | 2,222 ps | `make synth` flow with `LANES=64` |
 | Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` |
-| CI on two cores | 51 minutes for `make ci`: lint 274 s, test 1,980 s, coverage 3 s, elab 237 s, mutants 539 s, with the proofs (1,349 s) beside them | half an hour | `taskset -c 0,1 bash .ci/run` |
-| CI on six cores | 25 minutes for `make ci`: test 740 s, mutants 291 s, proofs 588 s beside the other steps | half an hour | `taskset -c 2-7 bash .ci/run` |
+| CI on two cores | 70 minutes for `make ci`: lint 367 s, test 2,796 s, coverage 3 s, elab 242 s, mutants 766 s, with the proofs (1,576 s) beside them | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
