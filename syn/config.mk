@@ -50,3 +50,7 @@ export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.50
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
+
+# Repair hold with a margin, because routing adds delay differences at the
+# fast corner that the estimate after clock-tree synthesis does not see
+export HOLD_SLACK_MARGIN ?= 40

@@ -4,7 +4,7 @@ from pathlib import Path
 
 import numpy as np
 
-from .graph import COLUMNS, ROWS, row_edges, row_index
+from .graph import COLUMNS, ROWS, edges, row_edges, row_index
 
 CH_MAX = 31
 POST_MAX = 255
@@ -13,6 +13,10 @@ OFFSET_MAX = 15
 ADJ_MIN, ADJ_MAX = -8, 7
 ADJ_BITS = 4
 ADJ_WORDS = 6
+SCALE_CLASSES = 3
+SCALE_BITS = 2
+CORE_ROWS = 4
+LOW_DEGREE_MAX = 4
 LAYER_ORDER_FILE = Path(__file__).resolve().parents[1] / "nrv_layer_order.py"
 
 
@@ -73,18 +77,67 @@ def table_port(adjust):
     return value
 
 
+def row_class(bg, row):
+    """Scale class of a base-graph row: 0 core rows, 1 extension rows of degree 4 or less, 2 the rest."""
+    if row < CORE_ROWS:
+        return 0
+    degree = sum(1 for edge in edges(bg) if edge[0] == row)
+    return 1 if degree <= LOW_DEGREE_MAX else 2
+
+
+def layer_scales(bg, codes=None):
+    """Scale code of every base-graph row from the three class codes of the graph (None for all at 1)."""
+    codes = (0,) * SCALE_CLASSES if codes is None else tuple(codes)
+    assert len(codes) == SCALE_CLASSES and all(0 <= c <= 3 for c in codes), f"bad scale codes {codes}"
+    return [codes[row_class(bg, row)] for row in range(ROWS[bg])]
+
+
+def scale_magnitude(magnitude, code):
+    """a(m) = m - (m >> (code + 1)) for codes 1 to 3, and m for code 0."""
+    return magnitude if code == 0 else magnitude - (magnitude >> (code + 1))
+
+
+def scale_word(bg1_codes=None, bg2_codes=None):
+    """CN_SCALE register value: BG1 class c at bits 2c + 1 to 2c, BG2 class c at bits 2c + 9 to 2c + 8."""
+    value = 0
+    for base, codes in ((0, bg1_codes), (8, bg2_codes)):
+        for cls, code in enumerate(codes or (0,) * SCALE_CLASSES):
+            value |= (code & 3) << (base + SCALE_BITS * cls)
+    return value
+
+
+def scale_port(bg1_codes=None, bg2_codes=None):
+    """Core input port value: BG1 class c at bits 2c + 1 to 2c, BG2 class c at bits 2c + 7 to 2c + 6."""
+    value = 0
+    for base, codes in ((0, bg1_codes), (6, bg2_codes)):
+        for cls, code in enumerate(codes or (0,) * SCALE_CLASSES):
+            value |= (code & 3) << (base + SCALE_BITS * cls)
+    return value
+
+
+def scale_codes_from_word(word):
+    """The class codes of both graphs from a CN_SCALE register value."""
+    return {bg: tuple((word >> (base + SCALE_BITS * cls)) & 3 for cls in range(SCALE_CLASSES))
+            for bg, base in ((1, 0), (2, 8))}
+
+
 def quantize(llr, filler, shift):
-    """6-bit channel LLRs: sat31(x >>> shift), fillers at +31."""
+    """6-bit channel LLRs: magnitude shifted right with rounding half away from zero, sat31, fillers at +31."""
     llr = np.asarray(llr, dtype=np.int64)
-    channel = np.clip(llr >> shift, -CH_MAX, CH_MAX)
+    magnitude = np.abs(llr)
+    if shift:
+        magnitude = (magnitude + (1 << (shift - 1))) >> shift
+    channel = np.clip(np.where(llr < 0, -magnitude, magnitude), -CH_MAX, CH_MAX)
     return np.where(filler, CH_MAX, channel)
 
 
-def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None, adjust=None):
+def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None, adjust=None, scale=None):
     """Decode a batch of code blocks from 6-bit channel LLRs of shape (frames, columns * Zc).
 
     extra is the number of iterations past max_iter that an unconverged block may run (pool credits).
     adjust is the offset table of the graph, one signed entry per base-graph row, or None for all zeros.
+    scale is the three class codes of the graph's check-node scale, or None for a scale of 1. The scaled
+    minima are what a layer stores, so the old message of the next iteration subtracts only the offset.
     Returns the final posteriors, iteration counts and convergence flags.
     """
     channel = np.atleast_2d(np.asarray(channel, dtype=np.int16))
@@ -95,6 +148,7 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
     index = row_index(bg, zc)
     edge_count = sum(len(r[0]) for r in rows)
     offsets = layer_offsets(bg, offset, adjust)
+    scales = layer_scales(bg, scale)
 
     posterior = channel.copy()
     messages = np.zeros((frames, edge_count, zc), dtype=np.int16)
@@ -137,7 +191,7 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
             min2 = masked.min(axis=1, keepdims=True)
             parity = np.bitwise_xor.reduce(sign, axis=1, keepdims=True)
             is_min = np.arange(len(edges_of_row))[None, :, None] == position[:, None, :]
-            chosen = np.where(is_min, min2, min1)
+            chosen = scale_magnitude(np.where(is_min, min2, min1), scales[layer])
             new_magnitude = np.maximum(chosen - offsets[layer], 0)
             new_message = np.where(parity ^ sign, -new_magnitude, new_magnitude).astype(np.int16)
 
@@ -159,11 +213,12 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
     return posterior, iterations, converged
 
 
-def decode(llr, filler, bg, zc, kprime, max_iter, shift, offset, et_en=True, extra=0, order=None, adjust=None):
+def decode(llr, filler, bg, zc, kprime, max_iter, shift, offset, et_en=True, extra=0, order=None, adjust=None,
+           scale=None):
     """Decode one code block from its loaded 8-bit LLRs into K' hard decisions, iterations and the flag."""
     channel = quantize(llr, filler, shift)
     posterior, iterations, converged = decode_batch(channel[None, :], bg, zc, max_iter, offset, et_en, extra, order,
-                                                    adjust)
+                                                    adjust, scale)
     hard = (posterior[0] < 0).astype(np.uint8)
     return {"hard": hard[:kprime], "full_hard": hard, "iterations": int(iterations[0]),
             "converged": bool(converged[0])}
