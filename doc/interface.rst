@@ -483,6 +483,14 @@ Memory ordering
   fetch of a code block ahead of its write-back), then the output write. An
   encode job reports a failed TB read ahead of the output write. The next job
   on the ring runs normally.
+* In the inline build, the TLAST beat of a command on ``m_axis_dec``, with its
+  status, is presented only after every HARQ write-back of that command has
+  its B response. This holds for every command, including an aborted or
+  failed one, so software may reuse a HARQ buffer as soon as the status of its
+  command arrives. The write-back of a code block ends with its combine pass,
+  long before its decoding ends, so the rule normally adds no delay. A
+  write-back that returns SLVERR or DECERR gives the command the DMA error
+  status with phase 4 and its response, in the precedence given above.
 * Bursts are at most 16 beats long, and no burst crosses a 4 KB boundary.
   At most 16 read bursts and 16 write bursts are outstanding. Reads are issued only when their data can
   be accepted, so RREADY is held high by every client.
