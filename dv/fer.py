@@ -56,6 +56,17 @@ OFFSET_ADJUST = {
         0, -1, 0, -1, 0, -1, 0, -1, 0, 0, 0, -1, 0, -1, 0, 0, 0, 0),
 }
 
+# Check-node scale class codes per graph (core rows, extension rows of degree 4 or less, the other rows), code 0
+# for a scale of 1 and c for a(m) = m - (m >> (c + 1))
+CN_SCALE = {1: (0, 0, 0), 2: (0, 0, 0)}
+
+
+def recommended(code):
+    """Recommended setting of a code: shift, job offset, its graph's table and scale, the demapper scale."""
+    bg = code["bg"]
+    return dict(SETTINGS[code["name"]], adjust=OFFSET_ADJUST[bg], scale=CN_SCALE[bg], demapper=DEMAPPER_SCALE)
+
+
 # Check-node and format changes compared by --variants, each at the listed offsets. An unquantized variant runs
 # at 1/64 LLR steps with no saturation, so its offset of 32 is 0.5. A correction table, indexed by min2 - min1,
 # adds to the offset of every message that carries min1 and approximates ln(1 + exp(-(min2 - min1))).
@@ -67,19 +78,17 @@ VARIANTS = {
     "6-bit magnitude, step 1/8, offset 3 in rows of degree 4 or less": {"shift": 0, "offsets": (4,),
                                                                         "low_degree_offset": 3,
                                                                         "variant": {"mag_max": 63}},
-    "corrected min1": {"shift": 1, "offsets": (1,), "variant": {"correction": np.array([2, 1, 1, 1])}},
-    "unquantized offset min-sum": {"shift": 0, "offsets": (32, 36), "scale": 64.0, "unquantized": True,
+    "corrected min1": {"shift": 1, "offsets": (2,), "correction": (1, 0, 0, 0, -1, -1, -1, -1, -1, -1, -1, -1)},
+    "unquantized offset min-sum": {"shift": 0, "offsets": (32, 36), "demapper": 64.0, "unquantized": True,
                                    "variant": UNBOUNDED},
-    "unquantized, offset 24 in rows of degree 4 or less": {"shift": 0, "offsets": (32,), "scale": 64.0,
+    "unquantized, offset 24 in rows of degree 4 or less": {"shift": 0, "offsets": (32,), "demapper": 64.0,
                                                            "unquantized": True, "low_degree_offset": 24,
                                                            "variant": UNBOUNDED},
-    "unquantized, corrected min1": {"shift": 0, "offsets": (8, 16), "scale": 64.0, "unquantized": True,
+    "unquantized, corrected min1": {"shift": 0, "offsets": (8, 16), "demapper": 64.0, "unquantized": True,
                                     "variant": dict(UNBOUNDED, correction=CORRECTION_64)},
 }
 
-# Candidate settings for --tune, and for the high-rate code of each graph in --tune-table
-TUNE_SHIFTS = (0, 1, 2, 3)
-TUNE_OFFSETS = (0, 1, 2, 3, 4, 5, 6)
+# Candidate settings for the high-rate code of each graph in --tune-table
 TABLE_SHIFTS = (1, 2)
 TABLE_OFFSETS = (0, 1, 2, 3, 4)
 
@@ -148,17 +157,21 @@ def layer_offsets(bg, offset, adjust):
 
 
 def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.MAG_MAX, post_max=decoder.POST_MAX,
-                 fraction_bits=0, correction=None, adjust=None):
+                 fraction_bits=0, correction=None, adjust=None, scale=None, order=None):
     """Layered offset min-sum of decoder.decode_batch over frames in the last axis.
 
     With the defaults this is the model's decoder, checked bit-exact by the short FER test. fraction_bits adds
     fractional bits to the messages and posteriors (channel LLRs are scaled up to them), mag_max and post_max
     are in the resulting units, and offset is then in units of the finer LSB. offset may also be a sequence
-    indexed by base-graph row. correction, a table indexed by min2 - min1, adds to the offset of the messages
-    that carry min1. adjust is the graph's adjustment table, applied to the job's offset as the core does.
+    indexed by base-graph row. adjust is the graph's adjustment table and scale its three check-node scale
+    class codes, applied as the core does. correction, a table indexed by min2 - min1 and zero past its end,
+    is taken off the messages that carry min1 after the offset, and never when min2 is mag_max. order replaces
+    the model's layer order.
     """
     if adjust is not None:
         offset = layer_offsets(bg, offset, adjust)
+    scales = decoder.layer_scales(bg, scale)
+    order = decoder.layer_order(bg) if order is None else order
     channel = np.asarray(channel, dtype=np.int16)
     frames = channel.shape[0]
     rows = graph.row_edges(bg, zc)
@@ -166,6 +179,8 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
     edge_count = sum(len(r[0]) for r in rows)
     dtype = np.int16 if post_max < 2 ** 14 else np.int32
     sign_shift = np.iinfo(dtype).bits - 1
+    if correction is not None:
+        correction = np.append(np.asarray(correction), 0).astype(dtype)
 
     posterior_all = (channel.astype(dtype) << fraction_bits).T.copy()
     messages_all = np.zeros((edge_count, zc, frames), dtype=dtype)
@@ -176,7 +191,7 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
     msg = messages_all
     for iteration in range(1, max_iter + 1):
         clean = np.ones(len(live), dtype=bool)
-        for layer in decoder.layer_order(bg):
+        for layer in order:
             edges_of_row = slice(rows[layer][0][0], rows[layer][0][-1] + 1)
             variables = index[layer]
 
@@ -187,17 +202,25 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
             magnitude = np.abs(q)
             np.clip(magnitude, 0, mag_max, out=magnitude)
 
-            # Check node, with the offset taken off min1 and min2 before they are handed out
+            # Check node, with min1 and min2 scaled and then the offset taken off before they are handed out
             min1 = magnitude[0].copy()
             min2 = np.full_like(min1, mag_max + 1)
             for position in range(1, magnitude.shape[0]):
                 np.minimum(min2, np.maximum(min1, magnitude[position]), out=min2)
                 np.minimum(min1, magnitude[position], out=min1)
             is_min = magnitude == min1
+            if correction is not None:
+                is_min &= np.cumsum(is_min, axis=0, dtype=np.int8) == 1
             layer_offset = int(offset[layer]) if np.ndim(offset) else offset
             if correction is not None:
-                layer_offset = layer_offset + correction[np.minimum(min2 - min1, len(correction) - 1)]
-            min1 = np.clip(min1 - layer_offset, 0, None)
+                gap = np.where(min2 < mag_max, np.minimum(min2 - min1, len(correction) - 1), len(correction) - 1)
+                min1_offset = layer_offset + correction[gap]
+            else:
+                min1_offset = layer_offset
+            if scales[layer]:
+                min1 = decoder.scale_magnitude(min1, scales[layer])
+                min2 = decoder.scale_magnitude(min2, scales[layer])
+            min1 = np.clip(min1 - min1_offset, 0, None)
             min2 = np.clip(min2 - layer_offset, 0, None)
             new_message = min1 + is_min * (min2 - min1)
 
@@ -232,28 +255,36 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
     return posterior_all.T, iterations, converged
 
 
-def decode_model(code, llr, filler, shift, offset, scale=DEMAPPER_SCALE, variant=None, unquantized=False,
-                 low_degree_offset=None, adjust=None):
+def decode_model(code, llr, filler, shift, offset, demapper=DEMAPPER_SCALE, variant=None, unquantized=False,
+                 low_degree_offset=None, adjust=None, scale=None, correction=None, order=None, floor=False):
     """Hard decisions of the fixed-point decoder on 8-bit soft bits, as a core loads them.
 
-    adjust is an offset adjustment table for the code's graph (none gives one offset in every layer).
-    unquantized feeds round(llr * scale) without saturation, for offset min-sum with fine, unbounded values.
-    low_degree_offset replaces the offset in rows of degree 4 or less.
+    demapper is the soft-bit scale of the channel LLRs. adjust is an offset adjustment table for the code's
+    graph (none gives one offset in every layer) and scale its check-node scale class codes (none gives 1).
+    correction and order are the study variants of fast_min_sum. unquantized feeds round(llr * demapper)
+    without saturation, for offset min-sum with fine, unbounded values. low_degree_offset replaces the offset
+    in rows of degree 4 or less. floor quantizes with the arithmetic shift that the core used before it
+    rounded half away from zero.
     """
     if low_degree_offset is not None:
         degrees = np.array([len(edges) for edges, _, _ in graph.row_edges(code["bg"], ZC)])
         offset = np.where(degrees <= 4, low_degree_offset, offset)
     if unquantized:
-        channel = np.round(llr * scale).astype(np.int32)
-        channel[:, filler] = round(FILLER_FLOAT_LLR * scale)
+        channel = np.round(llr * demapper).astype(np.int32)
+        channel[:, filler] = round(FILLER_FLOAT_LLR * demapper)
+    elif floor:
+        channel = np.clip(soft_bits(llr, filler, demapper) >> shift, -decoder.CH_MAX, decoder.CH_MAX)
+        channel[:, filler] = decoder.CH_MAX
     else:
-        channel = decoder.quantize(soft_bits(llr, filler, scale), filler[None, :], shift)
-    posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, adjust=adjust, **(variant or {}))
+        channel = decoder.quantize(soft_bits(llr, filler, demapper), filler[None, :], shift)
+    options = dict({"adjust": adjust, "scale": scale, "correction": correction, "order": order}, **(variant or {}))
+    posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, **options)
     return (posterior < 0).astype(np.uint8)
 
 
-def decode_sum_product(code, llr, filler):
-    """Floating-point layered sum-product in the model's layer order, stopped by the model's convergence rule."""
+def decode_sum_product(code, llr, filler, order=None):
+    """Floating-point layered sum-product in the model's layer order (or the given one), stopped by the model's
+    convergence rule."""
     bg, zc = code["bg"], ZC
     rows = graph.row_edges(bg, zc)
     index = graph.row_index(bg, zc)
@@ -265,7 +296,7 @@ def decode_sum_product(code, llr, filler):
     live = np.arange(len(llr))
     for _ in range(MAX_ITER):
         clean = np.ones(len(live), dtype=bool)
-        for layer in decoder.layer_order(bg):
+        for layer in decoder.layer_order(bg) if order is None else order:
             edges_of_row = rows[layer][0]
             variables = index[layer]
             read = post[variables]
@@ -348,12 +379,27 @@ def decode_py3gpp(code, llr, filler):
 
 def run_chunk(job):
     """Indices of the frames of one chunk that one decoder gets wrong."""
-    code, decoder_name, setting, seed_set, snr_db, chunk, frames = job
+    code, decoder_name, setting, seed_set, snr_db, chunk, frames = job[:7]
+    cache = job[7] if len(job) > 7 else None
+
+    # Reuse a peer's errors from an earlier run, because they never depend on the setting
+    if cache and decoder_name != "model":
+        name = f"{code['name']} {decoder_name} {seed_set} {snr_db:.2f} {chunk} {frames}"
+        if decoder_name == "sum-product" and setting.get("order") is not None:
+            name += f" order {zlib.crc32(str(list(setting['order'])).encode()):08x}"
+        path = Path(cache) / (name.replace("/", "_").replace(" ", "_").replace("=", "") + ".npy")
+        if path.exists():
+            return np.load(path)
+        wrong = run_chunk(job[:7])
+        path.parent.mkdir(parents=True, exist_ok=True)
+        np.save(path, wrong)
+        return wrong
+
     tbp, codewords, llr, filler = channel_frames(code, snr_db, chunk_seed(code, seed_set, chunk), frames)
     if decoder_name == "model":
         hard = decode_model(code, llr, filler, **setting)
     elif decoder_name == "sum-product":
-        hard = decode_sum_product(code, llr, filler)
+        hard = decode_sum_product(code, llr, filler, setting.get("order"))
     else:
         hard = decode_py3gpp_fast(code, llr, filler)
     kprime = tbp["KPRIME"]
@@ -364,9 +410,9 @@ def run_chunk(job):
 class Curve:
     """Per-frame errors of one decoder at a set of SNR points on one frame stream."""
 
-    def __init__(self, pool, code, decoder_name, setting, seed_set, log):
+    def __init__(self, pool, code, decoder_name, setting, seed_set, log, cache=None):
         self.pool, self.code, self.decoder_name = pool, code, decoder_name
-        self.setting, self.seed_set, self.log = setting, seed_set, log
+        self.setting, self.seed_set, self.log, self.cache = setting, seed_set, log, cache
         self.points = {}
 
     def measure(self, snr_db, min_errors, max_frames):
@@ -375,7 +421,8 @@ class Curve:
         added = False
         while len(errors) < min_errors and frames < max_frames:
             chunks = range(frames // CHUNK, frames // CHUNK + 2)
-            jobs = [(self.code, self.decoder_name, self.setting, self.seed_set, key, chunk, CHUNK) for chunk in chunks]
+            jobs = [(self.code, self.decoder_name, self.setting, self.seed_set, key, chunk, CHUNK, self.cache)
+                    for chunk in chunks]
             errors = np.concatenate([errors] + self.pool.map(run_chunk, jobs))
             frames += CHUNK * len(chunks)
             added = True
@@ -449,24 +496,61 @@ def gap_interval(model, model_bracket, peer, peer_bracket, replicates=2000, seed
     return gap, low, high
 
 
+def describe(setting):
+    table = "no table" if setting["adjust"] is None else "adjustment table"
+    scale = " ".join(str(code) for code in setting["scale"] or (0, 0, 0))
+    text = (f"shift {setting['shift']}, offset {setting['offset']}, {table}, scale codes {scale}, "
+            f"demapper scale {setting['demapper']:g}")
+    if setting.get("correction") is not None:
+        text += f", min1 correction {' '.join(str(value) for value in setting['correction'])}"
+    if setting.get("floor"):
+        text += ", floor quantizer"
+    if setting.get("order") is not None:
+        text += f", layer order {','.join(str(row) for row in setting['order'])}"
+    return text
+
+
+def chosen_setting(code, args):
+    """The recommended setting of a code with the overrides given on the command line."""
+    setting = recommended(code)
+    for name in ("shift", "offset", "demapper"):
+        if getattr(args, name) is not None:
+            setting[name] = getattr(args, name)
+    if args.scale is not None:
+        setting["scale"] = tuple(args.scale)
+    if args.no_table:
+        setting["adjust"] = None
+    if args.correction is not None:
+        setting["correction"] = tuple(args.correction)
+    if args.floor:
+        setting["floor"] = True
+    if args.order is not None:
+        setting["order"] = [int(row) for row in args.order.split(",")]
+        assert sorted(setting["order"]) == list(range(graph.ROWS[code["bg"]])), "not a layer order of the graph"
+    return setting
+
+
 def evaluate(args, log):
     rows = []
     with Pool(args.workers) as pool:
         for code in [code_by_name(name) for name in args.codes]:
-            setting = dict(SETTINGS[code["name"]], adjust=OFFSET_ADJUST[code["bg"]])
-            log(f"fer: {code['name']}, A={code['a']}, E={code['e']}, Zc={ZC}, shift {setting['shift']}, "
-                f"offset {setting['offset']}, BG{code['bg']} adjustment table, demapper scale {DEMAPPER_SCALE:g}")
+            setting = chosen_setting(code, args)
+            log(f"fer: {code['name']}, A={code['a']}, E={code['e']}, Zc={ZC}, {args.seeds} seeds, "
+                f"BG{code['bg']} {describe(setting)}")
             curves = {}
             brackets = {}
+            peers = ["sum-product"] + (["py3gpp"] if args.py3gpp else [])
             start = round(code["sum_product_db"], 1) - args.step
-            for name in ("sum-product", "model", "py3gpp"):
-                curves[name] = Curve(pool, code, name, setting, "eval", log)
+            for name in ["sum-product", "model"] + peers[1:]:
+                peer_setting = dict(setting, order=None) if args.peer_model_order else setting
+                curves[name] = Curve(pool, code, name, setting if name == "model" else peer_setting, args.seeds, log,
+                                     args.peer_cache)
                 errors = args.errors if name != "py3gpp" else args.peer_errors
                 brackets[name] = curves[name].bracket(start, args.step, errors, args.max_frames, args.scout_errors,
                                                       args.scout_frames)
                 start = brackets[name][0]
             result = {"code": code["name"], "setting": setting}
-            for name in ("sum-product", "py3gpp"):
+            for name in peers:
                 result[name] = gap_interval(curves["model"], brackets["model"], curves[name], brackets[name])
             for name in curves:
                 points = [curves[name].points[snr_db] for snr_db in brackets[name]]
@@ -474,7 +558,7 @@ def evaluate(args, log):
                 result[f"{name} snr"] = crossing(point_rates(curves[name], brackets[name], ones), *brackets[name])[0]
                 result[f"{name} errors"] = min(len(errors) for errors, _ in points)
             rows.append(result)
-            for name in ("sum-product", "py3gpp"):
+            for name in peers:
                 gap, low, high = result[name]
                 log(f"fer: {code['name']}: model {result['model snr']:.3f} dB, {name} {result[f'{name} snr']:.3f} dB, "
                     f"gap {gap:.3f} dB (95 % {low:.3f} to {high:.3f}), at least {result[f'{name} errors']} and "
@@ -487,18 +571,21 @@ def report(rows, log):
     print()
     for bg in sorted({code_by_name(row["code"])["bg"] for row in rows}):
         print(f"BG{bg} offset adjustments by row: {' '.join(str(value) for value in OFFSET_ADJUST[bg])}")
+    print(f"CN_SCALE 0x{decoder.scale_word(CN_SCALE[1], CN_SCALE[2]):03x}, demapper scale {DEMAPPER_SCALE:g}")
     print("Es/N0 in dB at FER 1e-2, gaps of the model with 95 % bootstrap intervals")
-    print(f"{'Code':10s} {'shift':>5s} {'off':>4s} {'model':>7s} {'sum-prod':>8s} {'gap':>6s} {'interval':>16s} "
-          f"{'py3gpp':>7s} {'gap':>6s} {'interval':>16s}")
+    print(f"{'Code':10s} {'shift':>5s} {'off':>4s} {'scale':>6s} {'model':>7s} {'sum-prod':>8s} {'gap':>6s} "
+          f"{'interval':>16s} {'py3gpp':>7s} {'gap':>6s} {'interval':>16s}")
     passed = True
     for row in rows:
         gap, low, high = row["sum-product"]
-        peer_gap, peer_low, peer_high = row["py3gpp"]
         passed &= bool(gap <= GAP_LIMIT_DB and high <= GAP_LIMIT_DB)
-        print(f"{row['code']:10s} {row['setting']['shift']:5d} {row['setting']['offset']:4d} "
-              f"{row['model snr']:7.3f} {row['sum-product snr']:8.3f} {gap:6.3f} "
-              f"{f'{low:.3f} to {high:.3f}':>16s} {row['py3gpp snr']:7.3f} {peer_gap:6.3f} "
-              f"{f'{peer_low:.3f} to {peer_high:.3f}':>16s}")
+        scale = " ".join(str(code) for code in row["setting"]["scale"] or (0, 0, 0))
+        line = (f"{row['code']:10s} {row['setting']['shift']:5d} {row['setting']['offset']:4d} {scale:>6s} "
+                f"{row['model snr']:7.3f} {row['sum-product snr']:8.3f} {gap:6.3f} {f'{low:.3f} to {high:.3f}':>16s}")
+        if "py3gpp" in row:
+            peer_gap, peer_low, peer_high = row["py3gpp"]
+            line += f" {row['py3gpp snr']:7.3f} {peer_gap:6.3f} {f'{peer_low:.3f} to {peer_high:.3f}':>16s}"
+        print(line)
     print()
     worst = max(row["sum-product"][2] for row in rows)
     log(f"fer: largest upper bound of a gap to sum-product {worst:.3f} dB, limit {GAP_LIMIT_DB} dB: "
@@ -507,23 +594,28 @@ def report(rows, log):
 
 
 def tune(args, log):
-    """FER of every candidate setting at one SNR per code on the tuning seeds, best first."""
+    """FER of every combination of the candidate shifts, offsets, scales and demapper scales at one SNR per code on
+    the tuning seeds, best first, each with the rest of the setting as the command line gives it."""
     with Pool(args.workers) as pool:
         for code in [code_by_name(name) for name in args.codes]:
             snr_db = code["sum_product_db"] + args.tune_offset_db
             chunks = args.tune_frames // CHUNK
+            base = chosen_setting(code, args)
+            log(f"tune: {code['name']} at {snr_db:.2f} dB, {chunks * CHUNK} frames, from {describe(base)}")
+            scales = [tuple(int(value) for value in text.split(",")) for text in args.tune_scales or []]
             results = []
-            for shift in TUNE_SHIFTS:
-                for offset in TUNE_OFFSETS:
-                    setting = {"shift": shift, "offset": offset}
-                    jobs = [(code, "model", setting, "tune", snr_db, chunk, CHUNK) for chunk in range(chunks)]
-                    errors = sum(len(e) for e in pool.map(run_chunk, jobs))
-                    results.append((errors, shift, offset))
-                    log(f"  tune {code['name']}: Es/N0 {snr_db:.2f} dB shift {shift} offset {offset}: "
-                        f"FER {errors}/{chunks * CHUNK}")
+            for shift in args.tune_shifts or [base["shift"]]:
+                for offset in args.tune_offsets or [base["offset"]]:
+                    for scale in scales or [base["scale"]]:
+                        for demapper in args.tune_demappers or [base["demapper"]]:
+                            setting = dict(base, shift=shift, offset=offset, scale=scale, demapper=demapper)
+                            jobs = [(code, "model", setting, "tune", round(snr_db, 2), chunk, CHUNK)
+                                    for chunk in range(chunks)]
+                            errors = sum(len(e) for e in pool.map(run_chunk, jobs))
+                            results.append((errors, describe(setting)))
+                            log(f"  tune {code['name']}: {describe(setting)}: FER {errors}/{chunks * CHUNK}")
             results.sort()
-            best = ", ".join(f"shift {s} offset {o}: {e}" for e, s, o in results[:5])
-            log(f"tune: {code['name']} best {best}")
+            log(f"tune: {code['name']} best " + "; ".join(f"{text}: {errors}" for errors, text in results[:5]))
 
 
 def reached_rows(code):
@@ -591,14 +683,14 @@ def tune_table(args, log):
             # Descend one coordinate at a time, the job offset included
             start = OFFSET_ADJUST[bg] if args.tune_from_table else (0,) * graph.ROWS[bg]
             values = {name: start[rows[0]] for name, rows in classes.items()}
-            values["offset"] = SETTINGS[low_rate["name"]]["offset"]
-            shift = SETTINGS[low_rate["name"]]["shift"]
+            values["offset"] = chosen_setting(low_rate, args)["offset"]
+            shift = chosen_setting(low_rate, args)["shift"]
             if args.tune_start:
                 shift, values["offset"] = args.tune_start
 
             def errors_of(point):
                 table = class_table(bg, classes, point, start)
-                setting = {"shift": shift, "offset": point["offset"], "adjust": table}
+                setting = dict(chosen_setting(low_rate, args), shift=shift, offset=point["offset"], adjust=table)
                 return screen(pool, low_rate, setting, snr_db, frames, cache)
 
             best = errors_of(values)
@@ -629,14 +721,14 @@ def tune_table(args, log):
 
             # Rank shift and offset of the other code with the table
             snr_db = high_rate["sum_product_db"] + args.tune_offset_db
-            setting = SETTINGS[high_rate["name"]]
+            setting = dict(chosen_setting(high_rate, args), adjust=None)
             errors = screen(pool, high_rate, setting, snr_db, frames, cache)
             log(f"  {high_rate['name']} at {snr_db:.2f} dB, shift {setting['shift']}, one offset "
                 f"{setting['offset']}: FER {errors}/{frames}")
             results = []
             for shift in TABLE_SHIFTS:
                 for offset in TABLE_OFFSETS:
-                    setting = {"shift": shift, "offset": offset, "adjust": table}
+                    setting = dict(chosen_setting(high_rate, args), shift=shift, offset=offset, adjust=table)
                     errors = screen(pool, high_rate, setting, snr_db, frames, cache)
                     log(f"  {high_rate['name']} with the table, shift {shift} offset {offset}: FER {errors}/{frames}")
                     results.append((errors, shift, offset))
@@ -673,9 +765,10 @@ def main():
     parser.add_argument("--max-frames", type=int, default=60000)
     parser.add_argument("--codes", nargs="+", default=[code["name"] for code in CODES], metavar="NAME",
                         help="codes to run, by name (\"BG1 R=1/3\")")
-    parser.add_argument("--tune", action="store_true", help="rank the candidate settings on the tuning seeds")
+    parser.add_argument("--tune", action="store_true", help="rank candidate settings on the tuning seeds")
     parser.add_argument("--variants", action="store_true", help="compare check-node and format variants")
     parser.add_argument("--tune-table", action="store_true", help="choose the offset adjustment table per graph")
+    parser.add_argument("--tune-scale", action="store_true", help="--tune over every combination of class codes")
     parser.add_argument("--graphs", type=int, nargs="+", default=[1, 2], help="graphs for --tune-table")
     parser.add_argument("--tune-sweeps", type=int, default=3)
     parser.add_argument("--tune-classes", choices=("degree", "fine", "rows"), default="degree",
@@ -684,6 +777,26 @@ def main():
                         help="start --tune-table from the recommended table instead of zeros")
     parser.add_argument("--tune-start", type=int, nargs=2, metavar=("SHIFT", "OFFSET"),
                         help="shift and first job offset of the low-rate code for --tune-table")
+    parser.add_argument("--seeds", choices=tuple(SEED_SETS), default="eval",
+                        help="frame seeds of the gap run (the tuning modes always use the tuning seeds)")
+    parser.add_argument("--shift", type=int, help="LLR shift in place of the recommended one")
+    parser.add_argument("--offset", type=int, help="job offset in place of the recommended one")
+    parser.add_argument("--scale", type=int, nargs=3, metavar="CODE",
+                        help="check-node scale codes of the three row classes in place of the graph's")
+    parser.add_argument("--no-table", action="store_true", help="one offset in every layer")
+    parser.add_argument("--correction", type=int, nargs="+", metavar="VALUE",
+                        help="min1 correction by min2 - min1 from 0, zero past the last value")
+    parser.add_argument("--order", help="layer order as comma-separated rows in place of the model's")
+    parser.add_argument("--floor", action="store_true", help="quantize with an arithmetic shift, as before")
+    parser.add_argument("--peer-model-order", action="store_true",
+                        help="keep the model's layer order in sum-product when --order changes it")
+    parser.add_argument("--demapper", type=float, help="soft-bit scale of the channel LLRs")
+    parser.add_argument("--no-py3gpp", dest="py3gpp", action="store_false", help="skip py3gpp's decoder")
+    parser.add_argument("--peer-cache", help="folder that keeps the peers' frame errors between runs")
+    parser.add_argument("--tune-shifts", type=int, nargs="+", help="shifts that --tune ranks")
+    parser.add_argument("--tune-offsets", type=int, nargs="+", help="job offsets that --tune ranks")
+    parser.add_argument("--tune-scales", nargs="+", metavar="C,C,C", help="class scale codes that --tune ranks")
+    parser.add_argument("--tune-demappers", type=float, nargs="+", help="demapper scales that --tune ranks")
     parser.add_argument("--tune-frames", type=int, default=3000)
     parser.add_argument("--tune-offset-db", type=float, default=0.25)
     args = parser.parse_args()
@@ -693,7 +806,9 @@ def main():
     def log(text):
         print(f"[{time.time() - started:7.1f} s] {text}", flush=True)
 
-    if args.tune:
+    if args.tune_scale:
+        args.tune_scales = [f"{core},{low},{other}" for core in range(4) for low in range(4) for other in range(4)]
+    if args.tune or args.tune_scale:
         tune(args, log)
         return 0
     if args.tune_table:
@@ -702,8 +817,8 @@ def main():
     if args.variants:
         compare_variants(args, log)
         return 0
-    log(f"fer: {MAX_ITER} iterations, model layer order, {args.errors} errors per bracket point, "
-        f"{args.step} dB steps, {args.workers} workers")
+    log(f"fer: {MAX_ITER} iterations, {args.errors} errors per bracket point, {args.step} dB steps, "
+        f"{args.workers} workers")
     return 0 if report(evaluate(args, log), log) else 1
 
 

@@ -34,18 +34,26 @@ def frame_errors(tbp, codewords, hard):
 
 @pytest.mark.parametrize("code", fer.CODES, ids=lambda code: code["name"])
 def test_fast_decoder_matches_model(code):
-    """The vectorized copy in fer.py is bit-exact with the model's decoder."""
+    """The vectorized copy in fer.py is bit-exact with the model's decoder, with and without a scale and a table."""
     tbp, _, llr, filler = frames_of(code, code["sum_product_db"] + 0.2, EXACT_FRAMES)
+    bg = code["bg"]
     setting = fer.SETTINGS[code["name"]]
-    runs = ((setting["shift"], setting["offset"], True, EXACT_FRAMES), (0, 5, False, EXACT_FRAMES // 2))
-    for shift, offset, et_en, frames in runs:
+    table = fer.OFFSET_ADJUST[bg]
+    runs = ((setting["shift"], setting["offset"], True, EXACT_FRAMES, table, fer.CN_SCALE[bg]),
+            (0, 5, False, EXACT_FRAMES // 2, None, None),
+            (1, 2, True, EXACT_FRAMES, table, (3, 1, 2)),
+            (2, 0, False, EXACT_FRAMES // 2, None, (1, 1, 1)),
+            (3, 1, True, EXACT_FRAMES // 2, table, (0, 3, 2)))
+    for shift, offset, et_en, frames, adjust, scale in runs:
         channel = decoder.quantize(fer.soft_bits(llr[:frames], filler), filler[None, :], shift)
-        expected = decoder.decode_batch(channel, code["bg"], fer.ZC, fer.MAX_ITER, offset, et_en=et_en)
-        seen = fer.fast_min_sum(channel, code["bg"], fer.ZC, fer.MAX_ITER, offset, et_en=et_en)
-        log.info("%s shift %d offset %d et_en %d: %d frames, mean iterations %.2f, %d converged", code["name"],
-                 shift, offset, et_en, frames, expected[1].mean(), expected[2].sum())
+        expected = decoder.decode_batch(channel, bg, fer.ZC, fer.MAX_ITER, offset, et_en=et_en, adjust=adjust,
+                                        scale=scale)
+        seen = fer.fast_min_sum(channel, bg, fer.ZC, fer.MAX_ITER, offset, et_en=et_en, adjust=adjust, scale=scale)
+        log.info("%s shift %d offset %d et_en %d table %s scale %s: %d frames, mean iterations %.2f, %d converged",
+                 code["name"], shift, offset, et_en, "on" if adjust else "off", scale, frames, expected[1].mean(),
+                 expected[2].sum())
         for name, want, got in zip(("posteriors", "iterations", "converged"), expected, seen):
-            assert np.array_equal(want, got), f"{code['name']} shift {shift} offset {offset}: {name} differ"
+            assert np.array_equal(want, got), f"{code['name']} shift {shift} offset {offset} scale {scale}: {name} differ"
 
 
 def layer_reference(channel, bg, zc, max_iter, offset, adjust):
