@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from tb.axi_mem import ErrorRange
 from tb.clock import start_clock
+from tb import inline_stim
 from tb.inline_stim import compare
 
 REG_ID = 0x000
@@ -290,6 +291,8 @@ class HarqMemory:
         self.errors = []
         self.reads = []
         self.writes = []
+        self.holds = []
+        self.observer = None
         self._reset_state()
         dut.m_axi_awready.value = 0
         dut.m_axi_wready.value = 0
@@ -339,6 +342,21 @@ class HarqMemory:
         self.error_events.append({"cycle": self.cycle, "write": is_write, "addr": address, "length": length,
                                   "resp": resp, "owner": rule.owner if rule is not None else None})
 
+    def hold_responses(self, select, cycles):
+        """Give the B response of every write burst that select(burst) picks no earlier than cycles after its
+        address was taken. Responses leave in order, so the held ones also hold those behind them."""
+        hold = {"select": select, "cycles": cycles, "bursts": []}
+        self.holds.append(hold)
+        return hold
+
+    def _response_due(self, burst):
+        due = self.cycle + self.rng.randint(*self.latency)
+        for hold in self.holds:
+            if hold["select"](burst):
+                hold["bursts"].append(burst)
+                due = max(due, burst["aw_cycle"] + hold["cycles"])
+        return due
+
     def _check_burst(self, kind, address, beats, size, burst):
         if size != 6:
             self.errors.append(f"{kind} size {size} at {address:#x}")
@@ -386,11 +404,11 @@ class HarqMemory:
             else:
                 dut.m_axi_rvalid.value = 0
             response = None
-            if self.responses and self.responses[0][0] <= self.cycle:
+            if self.responses and self.responses[0]["due"] <= self.cycle:
                 response = self.responses[0]
                 dut.m_axi_bvalid.value = 1
-                dut.m_axi_bid.value = response[1]
-                dut.m_axi_bresp.value = response[2]
+                dut.m_axi_bid.value = response["id"]
+                dut.m_axi_bresp.value = response["resp"]
             else:
                 dut.m_axi_bvalid.value = 0
 
@@ -435,37 +453,207 @@ class HarqMemory:
                 beats = _int(dut.m_axi_awlen) + 1
                 self._check_burst("write", address, beats, _int(dut.m_axi_awsize), _int(dut.m_axi_awburst))
                 beat_resp, rule = self.responses_for(address, beats, True)
-                self.write_addresses.append([address, beats, _int(dut.m_axi_awid), 0, max(beat_resp), rule])
+                burst = {"addr": address, "beats": beats, "id": _int(dut.m_axi_awid), "resp": max(beat_resp),
+                         "rule": rule, "aw_cycle": self.cycle, "data": [], "b_cycle": None, "owner": None}
+                self.write_addresses.append(burst)
+                if self.observer is not None:
+                    self.observer.address(burst)
 
             # Take a write beat, which may come ahead of its address
             if wready and _int(dut.m_axi_wvalid):
                 self.write_beats.append((_int(dut.m_axi_wdata).to_bytes(64, "little"), _int(dut.m_axi_wstrb),
                                          _int(dut.m_axi_wlast)))
 
-            # Store write beats against their bursts
+            # Pair write beats with their bursts
             while self.write_addresses and self.write_beats:
                 burst = self.write_addresses[0]
                 data, strobe, last = self.write_beats.popleft()
-                address = burst[0] + 64 * burst[3]
-                failed = burst[4] != RESP_OKAY
-                if not failed and address + 64 <= self.size:
-                    for byte in range(64):
-                        if strobe >> byte & 1:
-                            self.memory[address + byte] = data[byte]
-                burst[3] += 1
-                if last != int(burst[3] == burst[1]):
-                    self.errors.append(f"WLAST {last} on beat {burst[3]} of {burst[1]} at {burst[0]:#x}")
-                if burst[3] == burst[1]:
+                burst["data"].append((data, strobe))
+                count = len(burst["data"])
+                if last != int(count == burst["beats"]):
+                    self.errors.append(f"WLAST {last} on beat {count} of {burst['beats']} at {burst['addr']:#x}")
+                if count == burst["beats"]:
                     self.write_addresses.popleft()
-                    self.writes.append((burst[0], burst[1]))
-                    self.responses.append((self.cycle + rng.randint(*self.latency), burst[2], burst[4], burst[0],
-                                           64 * burst[1], burst[5]))
+                    self.writes.append((burst["addr"], burst["beats"]))
+                    burst["due"] = self._response_due(burst)
+                    self.responses.append(burst)
 
-            # Pass a write response
+            # Pass a write response and only then store its data, so that a read ahead of B sees the old bytes
             if response is not None and _int(dut.m_axi_bready):
                 self.responses.popleft()
-                if response[2] != RESP_OKAY:
-                    self.note_error(True, response[3], response[4], response[2], response[5])
+                response["b_cycle"] = self.cycle
+                if self.observer is not None:
+                    self.observer.before_write(response)
+                if response["resp"] == RESP_OKAY:
+                    self._store(response)
+                else:
+                    self.note_error(True, response["addr"], 64 * response["beats"], response["resp"],
+                                    response["rule"])
+                if self.observer is not None:
+                    self.observer.response(response)
+
+            if self.observer is not None:
+                self.observer.end_cycle(self.cycle)
+
+    def _store(self, burst):
+        for beat, (data, strobe) in enumerate(burst["data"]):
+            address = burst["addr"] + 64 * beat
+            if address + 64 > self.size:
+                continue
+            for byte in range(64):
+                if strobe >> byte & 1:
+                    self.memory[address + byte] = data[byte]
+
+
+class HarqScoreboard:
+    """Ties every HARQ write burst to its command and checks the command's buffers when its TLAST beat appears.
+
+    A burst belongs to a command on its buffers that has not presented its TLAST beat and has not yet written
+    those beats. Among several, the command of the newest burst on the same buffers keeps it while the burst
+    lies above its last one, because a write-back pass runs in address order, and otherwise the oldest one
+    takes it. A command cut short by a DMA error therefore leaves its unwritten beats to the next command. When
+    a TLAST beat is first presented, every burst of that command must already have had its B response, and a
+    command that ends with status ok must find each buffer equal to the model's saturated sum. Beats that a
+    later command has already overwritten are compared as this command left them.
+    """
+
+    def __init__(self, dut, memory, log):
+        self.dut = dut
+        self.memory = memory
+        self.log = log
+        self.commands = []
+        self.problems = []
+        self.compared = 0
+        self.ordered = 0
+        self.presented = None
+        memory.observer = self
+
+    def reset(self):
+        self.commands = []
+        self.presented = None
+
+    def track(self, desc, want=None):
+        """Follow the HARQ buffers of a command about to be pushed; want holds the model's buffers when it must
+        end with status ok."""
+        if not desc["harq_en"]:
+            return None
+        tbp = want["tbp"] if want is not None and "tbp" in want else inline_stim.derive(desc)
+        if tbp["ERR"]:
+            return None
+        stride = inline_stim.params.harq_stride(tbp["NCB"])
+        buffers = [(desc["harq_addr"] + block * stride, tbp["NCB"]) for block in range(tbp["C"])]
+        entry = {"tag": desc["tag"], "low": desc["harq_addr"], "high": desc["harq_addr"] + tbp["C"] * stride,
+                 "buffers": buffers, "want": want["harq"] if want is not None and want.get("harq") else None,
+                 "beats": sum(-(-length // 64) for _, length in buffers), "bursts": [], "written": set(),
+                 "frozen": {}, "failed": False, "tlast": None, "last_b": None, "compared": False}
+        self.commands.append(entry)
+        return entry
+
+    def entry(self, tag):
+        return next(entry for entry in reversed(self.commands) if entry["tag"] == tag)
+
+    def unseen(self, tags):
+        """Problems for tracked commands among tags whose TLAST beat the scoreboard never saw."""
+        return [f"tag {entry['tag']}: TLAST beat ended the command but the HARQ scoreboard never saw it"
+                for entry in self.commands if entry["tlast"] is None and entry["tag"] in tags]
+
+    def _live(self, low, high):
+        return [entry for entry in self.commands
+                if entry["tlast"] is None and entry["low"] < high and low < entry["high"]]
+
+    def address(self, burst):
+        low = burst["addr"]
+        high = low + 64 * burst["beats"]
+        beats = set(range(low, high, 64))
+        fresh = [entry for entry in self._live(low, high) if not beats & entry["written"]]
+        ahead = [entry for entry in fresh if not entry["written"] or low > max(entry["written"])]
+        recent = self.recent(low, high)
+        owner = recent if any(entry is recent for entry in ahead) else next(iter(ahead or fresh), None)
+        if owner is None:
+            ended = [entry["tag"] for entry in self.commands if entry["low"] < high and low < entry["high"]]
+            where = f"the HARQ buffers of tag {ended[-1]} after its TLAST beat" if ended else "no tracked HARQ buffer"
+            self.problems.append(f"write burst at {low:#x} of {burst['beats']} beats, cycle {self.memory.cycle}, "
+                                 f"lands on {where}")
+            return
+        burst["owner"] = owner
+        owner["bursts"].append(burst)
+        owner["written"] |= beats
+
+    def recent(self, low, high):
+        """The command that owns the newest burst on these addresses, since one write-back pass runs unbroken."""
+        owners = [entry for entry in self.commands if entry["bursts"] and entry["low"] < high and low < entry["high"]]
+        return max(owners, key=lambda entry: entry["bursts"][-1]["aw_cycle"], default=None)
+
+    def before_write(self, burst):
+        # Keep the bytes an older command left on beats that a newer command overwrites before its TLAST
+        owner = burst["owner"]
+        if owner is None or burst["resp"] != RESP_OKAY:
+            return
+        low = burst["addr"]
+        for entry in self.commands:
+            if entry is owner:
+                break
+            if entry["tlast"] is None and entry["low"] < low + 64 * burst["beats"] and low < entry["high"]:
+                for address in range(low, low + 64 * burst["beats"], 64):
+                    entry["frozen"].setdefault(address, bytes(self.memory.memory[address:address + 64]))
+
+    def response(self, burst):
+        owner = burst["owner"]
+        if owner is None:
+            return
+        owner["last_b"] = burst["b_cycle"]
+        if burst["resp"] != RESP_OKAY:
+            owner["failed"] = True
+
+    def end_cycle(self, cycle):
+        dut = self.dut
+        if not (_int(dut.m_axis_dec_tvalid) and _int(dut.m_axis_dec_tlast)):
+            self.presented = None
+            return
+        sideband = unpack_sideband(_int(dut.m_axis_dec_tuser))
+        if self.presented == sideband["tag"]:
+            if _int(dut.m_axis_dec_tready):
+                self.presented = None
+            return
+        self.presented = None if _int(dut.m_axis_dec_tready) else sideband["tag"]
+        entry = next((entry for entry in self.commands if entry["tlast"] is None and entry["tag"] == sideband["tag"]),
+                     None)
+        if entry is None:
+            return
+        entry["tlast"] = cycle
+        self._check(entry, sideband["status"], cycle)
+
+    def _check(self, entry, status, cycle):
+        name = f"tag {entry['tag']}"
+        open_bursts = [burst for burst in entry["bursts"] if burst["b_cycle"] is None or burst["b_cycle"] >= cycle]
+        if open_bursts:
+            first = open_bursts[0]
+            self.problems.append(f"{name}: TLAST beat presented at cycle {cycle} with {len(open_bursts)} of its "
+                                 f"{len(entry['bursts'])} HARQ write bursts still without a B response (first at "
+                                 f"{first['addr']:#x}, address taken at cycle {first['aw_cycle']})")
+        else:
+            self.ordered += 1
+        if entry["want"] is None or status != 0:
+            self.log.info("%s: TLAST at cycle %d, status %d, after the B responses of %d HARQ write bursts, the last "
+                          "at cycle %s", name, cycle, status, len(entry["bursts"]), entry["last_b"])
+            return
+        for block, (address, length) in enumerate(entry["buffers"]):
+            seen = bytearray(self.memory.memory[address:address + length])
+            for beat, data in entry["frozen"].items():
+                if address <= beat < address + length:
+                    seen[beat - address:beat - address + 64] = data[:address + length - beat]
+            want = entry["want"][block]
+            if bytes(seen) != want:
+                wrong = [i for i in range(length) if seen[i] != want[i]]
+                self.problems.append(f"{name}: at its TLAST beat (cycle {cycle}) HARQ buffer {block} at {address:#x} "
+                                     f"differs from the model's saturated sum at {len(wrong)} of {length} positions, "
+                                     f"first {wrong[0]} (seen {seen[wrong[0]] - 256 * (seen[wrong[0]] > 127)}, "
+                                     f"expected {want[wrong[0]] - 256 * (want[wrong[0]] > 127)})")
+                return
+        self.compared += 1
+        entry["compared"] = True
+        self.log.info("%s: TLAST at cycle %d, %d HARQ buffers equal the model, last of %d B responses at cycle %s",
+                      name, cycle, len(entry["buffers"]), len(entry["bursts"]), entry["last_b"])
 
 
 class InlineEnv:
@@ -480,6 +668,7 @@ class InlineEnv:
         self.source = SoftSource(dut, self.clk, random.Random(seed + 1), soft_gap)
         self.sink = DecodedSink(dut, self.clk, random.Random(seed + 2), dec_ready, self.log)
         self.memory = HarqMemory(dut, self.clk, random.Random(seed + 3))
+        self.harq = HarqScoreboard(dut, self.memory, self.log)
         self.reset_errors = []
         self.started = False
 
@@ -488,6 +677,7 @@ class InlineEnv:
         dut = self.dut
         self.source.clear()
         self.axil.idle()
+        self.harq.reset()
         dut.rst_n.value = 0
         if self.started:
             await ReadOnly()
@@ -548,7 +738,8 @@ class InlineEnv:
             raise
         await self.quiesce()
         problems = compare(expected, self.sink.done[base:], self.log)
-        problems += self.memory.errors + self.sink.errors
+        problems += self.memory.errors + self.sink.errors + self.harq.problems
+        problems += self.harq.unseen({entry["tag"] for entry in self.sink.done[base:]})
         for problem in problems:
             self.log.error(problem)
         assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
@@ -564,8 +755,9 @@ class InlineEnv:
                        "last writes %s", len(memory.reads), len(memory.writes), len(memory.read_beats),
                        len(memory.write_addresses), [hex(a) for a, _ in memory.reads[-4:]],
                        [hex(a) for a, _ in memory.writes[-4:]])
-        self.log.error("stalled: %d commands ended, %d output bytes pending, CMD_STATUS %#x", len(self.sink.done),
-                       len(self.sink.payload), await self.axil.read(REG_CMD_STATUS))
+        self.log.error("stalled: %d commands ended, %d output bytes pending, m_axis_dec TVALID %d TLAST %d, "
+                       "CMD_STATUS %#x", len(self.sink.done), len(self.sink.payload), _int(dut.m_axis_dec_tvalid),
+                       _int(dut.m_axis_dec_tlast), await self.axil.read(REG_CMD_STATUS))
 
     def harq_buffer(self, address, length):
         return bytes(self.memory.memory[address:address + length])
