@@ -41,6 +41,7 @@ async def back_to_back(dut):
                       desc["G"], desc["bg2"], expected[-1]["status"], expected[-1]["fields"])
 
     # Push every command before any soft bit
+    entries = [env.harq.track(desc, want) for (desc, _, _), want in zip(plans, expected)]
     for desc, _, _ in plans:
         await env.push(command_word(desc))
     queued = await env.queued()
@@ -52,12 +53,10 @@ async def back_to_back(dut):
         env.source.send(stream_tag, soft)
     await env.check(expected)
 
-    # Compare the HARQ buffer written for new data
+    # Check that the HARQ buffer written for new data was compared at its TLAST beat
     harq_desc = plans[2][0]
-    ncb = expected[2]["tbp"]["NCB"]
-    seen = env.harq_buffer(HARQ_BASE, ncb)
-    assert seen == expected[2]["harq"][0], "HARQ buffer of the new-data command differs from the model"
-    dut._log.info("HARQ buffer of tag %d matches, %d bytes, stride %d", harq_desc["tag"], ncb, harq_stride(harq_desc))
+    assert entries[2]["compared"], "HARQ buffer of the new-data command not compared at its TLAST beat"
+    dut._log.info("HARQ buffer of tag %d compared, stride %d", harq_desc["tag"], harq_stride(harq_desc))
     assert await env.queued() == 0, "commands left in the FIFO"
 
 

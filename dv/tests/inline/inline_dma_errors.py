@@ -27,21 +27,16 @@ def fill_harq(env, rng, address, length):
     env.memory.memory[address:address + length] = values
 
 
-def buffer_problems(env, address, want, name):
-    seen = env.harq_buffer(address, len(want))
-    if seen == want:
-        env.log.info("%s: HARQ buffer at %#x equals the model at all %d positions", name, address, len(want))
-        return []
-    wrong = [i for i in range(len(want)) if seen[i] != want[i]]
-    return [f"{name}: HARQ buffer at {address:#x} differs from the model at {len(wrong)} positions, first "
-            f"{wrong[0]} (seen {seen[wrong[0]]}, expected {want[wrong[0]]})"]
-
-
-async def finish(env, expected):
-    """Wait for every command, then compare outputs, sidebands and the memory rules."""
+async def finish(env, expected, checked):
+    """Wait for every command, then compare outputs, sidebands, the memory rules and the HARQ scoreboard."""
     await env.sink.wait_for(len(expected), 400_000)
     await env.quiesce()
-    problems = compare(expected, env.sink.done, env.log) + env.memory.errors + env.sink.errors
+    problems = compare(expected, env.sink.done, env.log) + env.memory.errors + env.sink.errors + env.harq.problems
+    problems += env.harq.unseen({entry["tag"] for entry in env.sink.done})
+    problems += [f"tag {entry['tag']}: HARQ buffers not compared at its TLAST beat" for entry in checked
+                 if not entry["compared"]]
+    env.log.info("HARQ scoreboard: %d commands compared, %d in order with their B responses", env.harq.compared,
+                 env.harq.ordered)
     return problems
 
 
@@ -53,7 +48,7 @@ async def client_errors(dut, is_write, seed):
     phase = job.PH_HARQ_WR if is_write else job.PH_HARQ_RD
     tag = 0x0600 + seed
     expected = []
-    checks = []
+    checked = []
     address = HARQ_BASE
     fill_harq(env, rng, HARQ_BASE, 0x8000)
     for resp in (SLVERR, DECERR):
@@ -69,7 +64,8 @@ async def client_errors(dut, is_write, seed):
         start, stop = harq_limits(after)
         want = expect_decode(after, after_soft, harq={0: env.harq_buffer(start, derive(after)["NCB"])})
         expected.append(want)
-        checks.append((start, want["harq"][0], f"tag {after['tag']}"))
+        env.harq.track(bad)
+        checked.append(env.harq.track(after, want))
         plain = command(tag + 2, 800, 2400, Qm=6)
         _, plain_soft = transmit(plain, rng)
         expected.append(expect_decode(plain, plain_soft))
@@ -80,9 +76,7 @@ async def client_errors(dut, is_write, seed):
                       "write-back" if is_write else "fetch", tag + 1, tag + 2)
         tag += 3
         address = stop + 4096
-    problems = await finish(env, expected)
-    for start, want, name in checks:
-        problems += buffer_problems(env, start, want, name)
+    problems = await finish(env, expected, checked)
     for problem in problems:
         env.log.error(problem)
     assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
@@ -117,7 +111,7 @@ async def random_harq_errors(dut):
 
     # A process holds its size and buffer, FRESH before its first command, or None once a failure left it undefined
     state = {address: FRESH for address in processes}
-    last = {}
+    checked = []
     pending = {}
     expected = []
     armed = 0
@@ -157,11 +151,11 @@ async def random_harq_errors(dut):
             want = expect_decode(desc, soft, harq)
             if desc["harq_en"]:
                 state[desc["harq_addr"]] = ((bg2, a), want["harq"][0])
-                last[desc["harq_addr"]] = (want["harq"][0], f"tag {desc['tag']}")
+                checked.append(env.harq.track(desc, want))
         else:
             want = expect_dma_error(desc, soft, *error, harq)
             state[desc["harq_addr"]] = None
-            last.pop(desc["harq_addr"], None)
+            env.harq.track(desc)
         expected.append(want)
         if desc["harq_en"]:
             pending[desc["harq_addr"]] = len(expected) - 1
@@ -174,9 +168,7 @@ async def random_harq_errors(dut):
         # Let the stream drain now and then so that the FIFO depth varies
         if rng.random() < 0.2:
             await env.sink.wait_for(len(expected), 200_000)
-    problems = await finish(env, expected)
-    for address, (want, name) in last.items():
-        problems += buffer_problems(env, address, want, name)
+    problems = await finish(env, expected, checked)
     for problem in problems:
         env.log.error(problem)
     dut._log.info("random HARQ errors: %d commands, %d errors armed", len(expected), armed)

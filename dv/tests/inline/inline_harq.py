@@ -17,20 +17,13 @@ HARQ_C = 0x38000
 async def run_one(env, desc, soft, harq=None):
     """Push one command with its TB, wait for its output and return the model's expectation."""
     want = expect_decode(desc, soft, harq)
+    entry = env.harq.track(desc, want)
     base = len(env.sink.done)
     await env.push(command_word(desc))
     env.source.send(desc["tag"], soft)
     await env.check([want], base)
+    assert entry["compared"], f"tag {desc['tag']}: HARQ buffers not compared at its TLAST beat"
     return want
-
-
-def check_buffer(env, address, want, name):
-    seen = env.harq_buffer(address, len(want))
-    if seen != want:
-        diff = next(i for i in range(len(want)) if seen[i] != want[i])
-        raise AssertionError(f"{name}: HARQ buffer differs from the model's saturated sum from position {diff} "
-                             f"(seen {seen[diff]}, expected {want[diff]})")
-    env.log.info("%s: HARQ buffer of %d bytes matches the model", name, len(want))
 
 
 @cocotb.test()
@@ -46,24 +39,20 @@ async def retransmission(dut):
     first = command(tag, 560, 1800, bg2=1, Qm=4, harq_en=1, new_data=1, rv=0, harq_addr=HARQ_A, max_iter=6)
     tb, soft = transmit(first, rng, 10.0, 20.0)
     want = await run_one(env, first, soft)
-    check_buffer(env, HARQ_A, want["harq"][0], "process A rv 0")
     second = dict(first, tag=tag + 1, new_data=0, rv=2)
     _, soft = transmit(second, rng, 10.0, 20.0, tb=tb)
     want = await run_one(env, second, soft, harq={0: env.harq_buffer(HARQ_A, len(want["harq"][0]))})
-    check_buffer(env, HARQ_A, want["harq"][0], "process A rv 2")
 
     # Process B, BG1 on a limited Ncb with rv 3 wrapping past it, three transmissions with repetition
     first = command(tag + 2, 1000, 2400, Qm=2, harq_en=1, new_data=1, rv=0, harq_addr=HARQ_B, lbrm_en=1,
                     tbs_lbrm=1400, max_iter=5)
     tb, soft = transmit(first, rng, 12.0, 18.0)
     want = await run_one(env, first, soft)
-    check_buffer(env, HARQ_B, want["harq"][0], "process B rv 0")
     for step, (rv, coded_bits) in enumerate(((3, 2400), (1, 4800))):
         again = dict(first, tag=tag + 3 + step, new_data=0, rv=rv, G=coded_bits)
         _, soft = transmit(again, rng, 12.0, 18.0, tb=tb)
         held = env.harq_buffer(HARQ_B, len(want["harq"][0]))
         want = await run_one(env, again, soft, harq={0: held})
-        check_buffer(env, HARQ_B, want["harq"][0], f"process B rv {rv}")
     assert want["payload"] == tb, "process B did not recover its TB after three transmissions"
 
 
@@ -84,6 +73,7 @@ async def harq_fetch_error(dut):
     bad = command(tag, 560, 1800, bg2=1, Qm=4, harq_en=1, new_data=0, rv=2, harq_addr=HARQ_BAD)
     _, soft = transmit(bad, rng)
     expected.append(expect_failed(tag, ST_DMA_RD_ERR, 560 // 8, phase=PH_HARQ_RD, resp=RESP_SLVERR))
+    env.harq.track(bad)
     await env.push(command_word(bad))
     env.source.send(tag, soft)
 
@@ -95,9 +85,10 @@ async def harq_fetch_error(dut):
     plain = command(tag + 2, 1000, 2400, Qm=4)
     _, plain_soft = transmit(plain, rng)
     expected.append(expect_decode(plain, plain_soft))
+    entry = env.harq.track(after, expected[1])
     for desc, stream in ((after, after_soft), (plain, plain_soft)):
         await env.push(command_word(desc))
         env.source.send(desc["tag"], stream)
     dut._log.info("HARQ fetch of tag %d fails, tags %d and %d follow", tag, tag + 1, tag + 2)
     await env.check(expected)
-    check_buffer(env, HARQ_C, expected[1]["harq"][0], "command after the fetch error")
+    assert entry["compared"], "HARQ buffer of the command after the fetch error not compared at its TLAST beat"

@@ -33,16 +33,13 @@ async def several_code_blocks(dut):
     for desc, amplitude, sigma in plans:
         _, soft = transmit(desc, rng, amplitude, sigma)
         expected.append(expect_decode(desc, soft))
+        env.harq.track(desc, expected[-1])
         await env.push(command_word(desc))
         env.source.send(desc["tag"], soft)
         dut._log.info("tag %d: A %d, C %d, Zc %d, model fields %s", desc["tag"], desc["A"],
                       expected[-1]["tbp"]["C"], expected[-1]["tbp"]["ZC"], expected[-1]["fields"])
     await env.check(expected)
 
-    # Compare each code block's HARQ buffer
-    tbp = expected[1]["tbp"]
-    stride = inline_stim.params.harq_stride(tbp["NCB"])
-    for block in range(tbp["C"]):
-        seen = env.harq_buffer(HARQ_BASE + block * stride, tbp["NCB"])
-        assert seen == expected[1]["harq"][block], f"HARQ buffer of code block {block} differs from the model"
-    dut._log.info("HARQ buffers of %d code blocks match", tbp["C"])
+    # Check that each code block's HARQ buffer was compared at the TLAST beat
+    assert env.harq.entry(tag + 1)["compared"], "HARQ buffers not compared at the TLAST beat"
+    dut._log.info("HARQ buffers of %d code blocks matched at the TLAST beat", expected[1]["tbp"]["C"])

@@ -134,6 +134,7 @@ async def statistics_after_errors(dut):
             desc["NL"] = 0
         if kind == "harq":
             desc.update(harq_en=1, new_data=0, harq_addr=bad_harq, et_en=0)
+            env.harq.track(desc)
         sigma = 40.0 if kind == "weak" else 8.0
         soft = transmit(dict(desc, NL=1), rng, sigma=sigma)[1]
         await env.push(command_word(desc))

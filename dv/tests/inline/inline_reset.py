@@ -28,6 +28,7 @@ async def output_backpressure(dut):
     for desc in descs:
         _, soft = transmit(desc, rng)
         expected.append(expect_decode(desc, soft))
+        env.harq.track(desc, expected[-1])
         await env.push(command_word(desc))
         env.source.send(desc["tag"], soft)
 
@@ -40,8 +41,7 @@ async def output_backpressure(dut):
     dut._log.info("soft-bit stream stalled for %d cycles behind the output", stalled)
     await RisingEdge(env.clk)
     await env.check(expected)
-    ncb = expected[3]["tbp"]["NCB"]
-    assert env.harq_buffer(HARQ_BASE, ncb) == expected[3]["harq"][0], "HARQ buffer differs under backpressure"
+    assert env.harq.entry(descs[3]["tag"])["compared"], "HARQ buffer under backpressure not compared at TLAST"
 
     # Hold TREADY low until the soft-bit stream stops
     base = len(env.sink.done)
@@ -80,6 +80,7 @@ async def reset_in_traffic(dut):
         for index in range(4):
             desc = command(tag + index, 1000, 2400, Qm=4, harq_en=index == 1, harq_addr=HARQ_BASE)
             _, soft = transmit(desc, rng)
+            env.harq.track(desc, expect_decode(desc, soft))
             await env.push(command_word(desc))
             env.source.send(desc["tag"], soft)
         await env.cycles(wait)
