@@ -1298,4 +1298,17 @@ Test                                                  What it checks
                                                       behind a whole TB and behind one that ended early
 ``inline_queue_tests.flush_busy_dispatcher``          CMD_CTRL flush while both cores decode and a TB waits presented
 ``inline_queue_tests.flush_output_stalled``           CMD_CTRL flush with the output stalled and ten commands taken
+``inline_*`` with HARQ                                every HARQ buffer of a command equal to the model's saturated
+                                                      sum when its TLAST beat is first presented, and every write
+                                                      burst of the command answered by then
+``inline_harq_order.write_responses_held``            the B responses of one write-back held 5,000 cycles: TLAST
+                                                      after the last of them with the buffer right, and a
+                                                      retransmission pushed behind it fetching the new buffer
+``inline_harq_order.write_error_responses_held``      SLVERR, then DECERR, on one write-back burst with every
+                                                      response held 3,000 cycles: TLAST after the last B with a DMA
+                                                      write error in phase 4 and that response, and the next HARQ
+                                                      and plain commands equal to the model
+``inline_harq_order.abort_with_responses_held``       CMD_CTRL abort with a command's write responses held: it and
+                                                      the command behind it end aborted, the first after its last B
+                                                      response, and a command pushed after the abort runs
 ====================================================  ==============================================================

@@ -58,3 +58,7 @@ def test_inline_multi_block():
 
 def test_inline_queue():
     run_inline("inline_queue_tests")
+
+
+def test_inline_harq_order():
+    run_inline("inline_harq_order")
