@@ -1,18 +1,33 @@
 // Inline output stream checker
 
+`include "nrv_defs.vh"
+
 module nrv_inline_out_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         m_axis_tvalid,
-    input logic         m_axis_tready,
-    input logic [255:0] m_axis_tdata,
-    input logic [ 31:0] m_axis_tkeep,
-    input logic         m_axis_tlast,
-    input logic [ 63:0] m_axis_tuser,
-    input logic         s_cpl_valid,
-    input logic         s_cpl_ready,
-    input logic         job_done_valid
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  m_axis_tvalid,
+    input logic                  m_axis_tready,
+    input logic [         255:0] m_axis_tdata,
+    input logic [          31:0] m_axis_tkeep,
+    input logic                  m_axis_tlast,
+    input logic [          63:0] m_axis_tuser,
+    input logic                  s_cpl_valid,
+    input logic                  s_cpl_ready,
+    input logic                  job_done_valid,
+    input logic                  send_final,
+    input logic                  send_empty,
+    input logic                  harq_wr_req_valid,
+    input logic                  harq_wr_req_ready,
+    // Only the job sequence bits of the tag are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`NRV_TAG_W-1:0] harq_wr_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                  harq_wr_resp_valid,
+    input logic                  harq_wr_resp_ready
 );
+
+  localparam JOBS = 128;
+  localparam OPEN_DEPTH = 16;
 
   // Output stream handshake
   nrv_hs_checker #(
@@ -41,18 +56,80 @@ module nrv_inline_out_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_cpl_valid && s_cpl_ready |-> m_axis_tvalid && m_axis_tready && m_axis_tlast);
 
+  // Count HARQ write-backs open per job. Jobs are numbered by the dispatcher's 7-bit sequence, which
+  // the write-back carries in its tag, and records leave in that order. Write responses come back in
+  // request order, so a FIFO of job numbers tells which job each response closes.
+  logic [           3:0]      open_head;
+  logic [           3:0]      open_tail;
+  logic [           4:0]      open_level;
+  logic [           6:0]      records_taken;
+  logic [      JOBS-1:0][3:0] open_count;
+  logic [OPEN_DEPTH-1:0][6:0] open_job;
+
+  // Requests, responses and the job of the next record
+  wire                        request_fire = harq_wr_req_valid && harq_wr_req_ready;
+  wire                        response_fire = harq_wr_resp_valid && harq_wr_resp_ready;
+  wire  [           6:0]      request_job = harq_wr_tag[12:6];
+  wire  [           6:0]      response_job = open_job[open_head];
+  wire  [           6:0]      request_ahead = request_job - records_taken;
+  wire                        record_beat = send_final || send_empty;
+  wire  [           3:0]      head_open = open_count[records_taken];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_head     <= 4'd0;
+      open_tail     <= 4'd0;
+      open_level    <= 5'd0;
+      records_taken <= 7'd0;
+      for (int job = 0; job < JOBS; job++) open_count[job] <= 4'd0;
+    end else begin
+      if (request_fire) begin
+        open_job[open_tail] <= request_job;
+        open_tail <= open_tail + 4'd1;
+      end
+      if (response_fire) open_head <= open_head + 4'd1;
+      open_level <= open_level + {4'd0, request_fire} - {4'd0, response_fire};
+      for (int job = 0; job < JOBS; job++) begin
+        open_count[job] <= open_count[job] + {3'd0, request_fire && (request_job == 7'(job))} -
+                           {3'd0, response_fire && (response_job == 7'(job))};
+      end
+      if (s_cpl_valid && s_cpl_ready) records_taken <= records_taken + 7'd1;
+    end
+  end
+
+  a_response_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) response_fire |-> open_level != 5'd0);
+  a_open_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) request_fire |-> open_level < OPEN_DEPTH);
+
+  // A TLAST beat with a record is presented only with no HARQ write of its job open
+  a_tlast_after_harq_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tlast && record_beat |-> head_open == 4'd0);
+
+  // No HARQ write starts for a job whose record has left
+  a_harq_write_before_record :
+  assert property (@(posedge clk) disable iff (!rst_n) request_fire |-> request_ahead < 7'd64);
+
 endmodule
 
-bind nrv_inline_out nrv_inline_out_sva u_inline_out_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .m_axis_tvalid (m_axis_tvalid),
-    .m_axis_tready (m_axis_tready),
-    .m_axis_tdata  (m_axis_tdata),
-    .m_axis_tkeep  (m_axis_tkeep),
-    .m_axis_tlast  (m_axis_tlast),
-    .m_axis_tuser  (m_axis_tuser),
-    .s_cpl_valid   (s_cpl_valid),
-    .s_cpl_ready   (s_cpl_ready),
-    .job_done_valid(job_done_valid)
+bind nrv_ldpc_inline_top nrv_inline_out_sva u_inline_out_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .m_axis_tvalid     (u_inline_out.m_axis_tvalid),
+    .m_axis_tready     (u_inline_out.m_axis_tready),
+    .m_axis_tdata      (u_inline_out.m_axis_tdata),
+    .m_axis_tkeep      (u_inline_out.m_axis_tkeep),
+    .m_axis_tlast      (u_inline_out.m_axis_tlast),
+    .m_axis_tuser      (u_inline_out.m_axis_tuser),
+    .s_cpl_valid       (u_inline_out.s_cpl_valid),
+    .s_cpl_ready       (u_inline_out.s_cpl_ready),
+    .job_done_valid    (u_inline_out.job_done_valid),
+    .send_final        (u_inline_out.send_final),
+    .send_empty        (u_inline_out.send_empty),
+    .harq_wr_req_valid (u_shell.harq_wr_req_valid),
+    .harq_wr_req_ready (u_shell.dma_wr_req_ready[0]),
+    .harq_wr_tag       (u_shell.u_dec_path.u_rx_front.u_harq_combine.cbp_reg[`NRV_CBP_TAG]),
+    .harq_wr_resp_valid(u_shell.dma_wr_resp_valid[0]),
+    .harq_wr_resp_ready(u_shell.harq_wr_resp_ready)
 );
