@@ -37,6 +37,10 @@ def test_inline_dma_errors():
     run_inline("inline_dma_errors")
 
 
+def test_inline_harq_wait():
+    run_inline("inline_harq_wait")
+
+
 def test_inline_reset():
     run_inline("inline_reset")
 
@@ -54,6 +58,12 @@ def test_inline_offset():
 @pytest.mark.long
 def test_inline_multi_block():
     run_inline("inline_multi", lanes=384)
+
+
+# The same write-response case with TBs of two and three code blocks
+@pytest.mark.long
+def test_inline_harq_wait_multi_block():
+    run_inline("inline_harq_wait", lanes=384)
 
 
 def test_inline_queue():
