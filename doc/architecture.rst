@@ -781,6 +781,22 @@ error whose tag matches the record turns an ok status into a length error.
 After an abort, a count of the entries then in the sequence stream turns the
 status of each of them into aborted as it leaves.
 
+The record of a job follows its marker, and the marker follows every combiner
+status of the job, each of which leaves only with its HARQ write response. The
+TLAST beat therefore comes after every HARQ write response of its command,
+aborted and failed commands included, and no further count is kept for it.
+When the last write response comes after decoding has ended, the TLAST beat
+is presented 10 to 12 cycles after it (``inline_harq_wait.responses_held``),
+through the status FIFO, the dispatcher table, the order FIFO and the
+completion stage. The write-back of a code block moves with its load into a
+core, so it can wait on reassembly and on the output stream. The beats ahead
+of a TLAST beat belong to its own command and to earlier ones, and none of
+them waits on that TLAST beat, so the wait cannot close on itself. The bound
+checker ``nrv_inline_out_sva`` is bound at the inline top. It counts the open
+HARQ write-backs of every job from the combiner's tag and the DMA write
+responses, and checks that a TLAST beat with a record is presented only when
+its job has none open.
+
 =========  =============  ==================  ===============================
 Stream     Direction      Depth               Contents
 =========  =============  ==================  ===============================
@@ -1298,4 +1314,10 @@ Test                                                  What it checks
                                                       behind a whole TB and behind one that ended early
 ``inline_queue_tests.flush_busy_dispatcher``          CMD_CTRL flush while both cores decode and a TB waits presented
 ``inline_queue_tests.flush_output_stalled``           CMD_CTRL flush with the output stalled and ten commands taken
+``inline_harq_wait.responses_held``                  six back-to-back HARQ commands with every memory response held
+                                                      2,500 to 4,000 cycles and one write-back failing: each TLAST
+                                                      beat after the last B response of its command, its buffers
+                                                      equal to the model when it is presented, and at 384 lanes
+                                                      (``make test-long``) the same with TBs of two and three code
+                                                      blocks
 ====================================================  ==============================================================
