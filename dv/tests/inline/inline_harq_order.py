@@ -94,7 +94,7 @@ async def write_responses_held(dut):
         env.source.send(desc["tag"], stream)
     dut._log.info("tag %d: write responses held %d cycles, tags %d and %d queued behind", tag + 1, HOLD, tag + 2,
                   tag + 3)
-    await env.check(expected, base, cycles=60_000)
+    await env.check(expected, base, cycles=30_000)
 
     # Check the wait and the buffers
     check_waited(env, held, hold, HOLD)
@@ -144,7 +144,7 @@ async def write_error_responses_held(dut):
     for step, (resp, address) in enumerate(((SLVERR, HARQ_B), (DECERR, HARQ_C))):
         base = len(env.sink.done)
         expected, entry, hold, after = await write_error_held(env, rng, resp, tag + 3 * step, address, 3000)
-        await env.check(expected, base, cycles=60_000)
+        await env.check(expected, base, cycles=30_000)
         check_waited(env, entry, hold, 3000)
         assert entry["failed"], f"tag {entry['tag']}: the memory gave no {RESPONSES[resp]}"
         assert after["compared"], f"tag {after['tag']}: HARQ buffer not compared at its TLAST beat"
@@ -193,7 +193,7 @@ async def abort_with_responses_held(dut):
     next_entry = env.harq.track(after, expected[-1])
     await env.push(command_word(after))
     env.source.send(after["tag"], after_soft)
-    await env.check(expected, cycles=60_000)
+    await env.check(expected, cycles=30_000)
 
     check_waited(env, entry, hold, HOLD)
     assert entry["last_b"] > aborted_at, "the held responses were given before the abort"
