@@ -71,12 +71,12 @@ synth: $(SYNTH_WORK)/summary.rpt
 # The summary covers every run of both tops. Runs left out of UNITS and GLUE
 # keep the report and model of their last run, so that one unit or glue level
 # can be synthesized again without the units below it.
-RUNS = $(filter-out $(BUDGET),$(UNITS) $(GLUE))
+RUNS = $(UNITS) $(GLUE)
 report = $(SYNTH_WORK)/$(1)_384_synth.rpt
 
 $(SYNTH_WORK)/summary.rpt: $(foreach run,$(RUNS),$(call report,$(run))) FORCE
 	@NRV_STAGE=summary NRV_REPORT=$@ \
-	  NRV_REPORTS="$(foreach run,$(filter-out $(BUDGET),$(UNITS_ALL) $(GLUE_ALL)),$(call report,$(run)))" \
+	  NRV_REPORTS="$(foreach run,$(UNITS_ALL) $(GLUE_ALL),$(call report,$(run)))" \
 	  sta -no_splash -exit sta_report.tcl
 	@cat $@
 
@@ -89,24 +89,6 @@ $(foreach run,$(GLUE) nrv_dec_core,$(eval $(SYNTH_WORK)/$(run)_384_synth.rpt: \
 $(foreach run,$(RUNS),$(eval $(MODELS)/$(run).lib: $(call report,$(run)) ;))
 $(MODELS)/%.lib:
 	@test -f $@ || { echo "synth: no model of $*, run make synth UNITS=$* GLUE= first"; exit 1; }
-
-# Units named in BUDGET are not synthesized. Their model is written from
-# their port list and the port budget of constraint.sdc, and every report
-# above them names it.
-BUDGET ?=
-parent_nrv_dec_core := nrv_dec_path
-parent = $(or $(parent_$(1)),$(firstword $(foreach run,$(GLUE),$(if $(filter $(1),$(blackboxes_$(run))),$(run)))))
-
-define budget_model
-$(MODELS)/$(1).lib: FORCE
-	@echo "synth: port budget model of $(1)"
-	@mkdir -p $(MODELS)
-	cd $(NRV_ROOT) && yosys -q -p "read_slang -Irtl/common -DNRV_LANES=384 -f $(call filelist,$(call parent,$(1))) \
-	  --top $(call parent,$(1)) --blackboxed-module $(1); write_verilog -blackboxes $(MODELS)/$(1)_ports.v"
-	NRV_STAGE=budget NRV_REPORT=/dev/null NRV_SDC=constraint.sdc NRV_MODEL_NAME=$(1) \
-	  NRV_SHELL=$(MODELS)/$(1)_ports.v NRV_MODEL_OUT=$$@ sta -no_splash -exit sta_report.tcl
-endef
-$(foreach unit,$(BUDGET),$(eval $(call budget_model,$(unit))))
 
 # Synthesize one run, strip the parameter overrides of black-box instances
 # (OpenSTA does not read them), point each black box at its model, then time

@@ -53,4 +53,4 @@ export TNS_END_PERCENT = 100
 
 # Repair hold with a margin, because routing adds delay differences at the
 # fast corner that the estimate after clock-tree synthesis does not see
-export HOLD_SLACK_MARGIN ?= 40
+export HOLD_SLACK_MARGIN ?= 10

@@ -3,7 +3,10 @@
 # Create the 450 MHz clock
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Keep cycle jitter out of hold checks, because launch and capture use the
+# same edge there. What is left for hold is the skew margin.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Give every port a maximum and a minimum delay
 set inputs [delete_from_list [all_inputs] [get_ports clk]]

@@ -13,7 +13,6 @@ set report $::env(NRV_REPORT)
 if {$stage == "summary"} {
   set rows {}
   set negative_runs {}
-  set budget_notes {}
   set violation_notes {}
   foreach path $::env(NRV_REPORTS) {
     if {![file exists $path]} {
@@ -30,13 +29,8 @@ if {$stage == "summary"} {
           $cells_line -> top cells macros units area untimed endpoints]} {
       fail "unparsed cell line in $path: $cells_line"
     }
-    if {![regexp {^\S+ models: (.*)$} $models_line -> models]} {
+    if {![regexp {^\S+ models: (.*)$} $models_line]} {
       fail "unparsed model line in $path: $models_line"
-    }
-    foreach note [split $models {,}] {
-      if {[string match "*port budget*" $note]} {
-        lappend budget_notes "$run: [string trim $note]"
-      }
     }
     if {![regexp {^\S+ WC setup: worst (-?[0-9.]+) ps, total (-?[0-9.]+) ps, (.*)$} \
           $setup_line -> worst total path]} {
@@ -62,9 +56,6 @@ if {$stage == "summary"} {
   foreach row $rows {
     puts $out $row
   }
-  foreach note $budget_notes {
-    puts $out "timed against a port budget, not a netlist: $note"
-  }
   foreach note $violation_notes {
     puts $out "slew or capacitance violations: $note"
   }
@@ -74,94 +65,6 @@ if {$stage == "summary"} {
   if {[llength $negative_runs] > 0} {
     fail "negative setup slack at the slow corner in [join $negative_runs {, }]"
   }
-  exit 0
-}
-
-# Write a timing model of a unit from its port list and the port budget of
-# constraint.sdc. Its outputs are valid 30 % of the period after the clock
-# and its inputs must arrive 30 % of the period before the next one, so the
-# logic between two units sees the same budget as a unit between its ports.
-if {$stage == "budget"} {
-  set sdc [open $::env(NRV_SDC) r]
-  set sdc_text [read $sdc]
-  close $sdc
-  if {![regexp {set clk_period ([0-9.]+)} $sdc_text -> period]} {
-    fail "no clock period in $::env(NRV_SDC)"
-  }
-  set budget [format %.1f [expr {$period * 0.3}]]
-  set name $::env(NRV_MODEL_NAME)
-  set shell [open $::env(NRV_SHELL) r]
-  set in_module 0
-  set ports {}
-  while {[gets $shell line] >= 0} {
-    if {[regexp "^module $name\\(" $line]} {
-      set in_module 1
-    } elseif {$in_module && [regexp {^endmodule} $line]} {
-      break
-    } elseif {$in_module && [regexp {^\s*(input|output)\s+(\[(\d+):(\d+)\]\s+)?(\w+);} $line -> \
-              direction range msb lsb port]} {
-      lappend ports [list $direction $port [expr {$range == "" ? 0 : $msb - $lsb + 1}]]
-    }
-  }
-  close $shell
-  if {[llength $ports] == 0} {
-    fail "no ports of $name in $::env(NRV_SHELL)"
-  }
-  # Braces of the Liberty text are kept in variables, so Tcl does not count them
-  set lb "\x7b"
-  set rb "\x7d"
-  set out [open $::env(NRV_MODEL_OUT) w]
-  puts $out "library ($name) $lb"
-  puts $out "  comment : \"port budget of $name, $budget ps\";"
-  puts $out "  delay_model : table_lookup;"
-  puts $out "  time_unit : \"1ps\";"
-  puts $out "  voltage_unit : \"1V\";"
-  puts $out "  current_unit : \"1mA\";"
-  puts $out "  pulling_resistance_unit : \"1kohm\";"
-  puts $out "  leakage_power_unit : \"1pW\";"
-  puts $out "  capacitive_load_unit (1,fF);"
-  puts $out "  nom_process : 1.0;"
-  puts $out "  nom_temperature : 100.0;"
-  puts $out "  nom_voltage : 0.63;"
-  foreach port $ports {
-    lassign $port direction port width
-    if {$width > 0} {
-      set msb [expr {$width - 1}]
-      puts $out "  type (${port}_type) $lb base_type : array; data_type : bit; bit_width : $width;"
-      puts $out "    bit_from : $msb; bit_to : 0; $rb"
-    }
-  }
-  puts $out "  cell ($name) $lb"
-  foreach port $ports {
-    lassign $port direction port width
-    if {$width > 0} {
-      puts $out "    bus ($port) $lb"
-      puts $out "      bus_type : ${port}_type;"
-    } else {
-      puts $out "    pin ($port) $lb"
-    }
-    puts $out "      direction : $direction;"
-    if {$port == "clk"} {
-      puts $out "      clock : true;"
-      puts $out "      capacitance : 1.0;"
-    } elseif {$direction == "input"} {
-      puts $out "      capacitance : 1.0;"
-      puts $out "      timing () $lb related_pin : \"clk\"; timing_type : setup_rising;"
-      puts $out "        rise_constraint (scalar) $lb values (\"$budget\"); $rb"
-      puts $out "        fall_constraint (scalar) $lb values (\"$budget\"); $rb $rb"
-    } else {
-      puts $out "      timing () $lb related_pin : \"clk\"; timing_type : rising_edge;"
-      puts $out "        cell_rise (scalar) $lb values (\"$budget\"); $rb"
-      puts $out "        rise_transition (scalar) $lb values (\"20.0\"); $rb"
-      puts $out "        cell_fall (scalar) $lb values (\"$budget\"); $rb"
-      puts $out "        fall_transition (scalar) $lb values (\"20.0\"); $rb $rb"
-    }
-    puts $out "    $rb"
-  }
-  puts $out "  $rb"
-  puts $out "$rb"
-  close $out
-  puts "sta: budget model of $name in $::env(NRV_MODEL_OUT), [llength $ports] ports"
   exit 0
 }
 
@@ -334,22 +237,12 @@ if {[info exists ::env(NRV_MODELS)]} {
   set models $::env(NRV_MODELS)
 }
 set model_cells {}
-set budget_models {}
 foreach model $models {
   if {![file exists $model]} {
     fail "missing unit model $model"
   }
   read_liberty -corner WC $model
   lappend model_cells [file rootname [file tail $model]]
-
-  # Tell a port budget model by its comment, because a budget run leaves it in
-  # the place of the synthesized model
-  set model_in [open $model r]
-  set model_head [read $model_in 200]
-  close $model_in
-  if {[string match {*comment : "port budget of*} $model_head]} {
-    lappend budget_models [file rootname [file tail $model]]
-  }
 }
 
 # Read the netlist and its constraints
@@ -436,18 +329,8 @@ if {$stage == "final" || $stage == "core"} {
 }
 set lines [list [format "%s: %d cells (%d macros, %d unit instances), area %.1f um2, %d of %d endpoints untimed" \
   $top $cell_count $macro_count $unit_count $area $unconstrained $endpoints]]
-set model_notes {}
-foreach cell $model_cells {
-  if {[lsearch -exact $budget_models $cell] >= 0} {
-    lappend model_notes "$cell (port budget)"
-  } else {
-    lappend model_notes "$cell (synthesized)"
-  }
-}
-if {[llength $model_notes] == 0} {
-  set model_notes none
-}
-lappend lines "$top models: [join $model_notes {, }]"
+set model_notes [expr {[llength $model_cells] > 0 ? [join $model_cells {, }] : "none"}]
+lappend lines "$top models: $model_notes"
 foreach corner $corners {
   foreach {min_max check} $checks {
     set worst [worst_slack -corner $corner -$min_max]

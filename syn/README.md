@@ -30,8 +30,7 @@ logic depth of the worst path. The 40 worst endpoints, the five worst paths in
 full, the slew and capacitance violators, the driver of each violating net
 (register, logic or unit, with its loads and macro pins) and the nets with
 more than 256 loads follow. `make synth` ends with `summary.rpt`, one line
-per run, followed by the runs timed against a port budget and the number of
-violating drivers in each run. It fails when a report is missing, when a
+per run, followed by the number of violating drivers in each run. It fails when a report is missing, when a
 header line does not parse, and when any endpoint of any run is untimed. Flow
 logs and layouts are in `synth/logs`, `pnr/logs` and `pnr/results`.
 
@@ -91,7 +90,7 @@ definite bit.
 | Constraint | Value |
 | --- | --- |
 | Clock `clk` | 2222 ps (450 MHz) |
-| Clock uncertainty | 50 ps |
+| Clock uncertainty | 50 ps for setup, 20 ps for hold |
 | Input delay, maximum and minimum | 666.6 ps (30 % of the period) and 555.5 ps (25 %) |
 | Output delay, maximum and minimum | 666.6 ps and 20 ps |
 | Corners | WC (SS, 100 C) for setup, WC and BC (FF, 25 C) after layout |
@@ -151,15 +150,6 @@ A level above a unit reads whatever model that unit's last run wrote, so you
 must run every unit that a change touches before the levels above it.
 `summary.rpt` always lists every run of both tops, and the run stops when a
 model or report that it needs has never been written.
-
-A unit can also be left out with `BUDGET` (for example
-`make synth BUDGET="nrv_dec_core"`). Its model is then written from its port
-list alone: outputs valid 30 % of the period after the clock and inputs
-needed 30 % of the period before the next one, the same budget that a unit
-gets at its ports. The budget model takes the place of the synthesized one
-until that unit is synthesized again. Every report above such a unit names
-it as a port budget, and `summary.rpt` lists it, because its boundary is then
-timed only against that budget.
 
 Yosys infers the two-column assembly register of `nrv_dec_input` as a memory
 of 2 x 2304 bits at 384 lanes. It maps to flip-flops, and `config.mk` raises
