@@ -308,12 +308,14 @@ Decoder input stage
 ~~~~~~~~~~~~~~~~~~~
 
 ``nrv_dec_input`` quantizes a load beat in the cycle it is accepted and
-registers it as 64 channel LLRs of 6 bits. An assembler then cuts the
-registered beat into columns of Zc lanes. Two column registers alternate, so
-one beat can close a column and start the next in the same cycle. The
-assembler registers its decision (the lane range, the spill into the next
-column and the rotated chunks) once per group of 16 lanes, and the lanes load
-their chunk in the following cycle. A closed column is therefore written
+registers it as 64 channel LLRs of 6 bits. The arithmetic right shift of
+each LLR is incremented when the bits shifted out exceed half a step, or
+equal it for a positive LLR, which rounds half away from zero. An assembler
+then cuts the registered beat into columns of Zc lanes. Two column registers
+alternate, so one beat can close a column and start the next in the same
+cycle. The assembler registers its decision (the lane range, the spill into
+the next column and the rotated chunks) once per group of 16 lanes, and the
+lanes load their chunk in the following cycle. A closed column is therefore written
 into the input buffer two cycles after it closes, at column address 0 to 67
 (BG1) or 0 to 51 (BG2). With Zc of 64 or more a beat is taken each cycle.
 With a smaller Zc a beat covers several columns and costs one cycle for each
@@ -1136,10 +1138,11 @@ result of a code block depends only on its LLRs, its parameters and the layer
 order of its base graph, never on timing, because the column scoreboard makes
 the overlapped pipeline equal to processing the layers one after the other.
 
-1. Each combined LLR ``x`` (-127 to 127) becomes a channel LLR
-   ``L = sat31(x >>> shift)``, an arithmetic right shift followed by saturation
-   to -31..31. Filler positions load as +31 whatever the shift. Punctured
-   positions and positions at or above Ncb arrive as zero.
+1. Each combined LLR ``x`` (-127 to 127) becomes a channel LLR ``L``. Its
+   magnitude is ``(|x| + 2^(shift-1)) >> shift``, which rounds half away from
+   zero (shift 0 leaves it as it is), the sign of ``x`` is restored, and ``L``
+   is saturated to -31..31. Filler positions load as +31 whatever the shift.
+   Punctured positions and positions at or above Ncb arrive as zero.
 2. Every posterior starts as its channel LLR, and every check-to-variable
    message R starts as zero.
 3. Layers are the base-graph rows, taken in the layer order of the graph. For

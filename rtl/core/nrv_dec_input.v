@@ -63,15 +63,23 @@ module nrv_dec_input #(
   reg                   col_write_sel_reg;
   reg  [COL_ADDR_W-1:0] col_write_addr_reg;
 
-  // Quantize the incoming beat
+  // Quantize the incoming beat. The floor of the shift goes up by one past the half step, and
+  // on the half step itself only for a positive LLR, which rounds half away from zero.
   wire [    BEAT_W-1:0] beat_quant;
   wire [           2:0] llr_shift = s_load_params[`NRV_CBP_SHIFT];
+  wire [     LLR_W-1:0] half_bit;
+  wire [     LLR_W-1:0] below_half;
+
+  assign half_bit   = {{(LLR_W - 1) {1'b0}}, 1'b1} << llr_shift >> 1;
+  assign below_half = half_bit - {{(LLR_W - 1) {1'b0}}, 1'b1};
 
   genvar index;
   generate
     for (index = 0; index < BEAT; index = index + 1) begin : g_quant
       wire signed [LLR_W-1:0] llr = s_load_llr[index*LLR_W+:LLR_W];
-      wire signed [LLR_W-1:0] scaled = llr >>> llr_shift;
+      wire signed [LLR_W-1:0] truncated = llr >>> llr_shift;
+      wire round_up = |(llr & half_bit) && (!llr[LLR_W-1] || |(llr & below_half));
+      wire signed [LLR_W-1:0] scaled = truncated + {{(LLR_W - 1) {1'b0}}, round_up};
       wire [CH_W-1:0] clipped = (scaled > CH_MAX) ? CH_MAX[CH_W-1:0] :
           (scaled < CH_MIN) ? CH_MIN[CH_W-1:0] : scaled[CH_W-1:0];
       assign beat_quant[index*CH_W+:CH_W] = s_load_filler[index] ? CH_MAX[CH_W-1:0] : clipped;

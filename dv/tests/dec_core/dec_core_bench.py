@@ -48,11 +48,28 @@ def word_bits(word, count):
     return np.unpackbits(np.frombuffer(word.to_bytes(8, "little"), dtype=np.uint8))[:count]
 
 
+def rounding_cases(rng, llr, shift, fraction):
+    """Move a fraction of the LLRs onto values that round both ways at this shift and onto the 8-bit edges.
+
+    A moved LLR keeps its sign and lands on a tie or one step inside it, 2^(shift-1) - 1 or 2^(shift-1)
+    above a multiple of 2^shift. About one in eight goes to +127, -127 or -128 instead.
+    """
+    llr = llr.copy()
+    chosen = rng.random(len(llr)) < fraction
+    magnitude = np.abs(llr[chosen])
+    if shift:
+        magnitude = (magnitude >> shift << shift) + (1 << (shift - 1)) - rng.integers(0, 2, len(magnitude))
+    llr[chosen] = np.clip(np.where(llr[chosen] < 0, -magnitude, magnitude), -127, 127)
+    edges = chosen & (rng.random(len(llr)) < 0.125)
+    llr[edges] = rng.choice(np.array([127, -127, -128]), np.count_nonzero(edges))
+    return llr
+
+
 class Block:
     """One code block: its load beats and the model's result."""
 
     def __init__(self, rng, bg, zc, tag, shift=2, offset=1, max_iter=8, et_en=True, noise=0.5, fillers=0,
-                 ncb=None, pool_en=False, iter_cap=0, credits=0, adjust=None, channel_limit=None):
+                 ncb=None, pool_en=False, iter_cap=0, credits=0, adjust=None, channel_limit=None, ties=0.0):
         self.bg, self.zc, self.tag = bg, zc, tag
         self.adjust = adjust
         self.max_iter, self.et_en, self.shift, self.offset = max_iter, et_en, shift, offset
@@ -73,8 +90,11 @@ class Block:
         soft = (1 - 2 * self.codeword.astype(float)) * amplitude + rng.normal(0, noise * amplitude, length)
         self.llr = np.clip(np.round(soft), -127, 127).astype(np.int64)
         if channel_limit is not None:
-            # Keep every channel LLR within the limit after the shift
-            self.llr = np.clip(self.llr, -(channel_limit << shift), ((channel_limit + 1) << shift) - 1)
+            # Keep every channel LLR within the limit after the shift, which rounds half away from zero
+            bound = ((channel_limit + 1) << shift) - ((1 << shift) >> 1) - 1
+            self.llr = np.clip(self.llr, -bound, bound)
+        if ties:
+            self.llr = rounding_cases(rng, self.llr, shift, ties)
         self.llr[:2 * zc] = 0
         self.llr[2 * zc + ncb:] = 0
         self.filler = np.zeros(length, dtype=bool)

@@ -36,6 +36,22 @@ async def fillers_at_shifts(dut):
 
 
 @cocotb.test()
+async def rounding_at_shifts(dut):
+    """LLRs on rounding ties and on the 8-bit edges at every shift, with fillers, against the model."""
+    bench = CoreBench(dut, 212, "rounding_at_shifts")
+    await bench.start()
+    for shift in range(8):
+        ties = []
+        for bg, zc, fillers in ((1, 16, 24), (2, 13, 0)):
+            block = bench.block(bg, zc, shift=shift, fillers=fillers, noise=0.8, max_iter=4, ties=0.4)
+            ties.append(np.count_nonzero(block.llr % (1 << shift) == (1 << shift) >> 1) if shift else 0)
+            bench.queue(block)
+        bench.log.info("rounding: shift %d, %s LLRs on a tie", shift, " and ".join(map(str, ties)))
+    await bench.run_until_idle()
+    bench.log.info("rounding: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
 async def back_to_back(dut):
     """Blocks that change graph and Zc follow each other with early termination off and on."""
     bench = CoreBench(dut, 303, "back_to_back")

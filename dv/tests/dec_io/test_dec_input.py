@@ -24,7 +24,7 @@ COLUMNS = {False: 68, True: 52}
 class Block:
     """One code block of load beats and the input-buffer columns it must produce."""
 
-    def __init__(self, rng, zc, bg2, shift, tag):
+    def __init__(self, rng, zc, bg2, shift, tag, values=None):
         self.zc = zc
         self.bg2 = bg2
         self.columns = COLUMNS[bg2]
@@ -38,6 +38,8 @@ class Block:
         llr = [rng.randint(-127, 127) for _ in range(total)]
         for position in rng.sample(range(length), min(8, length)):
             llr[position] = rng.choice((-127, 127, -64, 0, -1, 1))
+        if values is not None:
+            llr = [values(position) for position in range(total)]
         filler = [rng.random() < 0.05 for _ in range(total)]
         start = rng.randrange(length)
         for position in range(start, min(length, start + zc)):
@@ -169,6 +171,30 @@ async def load_and_read_back(dut):
         await load(dut, block, rng, 0.7)
         await check_buffer(dut, block, name)
         dut._log.info("%s: %d beats, %d columns match", name, block.beats, block.columns)
+
+
+@cocotb.test()
+async def every_value_at_every_shift(dut):
+    """Every 8-bit LLR, -128 included, at shifts 0 to 7, with fillers among them."""
+    clk = start_clock(dut)
+    start_watchdog(clk, 60000, "every_value_at_every_shift")
+    rng = random.Random(17)
+    idle_inputs(dut)
+    await reset(dut, clk)
+    await FallingEdge(clk)
+    # Offset the values by beat and slot, so that every slot of the beat meets every value within four blocks
+    zc = min(64, LANES)
+    beats = -(-COLUMNS[False] * zc // BEAT)
+    for shift in range(8):
+        for number in range(4):
+            def values(position, first=number * beats):
+                return ((first + position // BEAT + position % BEAT) % 256) - 128
+            block = Block(rng, zc, False, shift, 8 * shift + number, values=values)
+            await load(dut, block, rng, 0.8)
+            await check_buffer(dut, block, f"shift {shift} block {number}")
+        channel = quantize(np.array([3, 1, -1, -3, 127, -127, -128]), np.zeros(7, dtype=bool), shift)
+        dut._log.info("shift %d: 4 blocks of %d columns match, model gives %s for +3, +1, -1, -3, +127, -127, -128",
+                      shift, block.columns, ", ".join(f"{value:+d}" for value in channel))
 
 
 @cocotb.test()
