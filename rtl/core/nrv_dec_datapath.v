@@ -282,6 +282,10 @@ module nrv_dec_datapath #(
         wire [MIN_WORD_W-1:0] old_word = r2_old_zero_reg ? {MIN_WORD_W{1'b0}} :
             min_rd_data[lane*MIN_WORD_W+:MIN_WORD_W];
 
+        // Clear the old sign of a layer not yet written in this block. Its sign word was never
+        // written, and an unknown bit would reach Q although the magnitude is zero.
+        wire old_sign = sign_rd_data[lane] && !r1_old_zero_reg;
+
         nrv_dec_cnu #(
             .POS_W     (5),
             .MIN_WORD_W(MIN_WORD_W),
@@ -291,7 +295,7 @@ module nrv_dec_datapath #(
             .r2_old_load   (r2_old_load_reg),
             .r2_old_word   (old_word),
             .r2_pos        (r2_pos_reg),
-            .r1_sign       (sign_rd_data[lane]),
+            .r1_sign       (old_sign),
             .r4_post       (shift_out[lane*POST_W+:POST_W]),
             .r5_valid      (r5_valid_reg),
             .r5_first      (r5_first_reg),
