@@ -74,13 +74,13 @@ data corruption or hang.
    * - Netlist checks
      - ``make gate`` builds the core from its own RTL glue with every unit
        replaced by its routed netlist, and fails because no routed netlist
-       exists. Pointed at the four synthesized unit netlists
-       (``GATE_NETLISTS``), both gate tests pass. On netlists the bench's
-       parity check of internal posterior writes is off, and blocks are
-       checked against the model through their hard decisions and status.
-       The macro models start with random contents instead of X, because the
-       core reads never-written sign words in iteration 1 with a zero
-       magnitude, which X propagation turns into unknown outputs.
+       exists. Pointed at the four unit netlists synthesized at 16 lanes
+       (``GATE_NETLISTS``), both gate tests pass with every macro word and
+       flip-flop starting at X. On netlists the bench's parity check of
+       internal posterior writes is off, and blocks are checked against the
+       model through their hard decisions and status. At 16 lanes the
+       hard-decision buffer is built from flip-flops, so no netlist check
+       reads its full-size macro from X.
    * - Scoreboard proof depth
      - ``formal/scoreboard_issue.sby`` proves the read-issue scoreboard
        unbounded by k-induction, with the write pipeline cut away and its

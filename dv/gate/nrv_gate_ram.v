@@ -13,41 +13,41 @@ module nrv_gate_ram #(
     output reg  [ WIDTH-1:0] rd_out
 );
 
-  localparam CHUNKS = (WIDTH + 31) / 32;
-
   integer word;
-  integer chunk;
-  integer seed;
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [CHUNKS*32-1:0] fill;
 
-  // Fill every word with random bits, as an SRAM powers up. The core reads message signs of
-  // layers not yet written in this block, and only their zero magnitude decides the result, so
-  // unknown contents would spread as X where silicon holds a definite value.
-  task scramble;
+  // Mark every word unknown
+  task forget;
     begin
-      for (word = 0; word < DEPTH; word = word + 1) begin
-        for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) fill[chunk*32+:32] = $random(seed);
-        mem[word] = fill[WIDTH-1:0];
-      end
+      for (word = 0; word < DEPTH; word = word + 1) mem[word] = {WIDTH{1'bx}};
     end
   endtask
 
+  // Start with every word and the output unknown, as an SRAM powers up
   initial begin
-    seed = 1;
-    scramble;
+    forget;
+    rd_out = {WIDTH{1'bx}};
   end
 
-  // Write the whole word or read it, and scramble every word on an unknown enable or address.
-  // A write leaves rd_out unchanged, as nrv_ram_1rw expects of the macro.
+  // Decode the access. An access that may happen with an unknown address could touch any word.
+  wire ce_known = (ce_in !== 1'bx) && (ce_in !== 1'bz);
+  wire we_known = (we_in !== 1'bx) && (we_in !== 1'bz);
+  wire addr_known = (^addr_in !== 1'bx);
+  wire may_write = (ce_in !== 1'b0) && (we_in !== 1'b0);
+  wire may_read = (ce_in !== 1'b0) && (we_in !== 1'b1);
+
+  // Write the whole word or read it. A write leaves rd_out unchanged, as nrv_ram_1rw expects of
+  // the macro. Any doubt about the enables or the address makes the words it could reach unknown.
   always @(posedge clk) begin
-    if (ce_in === 1'bx || (ce_in && ^{we_in, addr_in} === 1'bx)) begin
-      scramble;
-      rd_out <= mem[0];
-    end else if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      else rd_out <= mem[addr_in];
+    if (may_write) begin
+      if (!addr_known) forget;
+      else if (ce_known && we_known) mem[addr_in] <= wd_in;
+      else mem[addr_in] <= {WIDTH{1'bx}};
+    end
+    if (may_read) begin
+      if (ce_known && we_known && addr_known) rd_out <= mem[addr_in];
+      else rd_out <= {WIDTH{1'bx}};
     end
   end
 

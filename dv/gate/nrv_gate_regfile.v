@@ -16,43 +16,40 @@ module nrv_gate_regfile #(
     input  wire [ WIDTH-1:0] wmask_in
 );
 
-  localparam CHUNKS = (WIDTH + 31) / 32;
-
   integer word;
-  integer chunk;
-  integer seed;
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [CHUNKS*32-1:0] fill;
 
-  // Fill every word with random bits, as for the single-port model
-  task scramble;
+  // Mark every word unknown
+  task forget;
     begin
-      for (word = 0; word < DEPTH; word = word + 1) begin
-        for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) fill[chunk*32+:32] = $random(seed);
-        mem[word] = fill[WIDTH-1:0];
-      end
+      for (word = 0; word < DEPTH; word = word + 1) mem[word] = {WIDTH{1'bx}};
     end
   endtask
 
+  // Start with every word and the output unknown, as an SRAM powers up
   initial begin
-    seed = 1;
-    scramble;
+    forget;
+    rdata_out = {WIDTH{1'bx}};
   end
 
-  // Write the masked bits, and scramble every word on an unknown enable or address
+  // Write the masked bits. An unknown enable makes the addressed word unknown, and an unknown
+  // address with a write that may happen makes every word unknown.
+  wire wen_known = (wen_in !== 1'bx) && (wen_in !== 1'bz);
+
   always @(posedge wclk) begin
-    if (wen_in === 1'bx || (wen_in && ^waddr_in === 1'bx)) begin
-      scramble;
-    end else if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    if (wen_in !== 1'b0) begin
+      if (^waddr_in === 1'bx) forget;
+      else if (wen_known) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+      else mem[waddr_in] <= {WIDTH{1'bx}};
     end
   end
 
-  // Read the old word on a same-address write, as nrv_ram_1r1w expects of the macro
+  // Read the old word on a same-address write, as nrv_ram_1r1w expects of the macro. A read that
+  // may happen with an unknown enable or address returns an unknown word.
   always @(posedge rclk) begin
-    if (ren_in === 1'bx) rdata_out <= mem[0];
-    else if (ren_in) rdata_out <= mem[raddr_in];
+    if (ren_in === 1'b1 && ^raddr_in !== 1'bx) rdata_out <= mem[raddr_in];
+    else if (ren_in !== 1'b0) rdata_out <= {WIDTH{1'bx}};
   end
 
 endmodule

@@ -23,13 +23,27 @@ def test_core_rtl():
         defines={"NRV_LANES": LANES}, test_dir=HERE, filelists=["rtl/core.f"])
 
 
+def glue_parameters(unit):
+    """Names of the parameters that the core glue passes to a unit."""
+    glue = (ROOT / "rtl" / "core" / "nrv_dec_core.v").read_text()
+    instance = re.search(rf"^\s*{unit}\s*#\((.*?)\)\s*u_\w+\s*\(", glue, re.S | re.M)
+    return re.findall(r"\.(\w+)\s*\(", instance.group(1)) if instance else []
+
+
 def lane_netlist(netlist, build_dir):
-    """Copy a unit netlist and declare the LANES parameter that the core glue passes to the unit."""
+    """Copy a unit netlist and declare the parameters that the core glue passes to the unit.
+
+    The netlist no longer has them, and their values are unused. Each unit was built with its own defaults, one
+    port copy, which is what the glue passes at the lane counts of the layout.
+    """
     text = netlist.read_text()
     header = re.search(r"^module (\w+)\s*\(.*?\);", text, re.S | re.M)
     assert header, f"no module header in {netlist}"
+    names = glue_parameters(header.group(1))
+    declared = "".join(f"  parameter {name} = {LANES if name == 'LANES' else 1};\n" for name in names)
     copy = build_dir / f"{header.group(1)}.v"
-    copy.write_text(f"{text[:header.end()]}\n  parameter LANES = {LANES};\n{text[header.end():]}")
+    copy.write_text(f"{text[:header.end()]}\n{declared}{text[header.end():]}")
+    print(f"gate: {header.group(1)} declares {', '.join(names) or 'no parameters'} for the glue", flush=True)
     return header.group(1), copy
 
 

@@ -62,9 +62,13 @@ platform's macro models do not match the macro views. Its flip-flop models
 update their output as soon as the clock edge reaches them, so in a
 zero-delay simulation a flip-flop late on the clock tree could already see
 the new value of an earlier one. The models in `dv/gate/` update with a
-nonblocking assignment instead. Every flip-flop starts unknown. The test copies
-each netlist into `build/gate/dec_core_16` and declares the `LANES` parameter
-that the core passes to the unit, which the netlist no longer has.
+nonblocking assignment instead. Every flip-flop, every macro word and every
+macro read output starts unknown (X). A macro access with an unknown enable
+makes the addressed word or the read output unknown, and a write that may
+happen at an unknown address makes every word unknown. The test copies each
+netlist into `build/gate/dec_core_16` and declares the parameters that the
+core passes to the unit (`LANES` and the port copy counts), which the netlist
+no longer has.
 
 | Test | Check |
 | --- | --- |
@@ -79,11 +83,22 @@ decisions, iteration count and status against the model.
 
 The same test module also runs on the RTL at the lane count of the layout, so
 the netlist and the RTL see the same stimulus and the same model check. The
-macro models start with random contents rather than X. In its first iteration
-the core reads the sign of a message that a layer has not yet written and
-gives it a zero magnitude, so the sign does not change the result, but an
-unknown sign would spread as X through the adders where silicon holds a
-definite bit.
+RTL run is built with Verilator, whose memories never hold X, so only the
+netlist run shows whether a word that was never written reaches an output.
+
+In its first iteration the core reads memory words that were never written,
+and each is discarded before it can change a result:
+
+| Memory | Read of a word never written | Discarded by |
+| --- | --- | --- |
+| Sign memory | old message sign of a layer not yet written in the block | the layer-written flag, which clears the sign |
+| Minimum memory | old minima of a layer not yet written in the block | the layer-written flag, which zeroes the word |
+| Posterior memory | the read port reads in every cycle that the issue stage holds an edge, also for a first read from the input buffer | the shifter input select |
+| Q buffer | a read in the cycle that its slot is written returns the old word | the Q-buffer bypass select |
+
+Without that clear, the unknown sign reaches the convergence flag
+(`done_converged` is X when the first block completes) on the netlist, and the
+`blocks` test fails.
 
 ## Constraints
 
@@ -305,6 +320,18 @@ routed netlist of the other units to run on. The timing report of the core
 assembled from its units fails, because the glue netlist written for it still
 holds the RTL of the units instead of black boxes.
 
-With `GATE_NETLISTS` set to the four unit netlists synthesized from the same
-configuration (`1_2_yosys.v`), `make gate` passes both tests on the netlist build
-(`blocks` checks six blocks bit-exact in 4,854 cycles) and on the 16-lane RTL.
+With `GATE_NETLISTS` set to the four unit netlists synthesized at 16 lanes
+from the same configuration (`1_2_yosys.v`, the flow's synthesis step alone),
+`make gate` passes both tests on the netlist build with every macro word and
+flip-flop starting at X (`blocks` checks six blocks bit-exact in 4,854 cycles)
+and on the 16-lane RTL.
+
+The channel quantizer, which rounds half away from zero, was synthesized after
+the layout runs above. The flow's synthesis step gives the 16-lane input unit
+16,166 cells and 2,311 um2 (13,750 cells and 2,071 um2 with the former
+arithmetic shift from the same flow), and `make -C syn pnr-report
+STAGE=synth` times its worst quantizer path, from `s_load_params` to the beat
+register, at +834.3 ps of setup slack. At 384 lanes
+(`make -C syn $PWD/build/syn/synth/nrv_dec_input_384_synth.rpt`) the unit has
+56,031 cells, its worst path +781.2 ps (to `s_load_ready`) and its worst
+quantizer path +786.0 ps.
