@@ -588,13 +588,6 @@ through the shell and ``nrv_dec_path``. A table write stores only the entries
 of its word that exist and that its strobes cover, so the bits past the last
 row have no flip-flops and read as zero.
 
-CN_SCALE is a 12-bit register, ``cn_scale``, kept in the layout of the core
-port: the BG1 class codes in bits 5:0 and the BG2 class codes in bits 11:6.
-A write takes bits 5:0 and 13:8 of the merged word, and a read places them
-back at those positions, so the other bits have no flip-flops. It reaches
-both cores beside the offset tables and is written under the same decision,
-because a write to CN_SCALE counts as a table write.
-
 The decision to take or refuse a table write is made in the cycle the write
 is performed, from the signal ``dec_hold``, which is the inverse of
 DEC_STATUS bit 0. It is the OR of these terms:
@@ -621,10 +614,9 @@ decision in the cycle of a table write includes every write performed before
 it. Writes are performed at most every second cycle, because the address and
 data holding registers are released only by the write itself. The bound
 checker ``nrv_regfile_sva`` computes the same terms from the specification,
-keeps a shadow copy of both tables and of CN_SCALE, and checks the response
-of every write, that the tables and ``cn_scale`` change only through an
-accepted write, the packing of ``cn_scale`` and the read-back of DEC_STATUS,
-of the table words and of CN_SCALE.
+keeps a shadow copy of both tables, and checks the response of every write,
+that the tables change only through an accepted write and the read-back of
+DEC_STATUS and of the table words.
 
 Job queue
 ~~~~~~~~~
@@ -706,10 +698,10 @@ value of that count, so it is exact in every cycle. A job completes only after
 every code block it dispatched has been answered by rate recovery and retired
 by reassembly, and a core holds a code block only until reassembly has taken
 its hard decisions, so no open job means no code block anywhere in the path.
-The offset table buses and ``cn_scale`` pass through to both cores unchanged.
-The bound checker ``nrv_dec_path_sva`` checks that an idle path presents
-nothing on its internal streams and holds no code block in either core, and
-that the tables and the scale change only while the path is idle.
+The offset table buses pass through to both cores unchanged. The bound
+checker ``nrv_dec_path_sva`` checks that an idle path presents nothing on its
+internal streams and holds no code block in either core, and that the tables
+change only while the path is idle.
 
 Both tops are built around ``nrv_sys_shell``, which holds the register file,
 the DMA engine, the decode path and the register that keeps the external

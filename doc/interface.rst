@@ -68,9 +68,8 @@ the magnitude right by shift with rounding half away from zero, which gives
 shift 0, then restores the sign and saturates the result to -31..31. At shift
 1, for example, x = 3 gives 2 and x = -3 gives -2. A filler position loads as
 +31 whatever the shift. Every check node gives each of its messages the
-magnitude ``max(a(m) - offset, 0)``, where m is the smallest of the other
-input magnitudes, limited to 31, and a() is the check-node scale of its row
-(see Check-node scale). Shift and offset act on the quantized LLR, so the
+magnitude ``max(m - offset, 0)``, where m is the smallest of the other input
+magnitudes, limited to 31. Shift and offset act on the quantized LLR, so the
 best values depend on the scale that the demapper gives the soft bits as well
 as on the code. You program them per job.
 
@@ -117,17 +116,6 @@ OFFSET_BG1_4        0x00000000    OFFSET_BG2_4        0x00F0F000
 OFFSET_BG1_5        0x00000000    OFFSET_BG2_5        0x00000000
 ==================  ============  ==================  ============
 
-The recommended check-node scale of each graph is:
-
-==========  ================================
-Base graph  Scale codes
-==========  ================================
-1           scale 1 (code 0) in every class
-2           scale 1 (code 0) in every class
-==========  ================================
-
-As a register value, CN_SCALE is 0x00000000.
-
 Offset per layer
 ----------------
 
@@ -145,72 +133,9 @@ Entry r of a table lies in word ``r / 8``, bits ``4 (r mod 8) + 3`` to
 OFFSET_BG2_0 to OFFSET_BG2_5. Bits of entries past the last row (BG1 entries
 46 and 47, BG2 entries 42 to 47) read as zero and ignore writes.
 
-Check-node scale
-----------------
-
-A check node can scale the minimum magnitude before it subtracts the offset.
-The message of each edge is
-
-``R = sign x max(a(min) - offset, 0)``, with ``a(m) = m - (m >> k)``,
-
-where sign and min are those of plain offset min-sum (min1, or min2 for the
-edge that holds min1, limited to 31), offset is the layer's offset from the
-section above, and k follows from the scale code of the layer's row class.
-
-====  =====  ===================
-Code  Scale  a(m)
-====  =====  ===================
-0     1      m
-1     3/4    ``m - (m >> 2)``
-2     7/8    ``m - (m >> 3)``
-3     15/16  ``m - (m >> 4)``
-====  =====  ===================
-
-The scaled magnitude rounds up, so m = 5 at code 1 gives 4. The scale is
-applied once, when a layer is finalized. The layer stores the scaled min1 and
-min2, the write phase adds messages formed from them, and in the next
-iteration the old message of each edge is formed from the same stored values
-with only the offset subtracted. The message that a layer removes from a
-posterior in iteration t + 1 is therefore exactly the one it added in
-iteration t.
-
-Every base-graph row belongs to one of three classes. Class 0 holds the core
-rows 0 to 3. Class 1 holds the extension rows (row 4 and up) with at most
-four edges, which are the nonzero entries of the row in the base-graph table
-of TS 38.212. Class 2 holds the other extension rows.
-
-==========  =======================================  =======================================
-Base graph  Class 1 rows                             Class 2 rows
-==========  =======================================  =======================================
-1           4, 27, 37, 40, 42 and 45                 5 to 26, 28 to 36, 38, 39, 41, 43 and 44
-2           4, 8, 12, 15, 18 to 25, 27 to 29 and     5 to 7, 9 to 11, 13, 14, 16, 17, 26 and
-            31 to 41                                 30
-==========  =======================================  =======================================
-
-CN_SCALE holds one 2-bit code per graph and class. Its other bits read as
-zero and ignore writes.
-
-=====  =====================================
-Bits   Field
-=====  =====================================
-1:0    BG1 class 0 (core rows)
-3:2    BG1 class 1 (low-degree extension rows)
-5:4    BG1 class 2 (other extension rows)
-9:8    BG2 class 0
-11:10  BG2 class 1
-13:12  BG2 class 2
-=====  =====================================
-
-CN_SCALE resets to zero, a scale of 1 in every class, at which every message
-is exactly that of offset min-sum without a scale.
-
-Writing the decoder tables
---------------------------
-
-The offset tables and CN_SCALE are the decoder tables. You can write them
-only while the decode path holds no job, which DEC_STATUS bit 0 shows. A
-table write at any other time gets SLVERR and changes nothing. The decode
-path holds a job in these cases:
+You can write a table only while the decode path holds no job, which
+DEC_STATUS bit 0 shows. A table write at any other time gets SLVERR and
+changes nothing. The decode path holds a job in these cases:
 
 * lookaside: a ring of type decode is running (state 1), or a descriptor it
   took has no completion record written yet (STATUS bit 4);
@@ -221,15 +146,14 @@ path holds a job in these cases:
   reassembly. This also covers the decode jobs of a ring whose type was
   changed while it held them.
 
-A write to any of the thirteen words (OFFSET_BG1_0 to OFFSET_BG1_5,
-OFFSET_BG2_0 to OFFSET_BG2_5 and CN_SCALE) counts as a table write, whatever
+A write to any of the twelve table words counts as a table write, whatever
 its strobes. DEC_STATUS bit 0 reads one exactly when a table write in the
 cycle of the read would be accepted.
 
-Every code block of a job therefore decodes with the decoder tables of the
-last table write accepted before the CTRL write that enabled its ring
-(lookaside) or before its CMD_PUSH (inline). The recommended entries and
-codes are listed above, next to the shift and offset of each code.
+Every code block of a job therefore decodes with the tables of the last table
+write accepted before the CTRL write that enabled its ring (lookaside) or
+before its CMD_PUSH (inline). The recommended entries are listed above, next
+to the shift and offset of each code.
 
 Derived parameters
 ------------------
@@ -353,7 +277,7 @@ s_axil_wvalid          in     1      write data
 s_axil_wready          out    1
 s_axil_wdata           in     32
 s_axil_wstrb           in     4      a byte lane without its strobe keeps its value
-s_axil_bvalid          out    1      write response, OKAY except a refused decoder-table write (SLVERR)
+s_axil_bvalid          out    1      write response, OKAY except a refused offset-table write (SLVERR)
 s_axil_bready          in     1
 s_axil_bresp           out    2
 s_axil_arvalid         in     1      read address
@@ -406,7 +330,7 @@ Registers
 
 The register port is 32 bits wide. Read-only fields ignore writes, and writes
 to unmapped addresses are ignored. Every access gets OKAY except a refused
-decoder-table write, which gets SLVERR.
+offset-table write, which gets SLVERR.
 
 ======  =================  ======  ===================================================
 Offset  Register           Access  Contents
@@ -419,7 +343,7 @@ Offset  Register           Access  Contents
                                    [15:8] ring n entered the error state,
                                    [16] inline command dropped on a full FIFO
 0x014   IRQ_ENABLE         RW      same layout as IRQ_STATUS
-0x018   DEC_STATUS         RO      [0] decode path idle, so the decoder tables can be
+0x018   DEC_STATUS         RO      [0] decode path idle, so the offset tables can be
                                    written
 0x020   STAT_JOBS          RO      completed jobs
 0x024   STAT_CBS           RO      decoded code blocks
@@ -429,9 +353,6 @@ Offset  Register           Access  Contents
 0x300   OFFSET_BG1_0..5    RW      BG1 offset adjustments, eight 4-bit entries a word,
                                    at 0x300 + 4 w for word w (0 to 5)
 0x320   OFFSET_BG2_0..5    RW      BG2 offset adjustments, at 0x320 + 4 w
-0x340   CN_SCALE           RW      check-node scale codes, [1:0], [3:2] and [5:4] BG1
-                                   classes 0 to 2, [9:8], [11:10] and [13:12] BG2
-                                   classes 0 to 2
 ======  =================  ======  ===================================================
 
 Statistics counters are 32 bits, wrap, and clear on reset. Every job counts
@@ -583,16 +504,15 @@ Where requests meet
 
 * When a register read and a register write are accepted in the same cycle,
   the read returns the value from before the write.
-* A write to a decoder table (an offset-table word or CN_SCALE) is accepted
-  or refused as a whole, from the state that every register write accepted
-  before it has left. A CTRL write that enables a decode ring, or a CMD_PUSH,
-  accepted before the table write makes it get SLVERR, also when the table
-  write follows directly. A HEAD write starts a job only on a running decode
-  ring, which refuses the table write anyway. After a HEAD write to a ring
-  that is not running the table write is accepted, and those descriptors
-  decode with the new value once the ring is enabled. A CTRL write or a
-  CMD_PUSH accepted after the table write finds the new value in place, and
-  its jobs decode with it.
+* A write to an offset table is accepted or refused as a whole, from the
+  state that every register write accepted before it has left. A CTRL write
+  that enables a decode ring, or a CMD_PUSH, accepted before the table write
+  makes it get SLVERR, also when the table write follows directly. A HEAD
+  write starts a job only on a running decode ring, which refuses the table
+  write anyway. After a HEAD write to a ring that is not running the table
+  write is accepted, and those descriptors decode with the new table once the
+  ring is enabled. A CTRL write or a CMD_PUSH accepted after the table write
+  finds the new table in place, and its jobs decode with it.
 * A job that completes in the cycle of a table write still holds the decode
   path, and the write gets SLVERR.
 * An interrupt event in the same cycle as a write-1-to-clear of its

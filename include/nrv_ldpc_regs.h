@@ -28,22 +28,6 @@
 #define NRV_OFFSET_ENTRY_MASK   0xFu
 #define NRV_DEC_STATUS_IDLE     (1u << 0)
 
-/* Check-node scale: a 2-bit code per base graph (1 or 2) and row class (0 to 2) */
-#define NRV_REG_CN_SCALE        0x340u
-#define NRV_SCALE_CLASSES       3
-#define NRV_SCALE_CLASS_CORE    0u
-#define NRV_SCALE_CLASS_LOW_DEGREE 1u
-#define NRV_SCALE_CLASS_OTHER   2u
-#define NRV_SCALE_SHIFT(bg, cls) (8u * ((bg) - 1u) + 2u * (cls))
-#define NRV_SCALE_MASK(bg, cls) (0x3u << NRV_SCALE_SHIFT(bg, cls))
-#define NRV_SCALE_BG1_MASK      0x0000003Fu
-#define NRV_SCALE_BG2_MASK      0x00003F00u
-#define NRV_SCALE_FIELD(bg, cls, code) (((uint32_t)(code) & 0x3u) << NRV_SCALE_SHIFT(bg, cls))
-#define NRV_SCALE_ONE           0u
-#define NRV_SCALE_3_4           1u
-#define NRV_SCALE_7_8           2u
-#define NRV_SCALE_15_16         3u
-
 #define NRV_ID_VALUE            0x4E52564Cu
 #define NRV_VERSION_VALUE       0x00010000u
 

@@ -26,21 +26,6 @@
 `define NRV_ADJ_BG1_W 184
 `define NRV_ADJ_BG2_W 168
 
-// Check-node scale per base graph and row class (core rows, extension rows of
-// degree 4 or less, other extension rows). Code 0 is a scale of 1, code c of
-// 1 to 3 gives a(m) = m - (m >> (c + 1)).
-`define NRV_SCALE_W 2
-`define NRV_SCALE_CLASSES 3
-`define NRV_SCALE_BG_W 6
-`define NRV_CN_SCALE_W 12
-`define NRV_SCALE_ONE 2'd0
-`define NRV_SCALE_3_4 2'd1
-`define NRV_SCALE_7_8 2'd2
-`define NRV_SCALE_15_16 2'd3
-`define NRV_CLASS_CORE 2'd0
-`define NRV_CLASS_LOW_DEGREE 2'd1
-`define NRV_CLASS_OTHER 2'd2
-
 // Memory bus
 `define NRV_AXI_DATA_W 512
 `define NRV_AXI_ADDR_W 64
@@ -206,7 +191,6 @@
 `define NRV_RING_ERR_INFO 6'h30
 `define NRV_REG_OFFSET_BG1 12'h300
 `define NRV_REG_OFFSET_BG2 12'h320
-`define NRV_REG_CN_SCALE 12'h340
 `define NRV_REG_CMD_BASE 12'h400
 `define NRV_REG_CMD_PUSH 12'h440
 `define NRV_REG_CMD_STATUS 12'h444

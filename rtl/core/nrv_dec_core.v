@@ -18,8 +18,6 @@ module nrv_dec_core #(
     // Offset adjustment per base-graph row, held while the core has work
     input  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
-    // Check-node scale per graph and row class, held like the offset tables
-    input  wire [`NRV_CN_SCALE_W-1:0] cn_scale,
     // Abort
     input  wire                      abort_valid,
     input  wire [   `NRV_RING_W-1:0] abort_ring,

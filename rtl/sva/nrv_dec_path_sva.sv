@@ -5,27 +5,26 @@
 module nrv_dec_path_sva #(
     parameter OPEN_W = 5
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       s_job_valid,
-    input logic                       s_job_ready,
-    input logic                       m_cpl_valid,
-    input logic                       m_cpl_ready,
-    input logic                       cmd_valid,
-    input logic                       load_valid,
-    input logic                       status_valid,
-    input logic                       order_valid,
-    input logic                       info_valid,
-    input logic [                1:0] core_load_valid,
-    input logic [                1:0] core_load_ready,
-    input logic [                1:0] core_load_last,
-    input logic [                1:0] hd_valid,
-    input logic [                1:0] hd_ready,
-    input logic [                1:0] hd_last,
-    input logic [ `NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
-    input logic [ `NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
-    input logic [`NRV_CN_SCALE_W-1:0] cn_scale,
-    input logic                       idle
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s_job_valid,
+    input logic                      s_job_ready,
+    input logic                      m_cpl_valid,
+    input logic                      m_cpl_ready,
+    input logic                      cmd_valid,
+    input logic                      load_valid,
+    input logic                      status_valid,
+    input logic                      order_valid,
+    input logic                      info_valid,
+    input logic [               1:0] core_load_valid,
+    input logic [               1:0] core_load_ready,
+    input logic [               1:0] core_load_last,
+    input logic [               1:0] hd_valid,
+    input logic [               1:0] hd_ready,
+    input logic [               1:0] hd_last,
+    input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    input logic                      idle
 );
 
   // Jobs between the job port and their completion
@@ -66,14 +65,12 @@ module nrv_dec_path_sva #(
       idle |-> !cmd_valid && !load_valid && !status_valid && !order_valid && !info_valid &&
                core_load_valid == '0 && hd_valid == '0 && blocks[0] == '0 && blocks[1] == '0);
 
-  // The tables and the scale change only while the path is idle and stays so
+  // The tables change only while the path is idle and stays so
   a_tables_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
       offset_adj_bg1
   ) || !$stable(
       offset_adj_bg2
-  ) || !$stable(
-      cn_scale
   ) |-> idle && $past(
       idle
   ));
@@ -102,6 +99,5 @@ bind nrv_dec_path nrv_dec_path_sva #(
     .hd_last        (hd_last),
     .offset_adj_bg1 (offset_adj_bg1),
     .offset_adj_bg2 (offset_adj_bg2),
-    .cn_scale       (cn_scale),
     .idle           (idle)
 );

@@ -5,35 +5,34 @@
 module nrv_regfile_sva #(
     parameter INLINE = 0
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       do_write,
-    input logic [               11:2] aw_addr,
-    input logic [               31:0] w_data,
-    input logic [                3:0] w_strb,
-    input logic                       s_axil_bvalid,
-    input logic                       s_axil_bready,
-    input logic [                1:0] s_axil_bresp,
-    input logic                       s_axil_arvalid,
-    input logic                       s_axil_arready,
-    input logic [               11:2] s_axil_araddr,
-    input logic                       s_axil_rvalid,
-    input logic [               31:0] s_axil_rdata,
-    input logic [               15:0] ring_state,
-    input logic [                7:0] ring_busy,
-    input logic [                7:0] ring_type,
-    input logic [                7:0] ring_enable,
-    input logic [                7:0] ring_ctrl_write,
-    input logic [                7:0] ring_abort,
-    input logic [                4:0] cmd_count,
-    input logic                       cmd_push,
-    input logic                       cmd_take,
-    input logic                       stat_job_valid,
-    input logic                       dec_queued,
-    input logic                       dec_path_idle,
-    input logic [ `NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
-    input logic [ `NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
-    input logic [`NRV_CN_SCALE_W-1:0] cn_scale
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      do_write,
+    input logic [              11:2] aw_addr,
+    input logic [              31:0] w_data,
+    input logic [               3:0] w_strb,
+    input logic                      s_axil_bvalid,
+    input logic                      s_axil_bready,
+    input logic [               1:0] s_axil_bresp,
+    input logic                      s_axil_arvalid,
+    input logic                      s_axil_arready,
+    input logic [              11:2] s_axil_araddr,
+    input logic                      s_axil_rvalid,
+    input logic [              31:0] s_axil_rdata,
+    input logic [              15:0] ring_state,
+    input logic [               7:0] ring_busy,
+    input logic [               7:0] ring_type,
+    input logic [               7:0] ring_enable,
+    input logic [               7:0] ring_ctrl_write,
+    input logic [               7:0] ring_abort,
+    input logic [               4:0] cmd_count,
+    input logic                      cmd_push,
+    input logic                      cmd_take,
+    input logic                      stat_job_valid,
+    input logic                      dec_queued,
+    input logic                      dec_path_idle,
+    input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2
 );
 
   localparam WORDS = `NRV_ADJ_WORDS;
@@ -42,8 +41,6 @@ module nrv_regfile_sva #(
   localparam logic [11:0] DEC_STATUS = `NRV_REG_DEC_STATUS;
   localparam logic [11:0] BG1_BASE = `NRV_REG_OFFSET_BG1;
   localparam logic [11:0] BG2_BASE = `NRV_REG_OFFSET_BG2;
-  localparam logic [11:0] SCALE = `NRV_REG_CN_SCALE;
-  localparam logic [31:0] SCALE_FIELDS = 32'h0000_3F3F;
 
   // Decode path holding a job, as the specification defines it
   logic [5:0] taken_open;
@@ -84,8 +81,7 @@ module nrv_regfile_sva #(
 
   wire  [               3:0] wr_table = table_of(aw_addr);
   wire                       wr_bg2 = (aw_addr >= BG2_BASE[11:2]);
-  wire                       wr_scale = (aw_addr == SCALE[11:2]);
-  wire                       table_write = do_write && (wr_table[3] || wr_scale);
+  wire                       table_write = do_write && wr_table[3];
   wire                       accepted = table_write && !holds;
   wire                       refused = table_write && holds;
 
@@ -93,7 +89,7 @@ module nrv_regfile_sva #(
     if (!rst_n) begin
       shadow_bg1 <= '0;
       shadow_bg2 <= '0;
-    end else if (accepted && !wr_scale) begin
+    end else if (accepted) begin
       for (int k = 0; k < 8; k++) begin
         int row;
         row = 8 * wr_table[2:0] + k;
@@ -103,16 +99,6 @@ module nrv_regfile_sva #(
         end
       end
     end
-  end
-
-  // Shadow scale word in the register layout, written under the strobes
-  logic [31:0] shadow_scale;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) shadow_scale <= '0;
-    else if (accepted && wr_scale)
-      for (int b = 0; b < 4; b++)
-      if (w_strb[b]) shadow_scale[8*b+:8] <= w_data[8*b+:8] & SCALE_FIELDS[8*b+:8];
   end
 
   function automatic logic [31:0] shadow_word(input logic bg2, input logic [2:0] word);
@@ -129,8 +115,6 @@ module nrv_regfile_sva #(
       offset_adj_bg1
   ) && $stable(
       offset_adj_bg2
-  ) && $stable(
-      cn_scale
   ));
   a_other_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,19 +130,12 @@ module nrv_regfile_sva #(
       offset_adj_bg1
   ) && $stable(
       offset_adj_bg2
-  ) && $stable(
-      cn_scale
   ));
   a_tables_match :
   assert property (@(posedge clk) disable iff (!rst_n)
       offset_adj_bg1 == shadow_bg1 && offset_adj_bg2 == shadow_bg2);
 
-  // The core port carries BG1 classes in bits 5:0 and BG2 classes in bits 11:6
-  a_scale_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cn_scale == {shadow_scale[13:8], shadow_scale[5:0]});
-
-  // DEC_STATUS, table words and CN_SCALE read back from the state of the read cycle
+  // DEC_STATUS and table words read back from the state of the read cycle
   logic        read_checked;
   logic [31:0] read_expect;
 
@@ -170,9 +147,6 @@ module nrv_regfile_sva #(
       if (s_axil_araddr == DEC_STATUS[11:2]) begin
         read_checked <= 1'b1;
         read_expect  <= {31'd0, !holds};
-      end else if (s_axil_araddr == SCALE[11:2]) begin
-        read_checked <= 1'b1;
-        read_expect  <= shadow_scale;
       end else if (table_of(s_axil_araddr) != 4'd0) begin
         read_checked <= 1'b1;
         read_expect  <= shadow_word(s_axil_araddr >= BG2_BASE[11:2], table_of(s_axil_araddr) [2:0]);
@@ -195,7 +169,7 @@ module nrv_regfile_sva #(
   // Known control after reset
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {s_axil_bvalid, s_axil_bresp, offset_adj_bg1, offset_adj_bg2, cn_scale}
+      {s_axil_bvalid, s_axil_bresp, offset_adj_bg1, offset_adj_bg2}
   ));
 
 endmodule
@@ -230,6 +204,5 @@ bind nrv_regfile nrv_regfile_sva #(
     .dec_queued     (dec_queued),
     .dec_path_idle  (dec_path_idle),
     .offset_adj_bg1 (offset_adj_bg1),
-    .offset_adj_bg2 (offset_adj_bg2),
-    .cn_scale       (cn_scale)
+    .offset_adj_bg2 (offset_adj_bg2)
 );

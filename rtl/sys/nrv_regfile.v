@@ -78,12 +78,11 @@ module nrv_regfile #(
     input  wire [ 31:0] cmd_status,
     input  wire         cmd_take,
 
-    // Decode path occupancy, the offset tables and the check-node scale
-    input  wire                       dec_queued,
-    input  wire                       dec_path_idle,
-    output wire [ `NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
-    output wire [ `NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
-    output wire [`NRV_CN_SCALE_W-1:0] cn_scale
+    // Decode path occupancy and the offset tables
+    input  wire                      dec_queued,
+    input  wire                      dec_path_idle,
+    output wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    output wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2
 );
 
   localparam RINGS = 8;
@@ -102,9 +101,6 @@ module nrv_regfile #(
   localparam [2:0] ADJ_LAST_WORD = ADJ_WORDS - 1;
   localparam [11:0] ADJ_BG1_BASE = `NRV_REG_OFFSET_BG1;
   localparam [11:0] ADJ_BG2_BASE = `NRV_REG_OFFSET_BG2;
-  localparam [11:0] SCALE_ADDR = `NRV_REG_CN_SCALE;
-  localparam SCALE_BG_W = `NRV_SCALE_BG_W;
-  localparam SCALE_BG2_LSB = 8;
 
   // Merge a write under its byte strobes
   function [31:0] merge;
@@ -420,32 +416,10 @@ module nrv_regfile #(
   assign offset_adj_bg1 = adj_bg1_reg;
   assign offset_adj_bg2 = adj_bg2_reg;
 
-  // Check-node scale, BG1 classes in bits 5:0 and BG2 classes in bits 13:8
-  reg [`NRV_CN_SCALE_W-1:0] scale_reg;
-
-  wire [31:0] scale_word = {
-    18'd0, scale_reg[2*SCALE_BG_W-1:SCALE_BG_W], 2'd0, scale_reg[SCALE_BG_W-1:0]
-  };
-  wire wr_scale_hit = (aw_addr_reg == SCALE_ADDR);
-  wire scale_write = do_write && wr_scale_hit && !dec_hold;
-  // Only the class fields are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] scale_value = merge(scale_word, w_data_reg, w_strb_reg);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (!rst_n) scale_reg <= {`NRV_CN_SCALE_W{1'b0}};
-    else if (scale_write)
-      scale_reg <= {scale_value[SCALE_BG2_LSB+:SCALE_BG_W], scale_value[0+:SCALE_BG_W]};
-  end
-
-  assign cn_scale = scale_reg;
-
-  // Refuse a table or scale write while the decode path holds a job
+  // Refuse a table write while the decode path holds a job
   always @(posedge clk) begin
     if (!rst_n) b_resp_reg <= RESP_OKAY;
-    else if (do_write)
-      b_resp_reg <= ((wr_adj_hit || wr_scale_hit) && dec_hold) ? RESP_SLVERR : RESP_OKAY;
+    else if (do_write) b_resp_reg <= (wr_adj_hit && dec_hold) ? RESP_SLVERR : RESP_OKAY;
   end
 
   // Read data is taken from the registers in the cycle the address is accepted
@@ -477,7 +451,6 @@ module nrv_regfile #(
         `NRV_REG_IRQ_STATUS:   rd_value = {15'd0, irq_status_reg};
         `NRV_REG_IRQ_ENABLE:   rd_value = {15'd0, irq_enable_reg};
         `NRV_REG_DEC_STATUS:   rd_value = {31'd0, !dec_hold};
-        `NRV_REG_CN_SCALE:     rd_value = scale_word;
         `NRV_REG_STAT_JOBS:    rd_value = stat_jobs_reg;
         `NRV_REG_STAT_CBS:     rd_value = stat_cbs_reg;
         `NRV_REG_STAT_CB_FAIL: rd_value = stat_cb_fail_reg;

@@ -8,7 +8,6 @@ from cocotb.triggers import Event, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dma"))
 from dma_tb import AxiMemoryModel, Memory  # noqa: E402
-from nrv_model.decoder import scale_codes_from_word, scale_port, scale_word  # noqa: E402
 
 REG_ID, REG_VERSION, REG_CAPS = 0x000, 0x004, 0x008
 REG_IRQ_STATUS, REG_IRQ_ENABLE = 0x010, 0x014
@@ -16,8 +15,6 @@ REG_STAT_JOBS, REG_STAT_CBS, REG_STAT_CB_FAIL, REG_STAT_ITERS, REG_STAT_ERRORS =
 REG_DEC_STATUS, REG_OFFSET_BG1, REG_OFFSET_BG2 = 0x018, 0x300, 0x320
 OKAY, SLVERR_RESP = 0, 2
 OFFSET_WORDS, BG1_ROWS, BG2_ROWS = 6, 46, 42
-REG_CN_SCALE = 0x340
-SCALE_FIELDS = scale_word((3, 3, 3), (3, 3, 3))
 RING_DESC_LO, RING_DESC_HI, RING_SIZE, RING_HEAD, RING_TAIL = 0x00, 0x04, 0x08, 0x0C, 0x10
 RING_CPL_LO, RING_CPL_HI, RING_CPL_HEAD, RING_CPL_TAIL = 0x14, 0x18, 0x1C, 0x20
 RING_CTRL, RING_STATUS, RING_ERR_SLOT, RING_ERR_INFO = 0x24, 0x28, 0x2C, 0x30
@@ -38,33 +35,6 @@ def table_mask(word, rows):
     """Bits of a table word that hold entries: four per row, rows past the last read as zero."""
     entries = max(0, min(8, rows - 8 * word))
     return (1 << (4 * entries)) - 1
-
-
-class ScaleImage:
-    """Expected CN_SCALE word from the writes that the specification accepts, and the core port it gives."""
-
-    def __init__(self, bench):
-        self.bench = bench
-        self.word = 0
-
-    def accept(self, data, strb=0xF):
-        mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1) & SCALE_FIELDS
-        self.word = (self.word & ~mask) | (data & mask)
-
-    async def write(self, data, strb=0xF):
-        """Write CN_SCALE, update the expectation if the answer is OKAY, and return BRESP."""
-        resp = await self.bench.write(REG_CN_SCALE, data, strb, check=False)
-        if resp == OKAY:
-            self.accept(data, strb)
-        return resp
-
-    async def check(self, what):
-        got = await self.bench.read(REG_CN_SCALE)
-        assert got == self.word, f"{what}: CN_SCALE reads {got:#010x}, expected {self.word:#010x}"
-        codes = scale_codes_from_word(self.word)
-        want = scale_port(codes[1], codes[2])
-        port = int(self.bench.dut.cn_scale.value)
-        assert port == want, f"{what}: core port cn_scale {port:#05x}, expected {want:#05x} for codes {codes}"
 
 
 def make_desc(tag, opcode, cookie):

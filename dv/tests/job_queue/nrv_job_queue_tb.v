@@ -74,11 +74,10 @@ module nrv_job_queue_tb (
     output wire                   abort_valid,
     output wire [            2:0] abort_ring,
 
-    input  wire                       stat_cb_valid,
-    input  wire                       stat_cb_good,
-    input  wire [    `NRV_ITER_W-1:0] stat_cb_iters,
-    input  wire                       dec_path_idle,
-    output wire [`NRV_CN_SCALE_W-1:0] cn_scale
+    input wire                   stat_cb_valid,
+    input wire                   stat_cb_good,
+    input wire [`NRV_ITER_W-1:0] stat_cb_iters,
+    input wire                   dec_path_idle
 );
 
   wire [8*64-1:0] ring_desc_base;
@@ -198,8 +197,7 @@ module nrv_job_queue_tb (
       .dec_queued     (dec_queued),
       .dec_path_idle  (dec_path_idle),
       .offset_adj_bg1 (),
-      .offset_adj_bg2 (),
-      .cn_scale       (cn_scale)
+      .offset_adj_bg2 ()
   );
 
   nrv_job_queue u_job_queue (

@@ -4,9 +4,8 @@ import random
 import cocotb
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 
-from jq_tb import (BG1_ROWS, OFFSET_WORDS, OKAY, REG_CAPS, REG_CN_SCALE, REG_DEC_STATUS, REG_IRQ_ENABLE,
-                   REG_IRQ_STATUS, REG_OFFSET_BG1, REG_OFFSET_BG2, SLVERR_RESP, LiteDriver, ScaleImage, table_mask)
-from nrv_model.decoder import scale_word
+from jq_tb import (BG1_ROWS, OFFSET_WORDS, OKAY, REG_CAPS, REG_DEC_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS,
+                   REG_OFFSET_BG1, REG_OFFSET_BG2, SLVERR_RESP, LiteDriver, table_mask)
 from tb.clock import reset, start_clock, start_watchdog
 
 REG_CMD_WORD = 0x400
@@ -284,87 +283,3 @@ async def regfile_inline_offset_tables(dut):
     bench.queued = 0
     await bench.idle(2)
     await table_write(bench, image, 2, OKAY, "command FIFO emptied")
-
-
-async def scale_write(bench, scale, image, want_resp, what):
-    status = await bench.read(REG_DEC_STATUS)
-    assert status == int(want_resp == OKAY), f"{what}: DEC_STATUS {status:#x}"
-    resp = await scale.write(random.getrandbits(32))
-    assert resp == want_resp, f"{what}: CN_SCALE write answered {resp}, expected {want_resp}"
-    await scale.check(what)
-    await image.check(bench, what)
-    bench.dut._log.info("inline scale: %s, DEC_STATUS %d, write %s", what, status,
-                        "accepted" if resp == OKAY else "refused with SLVERR")
-
-
-@cocotb.test()
-async def regfile_inline_cn_scale(dut):
-    """CN_SCALE in the inline build: reset value, fields and core port, refusal while a command is held, races."""
-    clk = start_clock(dut)
-    start_watchdog(clk, 40000, "regfile_inline_cn_scale")
-    random.seed(33)
-    bench = RegfileBench(dut, clk)
-    bench.idle_inputs()
-    bench.fifo_model = True
-    await reset(dut, clk)
-    cocotb.start_soon(bench.run())
-    scale = ScaleImage(bench)
-    image = TableImage()
-    await scale.check("after reset")
-    assert await scale.write(0xFFFFFFFF) == OKAY
-    await scale.check("all ones written")
-    assert scale.word == 0x3F3F
-    dut._log.info("inline scale: zero after reset, all ones read back as %#06x", scale.word)
-
-    # Every code of every class alone, then random words under strobes
-    for bg in (1, 2):
-        for cls in range(3):
-            for code in range(4):
-                codes = [0, 0, 0]
-                codes[cls] = code
-                assert await scale.write(scale_word(codes, None) if bg == 1 else scale_word(None, codes)) == OKAY
-                await scale.check(f"BG{bg} class {cls} code {code}")
-    for strb in (0xF, 0x1, 0x2, 0xC, 0x0):
-        assert await scale.write(random.getrandbits(32), strb) == OKAY
-        await scale.check(f"random word under strobes {strb:#x}")
-    await image.check(bench, "after CN_SCALE writes")
-    dut._log.info("inline scale: every field reaches the register and the core port, strobes honoured")
-
-    # A queued command, then one taken whose TLAST has not been sent
-    await bench.write(REG_CMD_PUSH, 0)
-    await bench.idle(2)
-    await scale_write(bench, scale, image, SLVERR_RESP, "one command queued")
-    bench.take_pulses = 1
-    await bench.idle(2)
-    assert bench.queued == 0
-    await scale_write(bench, scale, image, SLVERR_RESP, "command taken, TLAST not sent")
-    bench.path_idle = 0
-    bench.tlast_pulses = 1
-    await bench.idle(2)
-    await scale_write(bench, scale, image, SLVERR_RESP, "TLAST sent, code blocks still in the decode path")
-    bench.path_idle = 1
-    await bench.idle(1)
-    await scale_write(bench, scale, image, OKAY, "decode path drained")
-
-    # CMD_PUSH right ahead of a CN_SCALE write, and a CN_SCALE write right ahead of CMD_PUSH
-    value = random.getrandbits(32)
-    resps = await bench.write_pair((REG_CMD_PUSH, 0), (REG_CN_SCALE, value))
-    assert resps == [OKAY, SLVERR_RESP], f"push then CN_SCALE write answered {resps}"
-    await scale.check("CN_SCALE write right behind a push")
-    dut._log.info("inline scale: a CN_SCALE write right behind CMD_PUSH gets SLVERR")
-    bench.take_pulses = 1
-    bench.tlast_pulses = 1
-    await bench.idle(4)
-    resps = await bench.write_pair((REG_CN_SCALE, value), (REG_CMD_PUSH, 0))
-    assert resps == [OKAY, OKAY], f"CN_SCALE write then push answered {resps}"
-    scale.accept(value)
-    await scale.check("CN_SCALE write right ahead of a push")
-    dut._log.info("inline scale: a CN_SCALE write right ahead of CMD_PUSH is accepted")
-
-    # A full command FIFO holds the path
-    bench.queued = 16
-    await bench.idle(2)
-    await scale_write(bench, scale, image, SLVERR_RESP, "full command FIFO")
-    bench.queued = 0
-    await bench.idle(2)
-    await scale_write(bench, scale, image, OKAY, "command FIFO emptied")

@@ -11,14 +11,13 @@ from nrv_sim import run  # noqa: E402
 from tb.clock import reset, start_clock, start_watchdog  # noqa: E402
 
 from jq_tb import (BG1_ROWS, BG2_ROWS, OFFSET_WORDS, OKAY, OP_DECODE, OP_ENCODE, REG_CAPS,  # noqa: E402
-                   REG_CN_SCALE, REG_DEC_STATUS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET_BG1,
-                   REG_OFFSET_BG2, REG_STAT_CB_FAIL, REG_STAT_CBS, REG_STAT_ERRORS, REG_STAT_ITERS, REG_STAT_JOBS,
-                   REG_VERSION, RING_CPL_HEAD, RING_CPL_TAIL, RING_CTRL, RING_DESC_LO, RING_ERR_INFO, RING_ERR_SLOT,
-                   RING_HEAD, RING_SIZE, RING_STATUS, RING_TAIL, SLVERR_RESP, ST_ABORTED, ST_DMA_RD_ERR, ST_FLUSHED,
-                   ST_OK, ST_PARAM_ERR, STATE_ERROR, STATE_RUNNING, STATE_STOPPED, JobQueueBench, RingSoftware,
-                   ScaleImage, ring_reg, table_mask)
+                   REG_DEC_STATUS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET_BG1, REG_OFFSET_BG2,
+                   REG_STAT_CB_FAIL, REG_STAT_CBS, REG_STAT_ERRORS, REG_STAT_ITERS, REG_STAT_JOBS, REG_VERSION,
+                   RING_CPL_HEAD, RING_CPL_TAIL, RING_CTRL, RING_DESC_LO, RING_ERR_INFO, RING_ERR_SLOT, RING_HEAD,
+                   RING_SIZE, RING_STATUS, RING_TAIL, SLVERR_RESP, ST_ABORTED, ST_DMA_RD_ERR, ST_FLUSHED, ST_OK,
+                   ST_PARAM_ERR, STATE_ERROR, STATE_RUNNING, STATE_STOPPED, JobQueueBench, RingSoftware, ring_reg,
+                   table_mask)
 from dma_tb import DECERR, SLVERR  # noqa: E402  (found through jq_tb)
-from nrv_model.decoder import scale_word  # noqa: E402
 
 
 async def start(dut, seed, cycles, name, **model_args):
@@ -729,182 +728,6 @@ async def jq_offset_race(dut):
     await tables.check("table write right behind an encode ring enable")
     await drain(bench, [enc], 20000)
     dut._log.info("offset race: a table write behind an encode ring enable is accepted")
-
-
-async def expect_scale(bench, scale, tables, want_resp, what):
-    """DEC_STATUS agrees with the expected answer, and a CN_SCALE write gets it and leaves the right value."""
-    status = await dec_status(bench)
-    assert status == int(want_resp == OKAY), f"{what}: DEC_STATUS {status:#x}"
-    resp = await scale.write(bench.rng.getrandbits(32))
-    assert resp == want_resp, f"{what}: CN_SCALE write answered {resp}, expected {want_resp}"
-    await scale.check(what)
-    await tables.check(what)
-    bench.dut._log.info("check-node scale: %s, write %s", what, "accepted" if resp == OKAY else "refused with SLVERR")
-
-
-@cocotb.test()
-async def jq_cn_scale(dut):
-    """CN_SCALE resets to zero, keeps only its class fields under the strobes and drives the core port."""
-    bench = await start(dut, 44, 30000, "jq_cn_scale")
-    scale = ScaleImage(bench)
-    tables = OffsetTables(bench)
-    assert await dec_status(bench) == 1
-    await scale.check("after reset")
-    dut._log.info("check-node scale: reads zero after reset, core port zero")
-    assert await scale.write(0xFFFFFFFF) == OKAY
-    await scale.check("all ones written")
-    assert scale.word == 0x3F3F
-    dut._log.info("check-node scale: all ones read back as %#06x, reserved bits zero", scale.word)
-
-    # Every code of every class alone
-    for bg in (1, 2):
-        for cls in range(3):
-            for code in range(4):
-                codes = [0, 0, 0]
-                codes[cls] = code
-                word = scale_word(codes, None) if bg == 1 else scale_word(None, codes)
-                assert await scale.write(word) == OKAY
-                await scale.check(f"BG{bg} class {cls} code {code}")
-    dut._log.info("check-node scale: each code of each class reaches its register field and core port field")
-
-    # Random words, full and under strobes
-    for _ in range(8):
-        assert await scale.write(bench.rng.getrandbits(32)) == OKAY
-        await scale.check("random word")
-    for strb in (0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x0):
-        assert await scale.write(bench.rng.getrandbits(32), strb) == OKAY
-        await scale.check(f"random word under strobes {strb:#x}")
-    dut._log.info("check-node scale: random words and strobes honoured")
-
-    # Neighbours and the offset tables stay apart
-    for addr in (0x33C, 0x344):
-        assert await bench.write(addr, 0xFFFFFFFF) == OKAY
-        assert await bench.read(addr) == 0, f"{addr:#x} reads non-zero"
-    await scale.check("after writes to the neighbours")
-    assert await tables.write(REG_OFFSET_BG1, 0, 0xFFFFFFFF) == OKAY
-    assert await tables.write(REG_OFFSET_BG2, 5, 0xFFFFFFFF) == OKAY
-    await scale.check("after offset-table writes")
-    assert await scale.write(0) == OKAY
-    await tables.check("after a CN_SCALE write")
-    await scale.check("written back to zero")
-    dut._log.info("check-node scale: 0x33C and 0x344 unmapped, tables and CN_SCALE independent")
-
-
-@cocotb.test()
-async def jq_cn_scale_refused(dut):
-    """CN_SCALE writes follow the offset tables' rule: refused while the decode path holds a job."""
-    bench = await start(dut, 45, 120000, "jq_cn_scale_refused")
-    scale = ScaleImage(bench)
-    tables = OffsetTables(bench)
-    dec = RingSoftware(bench, 1, 4, OP_DECODE, 1)
-    enc = RingSoftware(bench, 6, 4, OP_ENCODE, 1)
-    await expect_scale(bench, scale, tables, OKAY, "idle after reset")
-    await dec.setup()
-    await expect_scale(bench, scale, tables, SLVERR_RESP, "decode ring running with nothing posted")
-    await dec.stop()
-    await expect_scale(bench, scale, tables, OKAY, "decode ring stopped with nothing posted")
-
-    # An encode ring never holds the decode path
-    await enc.setup()
-    await enc.post(6)
-    await expect_scale(bench, scale, tables, OKAY, "encode ring running with jobs")
-    await drain(bench, [enc], 20000)
-
-    # Jobs in flight hold the path after their ring stops
-    bench.dec.latency = (1500, 1600)
-    await dec.enable()
-    await dec.post(4)
-    await bench.wait_until(lambda: len(bench.dec.seen) >= 2, 5000, "decode jobs in the path")
-    await dec.stop()
-    await expect_scale(bench, scale, tables, SLVERR_RESP, "decode ring stopped with jobs in flight")
-    taken = await dec.read(RING_TAIL)
-    for _ in range(200):
-        await dec.consume()
-        if dec.cpl_tail == taken:
-            break
-        for _ in range(50):
-            await RisingEdge(bench.clk)
-    assert dec.cpl_tail == taken
-    await expect_scale(bench, scale, tables, OKAY, "decode ring stopped, its taken jobs completed")
-    await dec.enable()
-    await drain(bench, [dec], 20000)
-    await dec.stop()
-
-    # Decode jobs waiting in the queue hold the path after their ring is retyped
-    bench.dec.stalled = True
-    bench.dec.latency = (5, 40)
-    await dec.enable()
-    dec.stage(2)
-    await bench.write(ring_reg(dec.ring, RING_HEAD), dec.head)
-    for _ in range(200):
-        await RisingEdge(bench.clk)
-    assert not bench.dec.inflight and int(dut.u_job_queue.dec_queued.value) == 1
-    await bench.write(ring_reg(dec.ring, RING_CTRL), 0x2 | (dec.prio << 4))
-    await expect_scale(bench, scale, tables, SLVERR_RESP, "ring retyped to encode with decode jobs waiting")
-    bench.dec.stalled = False
-    await bench.wait_until(lambda: not bench.dec.inflight and int(dut.u_job_queue.dec_queued.value) == 0, 5000,
-                           "waiting jobs")
-    await drain(bench, [dec], 20000)
-    await expect_scale(bench, scale, tables, OKAY, "retyped ring idle")
-
-
-@cocotb.test()
-async def jq_cn_scale_race(dut):
-    """A CN_SCALE write right behind a CTRL enable or a HEAD write, and right ahead of a CTRL enable."""
-    bench = await start(dut, 46, 80000, "jq_cn_scale_race")
-    scale = ScaleImage(bench)
-    dec = RingSoftware(bench, 2, 4, OP_DECODE, 0)
-    enc = RingSoftware(bench, 5, 4, OP_ENCODE, 0)
-    await dec.setup(enable=False)
-    await enc.setup(enable=False)
-    ctrl = ring_reg(dec.ring, RING_CTRL)
-    head = ring_reg(dec.ring, RING_HEAD)
-
-    async def pair(first, second, want, what):
-        resps = await bench.write_pair(first, second)
-        assert resps == want, f"{what}: answered {resps}, expected {want}"
-        index = 0 if first[0] == REG_CN_SCALE else 1
-        if resps[index] == OKAY:
-            scale.accept((first, second)[index][1])
-        await scale.check(what)
-        dut._log.info("check-node scale race: %s, CN_SCALE write %s", what,
-                      "accepted" if resps[index] == OKAY else "refused with SLVERR")
-
-    # Enable of a decode ring with descriptors posted, then the write
-    await dec.post(2)
-    await pair((ctrl, dec.ctrl_value | 1), (REG_CN_SCALE, bench.rng.getrandbits(32)), [OKAY, SLVERR_RESP],
-               "right behind an enable")
-    await drain(bench, [dec], 20000)
-
-    # Enable of an empty decode ring, then the write
-    await dec.stop()
-    await pair((ctrl, dec.ctrl_value | 1), (REG_CN_SCALE, bench.rng.getrandbits(32)), [OKAY, SLVERR_RESP],
-               "right behind an enable of an empty ring")
-
-    # HEAD write to a running decode ring, then the write
-    dec.stage(1)
-    await pair((head, dec.head), (REG_CN_SCALE, bench.rng.getrandbits(32)), [OKAY, SLVERR_RESP],
-               "right behind a HEAD write to a running ring")
-    await drain(bench, [dec], 20000)
-
-    # HEAD write to a stopped decode ring posts nothing that runs
-    await dec.stop()
-    dec.stage(2)
-    await pair((head, dec.head), (REG_CN_SCALE, bench.rng.getrandbits(32)), [OKAY, OKAY],
-               "right behind a HEAD write to a stopped ring")
-
-    # The write, then the enable right behind it
-    await pair((REG_CN_SCALE, bench.rng.getrandbits(32)), (ctrl, dec.ctrl_value | 1), [OKAY, OKAY],
-               "right ahead of an enable")
-    await drain(bench, [dec], 20000)
-
-    # Enable of an encode ring never holds the path
-    await dec.stop()
-    enc.stage(2)
-    await bench.write(ring_reg(enc.ring, RING_HEAD), enc.head)
-    await pair((ring_reg(enc.ring, RING_CTRL), enc.ctrl_value | 1), (REG_CN_SCALE, bench.rng.getrandbits(32)),
-               [OKAY, OKAY], "right behind an encode ring enable")
-    await drain(bench, [enc], 20000)
 
 
 def test_job_queue():
