@@ -308,12 +308,14 @@ Decoder input stage
 ~~~~~~~~~~~~~~~~~~~
 
 ``nrv_dec_input`` quantizes a load beat in the cycle it is accepted and
-registers it as 64 channel LLRs of 6 bits. An assembler then cuts the
-registered beat into columns of Zc lanes. Two column registers alternate, so
-one beat can close a column and start the next in the same cycle. The
-assembler registers its decision (the lane range, the spill into the next
-column and the rotated chunks) once per group of 16 lanes, and the lanes load
-their chunk in the following cycle. A closed column is therefore written
+registers it as 64 channel LLRs of 6 bits. The arithmetic right shift of
+each LLR is incremented when the bits shifted out exceed half a step, or
+equal it for a positive LLR, which rounds half away from zero. An assembler
+then cuts the registered beat into columns of Zc lanes. Two column registers
+alternate, so one beat can close a column and start the next in the same
+cycle. The assembler registers its decision (the lane range, the spill into
+the next column and the rotated chunks) once per group of 16 lanes, and the
+lanes load their chunk in the following cycle. A closed column is therefore written
 into the input buffer two cycles after it closes, at column address 0 to 67
 (BG1) or 0 to 51 (BG2). With Zc of 64 or more a beat is taken each cycle.
 With a smaller Zc a beat covers several columns and costs one cycle for each
@@ -781,6 +783,22 @@ error whose tag matches the record turns an ok status into a length error.
 After an abort, a count of the entries then in the sequence stream turns the
 status of each of them into aborted as it leaves.
 
+The record of a job follows its marker, and the marker follows every combiner
+status of the job, each of which leaves only with its HARQ write response. The
+TLAST beat therefore comes after every HARQ write response of its command,
+aborted and failed commands included, and no further count is kept for it.
+When the last write response comes after decoding has ended, the TLAST beat
+is presented 10 to 12 cycles after it (``inline_harq_wait.responses_held``),
+through the status FIFO, the dispatcher table, the order FIFO and the
+completion stage. The write-back of a code block moves with its load into a
+core, so it can wait on reassembly and on the output stream. The beats ahead
+of a TLAST beat belong to its own command and to earlier ones, and none of
+them waits on that TLAST beat, so the wait cannot close on itself. The bound
+checker ``nrv_inline_out_sva`` is bound at the inline top. It counts the open
+HARQ write-backs of every job from the combiner's tag and the DMA write
+responses, and checks that a TLAST beat with a record is presented only when
+its job has none open.
+
 =========  =============  ==================  ===============================
 Stream     Direction      Depth               Contents
 =========  =============  ==================  ===============================
@@ -1112,10 +1130,11 @@ result of a code block depends only on its LLRs, its parameters and the layer
 order of its base graph, never on timing, because the column scoreboard makes
 the overlapped pipeline equal to processing the layers one after the other.
 
-1. Each combined LLR ``x`` (-127 to 127) becomes a channel LLR
-   ``L = sat31(x >>> shift)``, an arithmetic right shift followed by saturation
-   to -31..31. Filler positions load as +31 whatever the shift. Punctured
-   positions and positions at or above Ncb arrive as zero.
+1. Each combined LLR ``x`` (-127 to 127) becomes a channel LLR ``L``. Its
+   magnitude is ``(|x| + 2^(shift-1)) >> shift``, which rounds half away from
+   zero (shift 0 leaves it as it is), the sign of ``x`` is restored, and ``L``
+   is saturated to -31..31. Filler positions load as +31 whatever the shift.
+   Punctured positions and positions at or above Ncb arrive as zero.
 2. Every posterior starts as its channel LLR, and every check-to-variable
    message R starts as zero.
 3. Layers are the base-graph rows, taken in the layer order of the graph. For
@@ -1298,4 +1317,23 @@ Test                                                  What it checks
                                                       behind a whole TB and behind one that ended early
 ``inline_queue_tests.flush_busy_dispatcher``          CMD_CTRL flush while both cores decode and a TB waits presented
 ``inline_queue_tests.flush_output_stalled``           CMD_CTRL flush with the output stalled and ten commands taken
+``inline_harq_wait.responses_held``                   six back-to-back HARQ commands with every memory response held
+                                                      2,500 to 4,000 cycles and one write-back failing: each TLAST
+                                                      beat after the last B response of its command, its buffers
+                                                      equal to the model when it is presented, and at 384 lanes
+                                                      (``make test-long``) the same with TBs of two and three code
+                                                      blocks
+``inline_*`` with HARQ                                every HARQ buffer of a command equal to the model's saturated
+                                                      sum when its TLAST beat is first presented, and every write
+                                                      burst of the command answered by then
+``inline_harq_order.write_responses_held``            the B responses of one write-back held 5,000 cycles: TLAST
+                                                      after the last of them with the buffer right, and a
+                                                      retransmission pushed behind it fetching the new buffer
+``inline_harq_order.write_error_responses_held``      SLVERR, then DECERR, on one write-back burst with every
+                                                      response held 3,000 cycles: TLAST after the last B with a DMA
+                                                      write error in phase 4 and that response, and the next HARQ
+                                                      and plain commands equal to the model
+``inline_harq_order.abort_with_responses_held``       CMD_CTRL abort with a command's write responses held: it and
+                                                      the command behind it end aborted, the first after its last B
+                                                      response, and a command pushed after the abort runs
 ====================================================  ==============================================================

@@ -62,12 +62,16 @@ Reserved bits are ignored.
 LLR shift and offset
 --------------------
 
-A core turns each combined soft bit x into a 6-bit channel LLR
-``sat(x >>> shift)`` in the range -31 to 31. Every check node gives each of
-its messages the magnitude ``max(m - offset, 0)``, where m is the smallest of
-the other input magnitudes, limited to 31. Both act on the quantized LLR, so the best values depend on the scale that
-the demapper gives the soft bits as well as on the code. You program them
-per job.
+A core turns each combined soft bit x into a 6-bit channel LLR. It shifts
+the magnitude right by shift with rounding half away from zero, which gives
+``(abs(x) + 2^(shift-1)) >> shift`` for a shift above 0 and ``abs(x)`` at
+shift 0, then restores the sign and saturates the result to -31..31. At shift
+1, for example, x = 3 gives 2 and x = -3 gives -2. A filler position loads as
++31 whatever the shift. Every check node gives each of its messages the
+magnitude ``max(m - offset, 0)``, where m is the smallest of the other input
+magnitudes, limited to 31. Shift and offset act on the quantized LLR, so the
+best values depend on the scale that the demapper gives the soft bits as well
+as on the code. You program them per job.
 
 The settings below gave the lowest frame error rate near FER 1e-2 with QPSK
 on AWGN, 8 iterations and Zc 64, when the soft bits carry the channel LLR

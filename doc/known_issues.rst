@@ -74,13 +74,13 @@ data corruption or hang.
    * - Netlist checks
      - ``make gate`` builds the core from its own RTL glue with every unit
        replaced by its routed netlist, and fails because no routed netlist
-       exists. Pointed at the four synthesized unit netlists
-       (``GATE_NETLISTS``), both gate tests pass. On netlists the bench's
-       parity check of internal posterior writes is off, and blocks are
-       checked against the model through their hard decisions and status.
-       The macro models start with random contents instead of X, because the
-       core reads never-written sign words in iteration 1 with a zero
-       magnitude, which X propagation turns into unknown outputs.
+       exists. Pointed at the four unit netlists synthesized at 16 lanes
+       (``GATE_NETLISTS``), both gate tests pass with every macro word and
+       flip-flop starting at X. On netlists the bench's parity check of
+       internal posterior writes is off, and blocks are checked against the
+       model through their hard decisions and status. At 16 lanes the
+       hard-decision buffer is built from flip-flops, so no netlist check
+       reads its full-size macro from X.
    * - Scoreboard proof depth
      - ``formal/scoreboard_issue.sby`` proves the read-issue scoreboard
        unbounded by k-induction, with the write pipeline cut away and its
@@ -106,11 +106,15 @@ data corruption or hang.
        aborts two single-block jobs of one ring, one on each core. A
        multi-block TB aborted while on both cores is covered only by the
        384-lane ``top`` case AbortWhileDecoding.
-   * - Inline HARQ buffer checks
-     - The inline tests compare a HARQ buffer only after the last command
-       that uses it, because the specification gives no order between a
-       command's TLAST beat and its HARQ write response. Earlier states are
-       checked through the later combines.
+   * - Inline abort with HARQ write responses held
+     - ``inline_harq_order.abort_with_responses_held`` fails with a hang. A
+       HARQ command (BG1, A 1000, G 2400) has its write responses held, a
+       plain command waits behind it, and CMD_CTRL abort is written once the
+       write-back has been addressed. The first command ends aborted after its
+       last B response, as specified, but the second one sends two full
+       beats and never its TLAST beat, and the command pushed after the abort
+       never ends. The same case passes when the responses take 2 to 20
+       cycles, and it hangs from a hold of 300 cycles up.
    * - CI time
      - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
        empty ``HOME``) ran ``make ci`` in 70 minutes (4,174 s: lint 367 s,

@@ -37,6 +37,10 @@ def test_inline_dma_errors():
     run_inline("inline_dma_errors")
 
 
+def test_inline_harq_wait():
+    run_inline("inline_harq_wait")
+
+
 def test_inline_reset():
     run_inline("inline_reset")
 
@@ -56,5 +60,15 @@ def test_inline_multi_block():
     run_inline("inline_multi", lanes=384)
 
 
+# The same write-response case with TBs of two and three code blocks
+@pytest.mark.long
+def test_inline_harq_wait_multi_block():
+    run_inline("inline_harq_wait", lanes=384)
+
+
 def test_inline_queue():
     run_inline("inline_queue_tests")
+
+
+def test_inline_harq_order():
+    run_inline("inline_harq_order")

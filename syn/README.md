@@ -30,8 +30,7 @@ logic depth of the worst path. The 40 worst endpoints, the five worst paths in
 full, the slew and capacitance violators, the driver of each violating net
 (register, logic or unit, with its loads and macro pins) and the nets with
 more than 256 loads follow. `make synth` ends with `summary.rpt`, one line
-per run, followed by the runs timed against a port budget and the number of
-violating drivers in each run. It fails when a report is missing, when a
+per run, followed by the number of violating drivers in each run. It fails when a report is missing, when a
 header line does not parse, and when any endpoint of any run is untimed. Flow
 logs and layouts are in `synth/logs`, `pnr/logs` and `pnr/results`.
 
@@ -63,9 +62,13 @@ platform's macro models do not match the macro views. Its flip-flop models
 update their output as soon as the clock edge reaches them, so in a
 zero-delay simulation a flip-flop late on the clock tree could already see
 the new value of an earlier one. The models in `dv/gate/` update with a
-nonblocking assignment instead. Every flip-flop starts unknown. The test copies
-each netlist into `build/gate/dec_core_16` and declares the `LANES` parameter
-that the core passes to the unit, which the netlist no longer has.
+nonblocking assignment instead. Every flip-flop, every macro word and every
+macro read output starts unknown (X). A macro access with an unknown enable
+makes the addressed word or the read output unknown, and a write that may
+happen at an unknown address makes every word unknown. The test copies each
+netlist into `build/gate/dec_core_16` and declares the parameters that the
+core passes to the unit (`LANES` and the port copy counts), which the netlist
+no longer has.
 
 | Test | Check |
 | --- | --- |
@@ -80,18 +83,29 @@ decisions, iteration count and status against the model.
 
 The same test module also runs on the RTL at the lane count of the layout, so
 the netlist and the RTL see the same stimulus and the same model check. The
-macro models start with random contents rather than X. In its first iteration
-the core reads the sign of a message that a layer has not yet written and
-gives it a zero magnitude, so the sign does not change the result, but an
-unknown sign would spread as X through the adders where silicon holds a
-definite bit.
+RTL run is built with Verilator, whose memories never hold X, so only the
+netlist run shows whether a word that was never written reaches an output.
+
+In its first iteration the core reads memory words that were never written,
+and each is discarded before it can change a result:
+
+| Memory | Read of a word never written | Discarded by |
+| --- | --- | --- |
+| Sign memory | old message sign of a layer not yet written in the block | the layer-written flag, which clears the sign |
+| Minimum memory | old minima of a layer not yet written in the block | the layer-written flag, which zeroes the word |
+| Posterior memory | the read port reads in every cycle that the issue stage holds an edge, also for a first read from the input buffer | the shifter input select |
+| Q buffer | a read in the cycle that its slot is written returns the old word | the Q-buffer bypass select |
+
+Without that clear, the unknown sign reaches the convergence flag
+(`done_converged` is X when the first block completes) on the netlist, and the
+`blocks` test fails.
 
 ## Constraints
 
 | Constraint | Value |
 | --- | --- |
 | Clock `clk` | 2222 ps (450 MHz) |
-| Clock uncertainty | 50 ps |
+| Clock uncertainty | 50 ps for setup, 20 ps for hold |
 | Input delay, maximum and minimum | 666.6 ps (30 % of the period) and 555.5 ps (25 %) |
 | Output delay, maximum and minimum | 666.6 ps and 20 ps |
 | Corners | WC (SS, 100 C) for setup, WC and BC (FF, 25 C) after layout |
@@ -151,15 +165,6 @@ A level above a unit reads whatever model that unit's last run wrote, so you
 must run every unit that a change touches before the levels above it.
 `summary.rpt` always lists every run of both tops, and the run stops when a
 model or report that it needs has never been written.
-
-A unit can also be left out with `BUDGET` (for example
-`make synth BUDGET="nrv_dec_core"`). Its model is then written from its port
-list alone: outputs valid 30 % of the period after the clock and inputs
-needed 30 % of the period before the next one, the same budget that a unit
-gets at its ports. The budget model takes the place of the synthesized one
-until that unit is synthesized again. Every report above such a unit names
-it as a port budget, and `summary.rpt` lists it, because its boundary is then
-timed only against that budget.
 
 Yosys infers the two-column assembly register of `nrv_dec_input` as a memory
 of 2 x 2304 bits at 384 lanes. It maps to flip-flops, and `config.mk` raises
@@ -315,6 +320,18 @@ routed netlist of the other units to run on. The timing report of the core
 assembled from its units fails, because the glue netlist written for it still
 holds the RTL of the units instead of black boxes.
 
-With `GATE_NETLISTS` set to the four unit netlists synthesized from the same
-configuration (`1_2_yosys.v`), `make gate` passes both tests on the netlist build
-(`blocks` checks six blocks bit-exact in 4,854 cycles) and on the 16-lane RTL.
+With `GATE_NETLISTS` set to the four unit netlists synthesized at 16 lanes
+from the same configuration (`1_2_yosys.v`, the flow's synthesis step alone),
+`make gate` passes both tests on the netlist build with every macro word and
+flip-flop starting at X (`blocks` checks six blocks bit-exact in 4,854 cycles)
+and on the 16-lane RTL.
+
+The channel quantizer, which rounds half away from zero, was synthesized after
+the layout runs above. The flow's synthesis step gives the 16-lane input unit
+16,166 cells and 2,311 um2 (13,750 cells and 2,071 um2 with the former
+arithmetic shift from the same flow), and `make -C syn pnr-report
+STAGE=synth` times its worst quantizer path, from `s_load_params` to the beat
+register, at +834.3 ps of setup slack. At 384 lanes
+(`make -C syn $PWD/build/syn/synth/nrv_dec_input_384_synth.rpt`) the unit has
+56,031 cells, its worst path +781.2 ps (to `s_load_ready`) and its worst
+quantizer path +786.0 ps.
