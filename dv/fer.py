@@ -56,15 +56,10 @@ OFFSET_ADJUST = {
         0, -1, 0, -1, 0, -1, 0, -1, 0, 0, 0, -1, 0, -1, 0, 0, 0, 0),
 }
 
-# Check-node scale class codes per graph (core rows, extension rows of degree 4 or less, the other rows), code 0
-# for a scale of 1 and c for a(m) = m - (m >> (c + 1))
-CN_SCALE = {1: (0, 0, 0), 2: (0, 0, 0)}
-
 
 def recommended(code):
-    """Recommended setting of a code: shift, job offset, its graph's table and scale, the demapper scale."""
-    bg = code["bg"]
-    return dict(SETTINGS[code["name"]], adjust=OFFSET_ADJUST[bg], scale=CN_SCALE[bg], demapper=DEMAPPER_SCALE)
+    """Recommended setting of a code: shift, job offset, its graph's table and the demapper scale."""
+    return dict(SETTINGS[code["name"]], adjust=OFFSET_ADJUST[code["bg"]], scale=None, demapper=DEMAPPER_SCALE)
 
 
 # Check-node and format changes compared by --variants, each at the listed offsets. An unquantized variant runs
@@ -498,9 +493,9 @@ def gap_interval(model, model_bracket, peer, peer_bracket, replicates=2000, seed
 
 def describe(setting):
     table = "no table" if setting["adjust"] is None else "adjustment table"
-    scale = " ".join(str(code) for code in setting["scale"] or (0, 0, 0))
-    text = (f"shift {setting['shift']}, offset {setting['offset']}, {table}, scale codes {scale}, "
-            f"demapper scale {setting['demapper']:g}")
+    text = f"shift {setting['shift']}, offset {setting['offset']}, {table}, demapper scale {setting['demapper']:g}"
+    if setting.get("scale") is not None:
+        text += f", check-node scale codes {' '.join(str(code) for code in setting['scale'])}"
     if setting.get("correction") is not None:
         text += f", min1 correction {' '.join(str(value) for value in setting['correction'])}"
     if setting.get("floor"):
@@ -571,16 +566,14 @@ def report(rows, log):
     print()
     for bg in sorted({code_by_name(row["code"])["bg"] for row in rows}):
         print(f"BG{bg} offset adjustments by row: {' '.join(str(value) for value in OFFSET_ADJUST[bg])}")
-    print(f"CN_SCALE 0x{decoder.scale_word(CN_SCALE[1], CN_SCALE[2]):03x}, demapper scale {DEMAPPER_SCALE:g}")
     print("Es/N0 in dB at FER 1e-2, gaps of the model with 95 % bootstrap intervals")
-    print(f"{'Code':10s} {'shift':>5s} {'off':>4s} {'scale':>6s} {'model':>7s} {'sum-prod':>8s} {'gap':>6s} "
-          f"{'interval':>16s} {'py3gpp':>7s} {'gap':>6s} {'interval':>16s}")
+    print(f"{'Code':10s} {'shift':>5s} {'off':>4s} {'model':>7s} {'sum-prod':>8s} {'gap':>6s} {'interval':>16s} "
+          f"{'py3gpp':>7s} {'gap':>6s} {'interval':>16s}")
     passed = True
     for row in rows:
         gap, low, high = row["sum-product"]
         passed &= bool(gap <= GAP_LIMIT_DB and high <= GAP_LIMIT_DB)
-        scale = " ".join(str(code) for code in row["setting"]["scale"] or (0, 0, 0))
-        line = (f"{row['code']:10s} {row['setting']['shift']:5d} {row['setting']['offset']:4d} {scale:>6s} "
+        line = (f"{row['code']:10s} {row['setting']['shift']:5d} {row['setting']['offset']:4d} "
                 f"{row['model snr']:7.3f} {row['sum-product snr']:8.3f} {gap:6.3f} {f'{low:.3f} to {high:.3f}':>16s}")
         if "py3gpp" in row:
             peer_gap, peer_low, peer_high = row["py3gpp"]

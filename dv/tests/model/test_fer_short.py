@@ -39,7 +39,7 @@ def test_fast_decoder_matches_model(code):
     bg = code["bg"]
     setting = fer.SETTINGS[code["name"]]
     table = fer.OFFSET_ADJUST[bg]
-    runs = ((setting["shift"], setting["offset"], True, EXACT_FRAMES, table, fer.CN_SCALE[bg]),
+    runs = ((setting["shift"], setting["offset"], True, EXACT_FRAMES, table, None),
             (0, 5, False, EXACT_FRAMES // 2, None, None),
             (1, 2, True, EXACT_FRAMES, table, (3, 1, 2)),
             (2, 0, False, EXACT_FRAMES // 2, None, (1, 1, 1)),
