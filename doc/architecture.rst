@@ -1164,6 +1164,127 @@ the overlapped pipeline equal to processing the layers one after the other.
 Ties between equal magnitudes need no rule, because equal min1 and min2 give
 every edge the same magnitude.
 
+Frame error rate
+----------------
+
+``make fer`` runs ``dv/fer.py``, which compares the fixed-point decoder of the
+reference model with floating-point decoding. It encodes random code blocks
+of the four codes below at Zc 64, sends every coded bit on one QPSK component
+over AWGN and decodes the same frames three ways, each with 8 iterations and
+early termination on:
+
+- the model's decoder on 8-bit soft bits, which carry the channel LLR times 8
+  (the demapper scale), rounded and saturated to -127..127, and are then
+  quantized by the core's rule;
+- layered sum-product in floating point, in the model's layer order and with
+  the model's convergence rule, which is the peer that the target names;
+- py3gpp's decoder (layered min-sum with no offset), through a vectorized copy
+  that the short FER test checks against ``nrLDPCDecode``.
+
+=========  ==========  =====  =====
+Code       Base graph  A      E
+=========  ==========  =====  =====
+BG1 R=1/3  1           1,392  4,224
+BG1 R=2/3  1           1,392  2,112
+BG2 R=1/5  2           552    2,840
+BG2 R=1/2  2           552    1,136
+=========  ==========  =====  =====
+
+For every decoder the run finds two Es/N0 points 0.1 dB apart on either side
+of FER 1e-2, with at least 100 frame errors at each, and interpolates log FER
+between them. Every decoder and every point sees the same frames, so a Poisson
+bootstrap over frames (2,000 replicates) gives a paired 95 % interval for each
+gap. The run fails unless every gap to sum-product and the upper end of its
+interval are at most 0.3 dB. Settings are chosen on the tuning seeds, and
+``make fer`` measures them on the evaluation seeds, which the tuning never
+used. The fixed-point decoder of the run is a vectorized copy of the model's,
+and the short FER test (``dv/tests/model/test_fer_short.py``) checks that the
+two are bit-exact, with and without an adjustment table and a check-node scale.
+
+The recommended settings are shift 1 and job offset 2 for every code, with the
+adjustment tables of the specification (section "LLR shift and offset"), at a
+demapper scale of 8. The last run of ``python3 dv/fer.py --workers 3`` (the
+command of ``make fer`` with three workers instead of two) took 533 s and gave
+the figures below.
+
+=========  =====================  ====================  =====================  =========================
+Code       Model Es/N0 (dB)       Sum-product (dB)      Gap (95 % interval)    Gap to py3gpp
+=========  =====================  ====================  =====================  =========================
+BG1 R=1/3  -0.405                 -0.644                0.239 (0.225, 0.255)   -1.371 (-1.393, -1.349)
+BG1 R=2/3  3.893                  3.757                 0.136 (0.119, 0.156)   -0.719 (-0.741, -0.690)
+BG2 R=1/5  -2.630                 -2.948                0.318 (0.296, 0.341)   -1.249 (-1.275, -1.220)
+BG2 R=1/2  2.174                  2.027                 0.147 (0.122, 0.177)   -0.648 (-0.681, -0.605)
+=========  =====================  ====================  =====================  =========================
+
+A negative gap to py3gpp means that the model is better. BG2 at rate 1/5
+misses the 0.3 dB target, so ``make fer`` fails.
+
+Check-node magnitude study
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The check-node changes below were compared on BG2 rate 1/5, the code that
+misses, on the tuning seeds only. A screen counts frame errors at one point,
+-2.65 dB (the sum-product crossing plus 0.3 dB), on 20,000 tuning frames, the
+same frames for every candidate, with the options ``--tune --codes "BG2 R=1/5"
+--tune-frames 20000 --tune-offset-db 0.3`` and those in the table. The gap
+runs use ``--seeds tune --codes "BG2 R=1/5" --no-py3gpp --errors 200`` and the
+options in the table. At this point FER falls about 2.5 times per 0.1 dB, so a
+gap of 0.3 dB with its whole interval needs roughly 130 errors in the screen.
+Every candidate keeps shift 1, job offset 2 and the BG2 adjustment table
+unless the table says otherwise. Scale codes are given per row class (core
+rows, extension rows of degree 4 or less, the other rows), so (0,2,2) is a
+scale of 1 on the core rows and 7/8 on the extension rows.
+
+===================================================  ====================================  ===================  ===================================================
+Variant                                              Options                               Screen errors        Gap on tuning seeds (95 % interval)
+===================================================  ====================================  ===================  ===================================================
+Channel quantizer flooring with ``x >>> shift``      ``--floor``                                                0.362 (0.345, 0.381)
+Channel quantizer rounding half away from zero       none                                  234                  0.333 (0.319, 0.349)
+Other shifts and offsets                             ``--tune-shifts 0 1 2``               565 or more
+                                                     ``--tune-offsets 0 1 2 3 4``
+Scale per graph, 15/16, 7/8 or 3/4                   ``--tune-scales 3,3,3 2,2,2 1,1,1``   240 or more
+                                                     with the shifts and offsets above
+Scale per row class, all 64 codes, offset 2          ``--tune-scale --tune-offsets 2``     216 at best (0,2,2)  0.332 (0.318, 0.348) with ``--scale 0 2 2``
+Scale per row class, all 64 codes, offset 1          ``--tune-scale --tune-offsets 1``     376 at best (1,1,1)
+Min1 correction, best of 28 tables                   ``--correction 1 0 0 0 -1 -1 -1 -1``  156                  0.301 (0.288, 0.315)
+                                                     ``-1 -1 -1 -1``
+Demapper scale 5, 6, 9, 10 or 12                     ``--tune-demappers``, shifts 0 and 1  264 or more
+BG2 table tuned again for the rounding quantizer     ``--tune-table --graphs 2``           223
+                                                     ``--tune-from-table``
+Core rows last, 229 cycles per iteration             ``--order``                           67                   0.330 (0.315, 0.345)
+Core rows last with the min1 correction              ``--order`` and ``--correction``                           0.293 (0.277, 0.308)
+===================================================  ====================================  ===================  ===================================================
+
+The rounding quantizer, which is in the core, gains 0.029 dB on this code and
+0.013 dB on BG1 rate 1/3 (0.271 with ``--floor``, 0.258 without) on the tuning
+seeds. On the evaluation seeds its gain on this code is only 0.006 dB (0.324 dB
+with the flooring quantizer in the previous ``make fer``). A scale, per graph
+or per row class, gains nothing that the gap runs can see. At shift 1, 7/8 and
+15/16 leave every magnitude below 8 (2 in LLR units) unchanged, and 3/4 needs a
+smaller offset that costs more than the scale gains. The scale was therefore
+left out of the core, and the model keeps it (``scale=``) only for this study.
+
+The min1 correction is indexed by min2 - min1 and added to the offset of every
+message that carries min1, never when min2 is 31, and it is stored as applied.
+The best table raises the offset by one when min2 equals min1 and lowers it by
+one when min2 - min1 is 4 to 11. It gains 0.03 dB, which is not enough, and
+the core does not have it. Tables that follow ln(1 + exp(-(min2 - min1)))
+over a job offset of 0 give 5,916 errors or more, and raised tables over a job
+offset of 1 give 702 or more, because the message of the edge that holds min1,
+which is min2 less the job offset, needs the full offset.
+
+A BG2 layer order with the core rows after the extension rows converges much
+faster in 8 iterations. The order
+6,13,4,7,8,9,10,30,12,11,14,15,16,5,31,19,20,21,22,...,41,0,1,2,3 fits in 229
+cycles per iteration by the schedule generator's pipeline model (the budget is
+231) and moves the model's crossing from -2.629 to -2.762 dB on the tuning
+seeds. Sum-product in the same order gains as much (-2.962 to -3.091 dB), so
+the gap stays at 0.330 dB. The order 4 to 41 followed by 0 to 3 (236 cycles)
+gives 0.324 dB (0.309, 0.341) against sum-product in the same order and 0.204
+dB (0.189, 0.220) against sum-product in the current order
+(``--peer-model-order``). The layer order of the core is not changed by this
+study.
+
 Formal proofs
 -------------
 

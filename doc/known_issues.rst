@@ -13,21 +13,21 @@ data corruption or hang.
    * - Issue
      - Reason
    * - Frame error rate against sum-product
-     - ``make fer`` puts the fixed-point model 0.324 dB (95 % interval 0.304
-       to 0.347) behind a floating-point layered sum-product decoder at FER
+     - ``make fer`` puts the fixed-point model 0.318 dB (95 % interval 0.296
+       to 0.341) behind a floating-point layered sum-product decoder at FER
        1e-2 on BG2 rate 1/5 with the recommended shift, offset and adjustment
        table, over the 0.3 dB target, so ``make fer`` fails. The other three
-       codes meet it, BG1 rate 1/3 at 0.263 dB (0.248 to 0.276). The table
-       gained about 0.03 dB on this code over one offset per code block
-       (0.352 dB). Its entries lie between -2 and 1, so the 4-bit range is
-       not the limit, and a step of one in any group of rows or in the job
-       offset raises the error count at the tuning point. Half-step offsets
-       gain about 0.01 dB more, and offset min-sum without quantization is
-       itself about 0.30 dB behind on this code. The channel quantization
-       ``x >>> shift`` rounds toward minus infinity, which biases every
-       channel LLR by about -1/16 at shift 1 and matters a little at this
-       low SNR. This is the best figure after two attempts with the offset
-       per layer.
+       codes meet it, BG1 rate 1/3 at 0.239 dB (0.225 to 0.255). The rounding
+       channel quantizer gained 0.029 dB on this code on the tuning seeds and
+       0.006 dB on the evaluation seeds (0.324 dB before). A check-node scale
+       per base graph or per row class gained nothing, and a correction of
+       min1 indexed by min2 - min1 gained about 0.03 dB more (0.301 dB, 0.288
+       to 0.315, on the tuning seeds), which is still short and is not in the
+       core. A BG2 layer order with the core rows last gains 0.13 dB on the
+       model within the cycle budget, but sum-product in the same order gains
+       as much. The study is in the microarchitecture, section "Frame error
+       rate". This is the best figure after two attempts with the check-node
+       magnitude.
    * - Decoder core timing, full size
      - ``make synth`` gives the 384-lane core +564.3 ps of setup slack at the
        slow corner before placement, with no register driving more than 15
