@@ -48,6 +48,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.50
+
+# Spread the layer scheduler over its whole die, because its ROM and
+# scoreboard logic left thousands of detailed-routing violations at 0.50
+ifeq ($(TOP),nrv_layer_sched)
+export PLACE_DENSITY = 0.38
+endif
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
