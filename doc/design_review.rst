@@ -8,7 +8,8 @@ added the inline and restart cases (rows 10 to 12). A third reading covered
 the later changes to the plan: the response code of DMA errors, the inline
 command-queue abort and flush, the flush end, the registered ring pick and the
 lane-group control registers of the decoder core (rows 13 to 19). A fourth
-reading covered the offset per layer (rows 20 to 22). Each row gives
+reading covered the offset per layer (rows 20 to 22), and a fifth the
+check-node magnitude (rows 23 to 26). Each row gives
 the failing case, its severity, the fix made in the plan and the test or run
 that covers it.
 
@@ -204,3 +205,44 @@ that covers it.
      - The magnitude stays at 5 bits. The study chooses only the entry
        width, its range and the recommended tables.
      - ``make fer`` with the recommended tables on the evaluation seeds
+   * - 23
+     - min1 = 20, min2 = 24, offset 4, scale 3/4. Scaling only where the
+       minima are sent gives R_new = 11, but R_old = 16 in the next
+       iteration, so every other edge of the layer loses 5 steps per
+       iteration. A model written from the same sentence agrees with the RTL,
+       and only the frame error rate shows it.
+     - high
+     - A scale is applied once, when a layer is finalized, and the stored
+       minima are the scaled ones, so the old message subtracts only the
+       offset. The study found no gain from any scale (0.332 dB against
+       0.333 dB on BG2 rate 1/5), so the core has none, and the model keeps
+       the scale for the study only.
+     - ``make fer`` study with ``--tune-scale`` and ``--scale``, and
+       ``test_fer_short``, which checks the FER decoder against the model
+       with scales and tables
+   * - 24
+     - LLRs +3, +1, -1 at shifts 1 and 2: one part of the plan gave an
+       arithmetic shift (1, 0, -1), another rounding half away from zero
+       (2, 1, 0).
+     - medium
+     - One quantizer throughout, rounding half away from zero before the
+       saturation, in the specification, the model, the core and the FER
+       run.
+     - ``dec_io`` case every_value_at_every_shift (every 8-bit value at
+       every shift), ``dec_core`` case rounding_at_shifts
+   * - 25
+     - Scale 15/16, offset 2, m = 15: floor(a m) gives 12 after the offset,
+       m - (m >> 4) gives 13, so under the second form 15/16 does nothing
+       below 16.
+     - medium
+     - a(m) = m - (m >> k), which rounds up, used exactly by the study.
+     - ``make fer`` study figures of each scale (``--tune-scales``,
+       ``--tune-scale``)
+   * - 26
+     - Late in decoding the two weakest edges have abs(Q) of 40 and 90. Both
+       limit to 31, min2 - min1 = 0, and the largest correction is applied
+       to a check whose true gap is 50.
+     - low
+     - No correction when min2 is 31. The correction gained 0.03 dB and still
+       missed the target, so it was not built.
+     - ``make fer`` study figure of the correction (``--correction``)
