@@ -177,7 +177,7 @@ module nrv_inline_out (
   wire out_fire = m_axis_tvalid && m_axis_tready;
   wire record_done = (send_final || send_empty) && out_fire;
 
-  assign s_wr_req_ready  = (state_reg == ST_WAIT);
+  assign s_wr_req_ready  = (state_reg == ST_WAIT) && !s_cpl_valid;
   assign s_wr_ready      = (state_reg == ST_LOAD);
   assign m_wr_resp_valid = (state_reg == ST_RESP);
   assign s_cpl_ready     = record_done;
@@ -199,13 +199,14 @@ module nrv_inline_out (
           else if (seq_valid) state_reg <= ST_EMPTY;
         end
 
-        // An aborted job that dispatched no code block ends with its record alone
+        // An aborted job that dispatched no code block ends with its record alone. Check the
+        // record first, because the next job's write request can arrive in the same cycle.
         ST_WAIT: begin
-          if (s_wr_req_valid) begin
+          if (s_cpl_valid) begin
+            state_reg <= ST_EMPTY;
+          end else if (s_wr_req_valid) begin
             state_reg      <= ST_LOAD;
             bytes_left_reg <= s_wr_req_len;
-          end else if (s_cpl_valid) begin
-            state_reg <= ST_EMPTY;
           end
         end
 
