@@ -13,6 +13,7 @@ module nrv_inline_out_sva (
     input logic [          63:0] m_axis_tuser,
     input logic                  s_cpl_valid,
     input logic                  s_cpl_ready,
+    input logic [           2:0] state_reg,
     input logic                  job_done_valid,
     input logic                  send_final,
     input logic                  send_empty,
@@ -28,6 +29,12 @@ module nrv_inline_out_sva (
 
   localparam JOBS = 128;
   localparam OPEN_DEPTH = 16;
+  localparam RECORD_BOUND = 64;
+
+  // Adapter states that move a payload
+  localparam ST_LOAD = 3'd2;
+  localparam ST_HALF = 3'd3;
+  localparam ST_RESP = 3'd4;
 
   // Output stream handshake
   nrv_hs_checker #(
@@ -55,6 +62,23 @@ module nrv_inline_out_sva (
   a_record_on_tlast :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_cpl_valid && s_cpl_ready |-> m_axis_tvalid && m_axis_tready && m_axis_tlast);
+
+  // A record follows the write response of its own payload, and every earlier record has left, so
+  // no record is offered while a payload moves
+  wire payload_moving = (state_reg == ST_LOAD) || (state_reg == ST_HALF) || (state_reg == ST_RESP);
+  a_no_record_during_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_moving |-> !s_cpl_valid);
+
+  // Take an offered record within a bound of ready cycles. Only the beats of commands
+  // that ended without a job can stand in front of it.
+  logic [6:0] record_wait;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !s_cpl_valid || s_cpl_ready) record_wait <= 7'd0;
+    else if (m_axis_tready) record_wait <= record_wait + 7'd1;
+  end
+
+  a_record_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) record_wait < RECORD_BOUND);
 
   // Count HARQ write-backs open per job. Jobs are numbered by the dispatcher's 7-bit sequence, which
   // the write-back carries in its tag, and records leave in that order. Write responses come back in
@@ -124,6 +148,7 @@ bind nrv_ldpc_inline_top nrv_inline_out_sva u_inline_out_sva (
     .m_axis_tuser      (u_inline_out.m_axis_tuser),
     .s_cpl_valid       (u_inline_out.s_cpl_valid),
     .s_cpl_ready       (u_inline_out.s_cpl_ready),
+    .state_reg         (u_inline_out.state_reg),
     .job_done_valid    (u_inline_out.job_done_valid),
     .send_final        (u_inline_out.send_final),
     .send_empty        (u_inline_out.send_empty),

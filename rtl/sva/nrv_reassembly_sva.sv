@@ -24,6 +24,9 @@ module nrv_reassembly_sva #(
     input logic                       s_out_wr_resp_valid,
     input logic [       `NRV_C_W-1:0] rt_cb_reg,
     input logic                       cs_wait_resp_reg,
+    input logic                       cs_busy_reg,
+    input logic                       cs_raised_reg,
+    input logic                       rt_write_reg,
     input logic                       m_out_wr_req_valid,
     input logic                       m_out_wr_req_ready,
     input logic [`NRV_AXI_ADDR_W-1:0] m_out_wr_req_addr,
@@ -136,6 +139,18 @@ module nrv_reassembly_sva #(
   a_record_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) m_cpl_valid |-> !cs_wait_resp_reg);
 
+  // The record of a job that wrote nothing is raised no later than the next job's write request,
+  // because the inline output pairs each request with the oldest command still open
+  logic cs_silent_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) cs_silent_reg <= 1'b0;
+    else if (handover) cs_silent_reg <= !(close_ready && rt_write_reg);
+  end
+
+  a_silent_record_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_out_wr_req_valid |-> !(cs_busy_reg && !cs_raised_reg && cs_silent_reg));
+
 endmodule
 
 bind nrv_reassembly nrv_reassembly_sva #(
@@ -160,6 +175,9 @@ bind nrv_reassembly nrv_reassembly_sva #(
     .s_out_wr_resp_valid(s_out_wr_resp_valid),
     .rt_cb_reg          (rt_cb_reg),
     .cs_wait_resp_reg   (cs_wait_resp_reg),
+    .cs_busy_reg        (cs_busy_reg),
+    .cs_raised_reg      (cs_raised_reg),
+    .rt_write_reg       (rt_write_reg),
     .m_out_wr_req_valid (m_out_wr_req_valid),
     .m_out_wr_req_ready (m_out_wr_req_ready),
     .m_out_wr_req_addr  (m_out_wr_req_addr),
