@@ -119,6 +119,7 @@ class AxiMemoryAgent:
         self.log = log or dut._log
         self.errors = []
         self.error_events = []
+        self.holds = []
         self.write_listeners = []
         self.read_log = []
         self.write_log = []
@@ -160,6 +161,21 @@ class AxiMemoryAgent:
 
     def clear_errors(self):
         self.errors.clear()
+
+    def hold_writes(self, low, high, cycles):
+        """Give the B response of every write burst that starts in [low, high) no earlier than cycles after its
+        address was taken. Responses leave in order, so a held one also holds those behind it."""
+        hold = {"low": low, "high": high, "cycles": cycles, "bursts": []}
+        self.holds.append(hold)
+        return hold
+
+    def _response_due(self, burst):
+        due = self.cycle + self._latency(self.config.write_latency)
+        for hold in self.holds:
+            if hold["low"] <= burst["addr"] < hold["high"]:
+                hold["bursts"].append(burst)
+                due = max(due, burst["aw_cycle"] + hold["cycles"])
+        return due
 
     def _response_for(self, addr, beats, is_write):
         """Per-beat responses of a burst and the error range that gave them."""
@@ -274,7 +290,8 @@ class AxiMemoryAgent:
             self._check_burst("write", addr, beats, int(signal("awsize").value), int(signal("awburst").value))
             beat_resp, error = self._response_for(addr, beats, True)
             self.write_addresses.append({"id": int(signal("awid").value), "addr": addr, "beats": beats,
-                                         "resp": max(beat_resp), "error": error})
+                                         "resp": max(beat_resp), "error": error, "aw_cycle": self.cycle,
+                                         "b_cycle": None})
 
         # Accept a write beat
         if signal("wvalid").value and signal("wready").value:
@@ -290,13 +307,14 @@ class AxiMemoryAgent:
             if beat == burst["beats"] - 1:
                 self.write_addresses.popleft()
                 burst["data"] = self.write_data
-                burst["due"] = self.cycle + self._latency(self.config.write_latency)
+                burst["due"] = self._response_due(burst)
                 self.write_data = []
                 self.responses.append(burst)
 
         # Retire a write response
         if signal("bvalid").value and signal("bready").value:
             burst = self.response
+            burst["b_cycle"] = self.cycle
             self.response = None
             self.response_shown = False
 

@@ -140,6 +140,72 @@ class AbortPhases(QueueTest):
 
 
 @pyuvm.test()
+class AbortHarqResponsesHeld(QueueTest):
+    """Abort a ring while the B responses of its job's HARQ write-back are held for 5,000 cycles: that job and the
+    one behind it complete aborted, the first record only after the last held response, and jobs posted after the
+    abort reuse the buffer and match the model."""
+
+    seed = 19
+    watchdog_cycles = 200_000
+    HOLD = 5000
+
+    async def scenario(self):
+        env = self.env
+        memory = env.memory.model
+        await env.configure_ring(0, size_log2=4)
+        self.start_monitors()
+
+        # Start a HARQ job with its write responses held, and queue a plain one behind it
+        first = self.decode_job(0, 0, 1000, 2400, qm=4, harq_en=1, new_data=1, name="held",
+                                allowed={ST_ABORTED: 0})
+        behind = self.short_job(0, "behind-held", allowed={ST_ABORTED: 0, ST_OK: 0})
+        harq = first.desc["harq_addr"]
+        beats = -(-first.tbp["NCB"] // 64)
+        hold = memory.hold_writes(harq, harq + 64 * beats, self.HOLD)
+        await env.run_jobs([first, behind])
+
+        # Wait until the whole write-back has been sent, then abort. Release the hold first, so that the later
+        # jobs on this buffer are answered at the usual latency.
+        while sum(burst["beats"] for burst in hold["bursts"]) < beats:
+            await ClockCycles(self.clk, 1)
+        memory.holds.remove(hold)
+        await ClockCycles(self.clk, 20)
+        assert not first.completed, "record written with the HARQ write responses still held"
+        aborted_at = memory.cycle
+        await self.ctrl(0, CTRL_ABORT)
+        await self.wait_stopped(0)
+        await env.settle([first, behind])
+
+        # Check that the record followed the last held response
+        last_b = max(burst["b_cycle"] for burst in hold["bursts"])
+        slot = self.victim_slot(first)
+        record_aw = next(cycle for cycle, address in self.write_addresses if address == slot)
+        self.logger.info("abort at cycle %d, %d held write bursts, last B at cycle %d, record address at cycle %d, "
+                         "statuses %s", aborted_at, len(hold["bursts"]), last_b, record_aw,
+                         [item.result["status"] for item in (first, behind)])
+        assert last_b > aborted_at, "the held responses were given before the abort"
+        if record_aw <= last_b:
+            env.scoreboard.fail(f"{first}: record addressed at cycle {record_aw}, last HARQ B at cycle {last_b}")
+        for item in (first, behind):
+            if item.result["status"] == ST_ABORTED and item.result["C"] == 0:
+                self.check_empty_record(item)
+
+        # Reuse the buffer for new data after the ring is enabled again, and retransmit once that has completed.
+        # The buffer is compared when the record lands, so a retransmission posted earlier could overwrite it first.
+        await env.enable_ring(0)
+        fresh = self.decode_job(0, 0, 1000, 2400, qm=4, harq_en=1, new_data=1, harq_addr=harq, name="new-data")
+        await self.run_and_wait([fresh])
+        again = self.decode_job(0, 0, 1000, 2400, tb=fresh.tb, qm=4, harq_en=1, new_data=0, rv=2, harq_addr=harq,
+                                name="retransmission")
+        await self.run_and_wait([again])
+        self.logger.info("after the abort: statuses %s, HARQ buffers equal the model",
+                         [item.result["status"] for item in (fresh, again)])
+
+    def victim_slot(self, item):
+        return self.env.rings[item.ring].cpl_address(item.index)
+
+
+@pyuvm.test()
 class StatisticsCounters(QueueTest):
     """Every statistics counter after traffic with good jobs, parameter errors, DMA errors, an abort, a flush and
     blocks that do not converge."""
