@@ -781,7 +781,12 @@ REPORT        reports a length error for the command's tag
 entries of the sequence stream in order. A sequence error or a cancelled
 command becomes one empty TLAST beat with its status. For any other entry it waits for either the decode path's write
 request, which brings payload, or a completion record without a request, which
-becomes one empty TLAST beat. Each 512-bit payload beat takes one load cycle
+becomes one empty TLAST beat. The record is checked first. A job that
+dispatched no code block (one aborted before its first block was loaded)
+hands its record to the completion stage at its marker, and reassembly can
+raise the next job's write request in the cycle in which that record is
+raised. Taking the request first would pair the next job's payload with the
+aborted command and leave the record waiting forever. Each 512-bit payload beat takes one load cycle
 and two output cycles, so the stream carries at most two beats in three
 cycles. The final half beat, with TLAST, TKEEP and TUSER, is held until the
 write response has been given and the completion record has arrived. A length
@@ -803,7 +808,10 @@ them waits on that TLAST beat, so the wait cannot close on itself. The bound
 checker ``nrv_inline_out_sva`` is bound at the inline top. It counts the open
 HARQ write-backs of every job from the combiner's tag and the DMA write
 responses, and checks that a TLAST beat with a record is presented only when
-its job has none open.
+its job has none open. It also checks that no record is offered while a
+payload moves, and that an offered record is taken within 64 cycles of
+TREADY. ``nrv_reassembly_sva`` checks the other side, that the record of a job
+without output is raised no later than the next job's write request.
 
 =========  =============  ==================  ===============================
 Stream     Direction      Depth               Contents
@@ -1260,6 +1268,10 @@ Test                                                  What it checks
 ``top_queue_abort_tests.AbortPhases``                 abort with a job in descriptor fetch, soft-bit read, rate
                                                       recovery, on one and both cores, waiting, in output write and
                                                       in record write, while a second ring keeps decoding
+``top_queue_abort_tests.AbortHarqResponsesHeld``      abort with a job's HARQ write responses held 5,000 cycles: it
+                                                      and the job behind it complete aborted, its record addressed
+                                                      after the last held B response, and a new-data job and a
+                                                      retransmission on the same buffer equal to the model
 ``top_queue_abort_tests.StatisticsCounters``          every statistics counter after good, weak, parameter-error,
                                                       DMA-error, aborted, flushed and encode jobs
 ``top_queue_wrap_tests.IndexWrap``                    HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes

@@ -106,15 +106,6 @@ data corruption or hang.
        aborts two single-block jobs of one ring, one on each core. A
        multi-block TB aborted while on both cores is covered only by the
        384-lane ``top`` case AbortWhileDecoding.
-   * - Inline abort with HARQ write responses held
-     - ``inline_harq_order.abort_with_responses_held`` fails with a hang. A
-       HARQ command (BG1, A 1000, G 2400) has its write responses held, a
-       plain command waits behind it, and CMD_CTRL abort is written once the
-       write-back has been addressed. The first command ends aborted after its
-       last B response, as specified, but the second one sends two full
-       beats and never its TLAST beat, and the command pushed after the abort
-       never ends. The same case passes when the responses take 2 to 20
-       cycles, and it hangs from a hold of 300 cycles up.
    * - CI time
      - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
        empty ``HOME``) ran ``make ci`` in 70 minutes (4,174 s: lint 367 s,
