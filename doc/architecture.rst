@@ -781,20 +781,21 @@ REPORT        reports a length error for the command's tag
 
 ``nrv_inline_out`` stands in for the decoded-TB write client. It takes the
 entries of the sequence stream in order. A sequence error or a cancelled
-command becomes one empty TLAST beat with its status. For any other entry it waits for either the decode path's write
-request, which brings payload, or a completion record without a request, which
-becomes one empty TLAST beat. The record is checked first. A job that
-dispatched no code block (one aborted before its first block was loaded)
-hands its record to the completion stage at its marker, and reassembly can
-raise the next job's write request in the cycle in which that record is
-raised. Taking the request first would pair the next job's payload with the
-aborted command and leave the record waiting forever. Each 512-bit payload beat takes one load cycle
-and two output cycles, so the stream carries at most two beats in three
-cycles. The final half beat, with TLAST, TKEEP and TUSER, is held until the
-write response has been given and the completion record has arrived. A length
-error whose tag matches the record turns an ok status into a length error.
-After an abort, a count of the entries then in the sequence stream turns the
-status of each of them into aborted as it leaves.
+command becomes one empty TLAST beat with its status. For any other entry it
+waits for either the decode path's write request, which brings payload, or a
+completion record without a request, which becomes one empty TLAST beat. The
+record is checked first. A job that dispatched no code block (one aborted
+before its first block was loaded) hands its record to the completion stage at
+its marker, and reassembly can raise the next job's write request in the cycle
+in which that record is raised. Taking the request first would pair the next
+job's payload with the aborted command and leave the record waiting forever.
+Each 512-bit payload beat takes one load cycle and two output cycles, so the
+stream carries at most two beats in three cycles. The final half beat, with
+TLAST, TKEEP and TUSER, is held until the write response has been given and
+the completion record has arrived. A length error whose tag matches the record
+turns an ok status into a length error. After an abort, a count of the entries
+then in the sequence stream turns the status of each of them into aborted as
+it leaves.
 
 The record of a job follows its marker, and the marker follows every combiner
 status of the job, each of which leaves only with its HARQ write response. The
