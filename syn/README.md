@@ -224,13 +224,15 @@ change.
 | `nrv_regfile_inline` | 18,871 | 0 | 2,376 | 1,023 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
 | `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 815 | `push` to `drop`, 2 levels |
 | `nrv_inline_in` | 2,025 | 0 | 197 | 323 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
-| `nrv_inline_out` | 5,217 | 0 | 721 | 554 | `s_cpl_record` to `m_axis_tuser`, 7 levels |
+| `nrv_inline_out` | 5,220 | 0 | 723 | 507 | `s_cpl_record` to `m_axis_tuser`, 9 levels |
 
 The levels above the units were timed with the synthesized model of every
 unit below them, and no port budget model. A path that crosses a level is
 therefore timed from the launching register inside one unit to the
 capturing register inside another. In the table, a level count of 0 means
-that the path passes no cell of the level itself.
+that the path passes no cell of the level itself. The `nrv_ldpc_inline_top`
+row was timed with the model of `nrv_inline_out` from before its write
+request ready came to depend on `s_cpl_valid`, and was not run again since.
 
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
