@@ -773,15 +773,21 @@ REPORT        reports a length error for the command's tag
 
 ``nrv_inline_out`` stands in for the decoded-TB write client. It takes the
 entries of the sequence stream in order. A sequence error or a cancelled
-command becomes one empty TLAST beat with its status. For any other entry it waits for either the decode path's write
-request, which brings payload, or a completion record without a request, which
-becomes one empty TLAST beat. Each 512-bit payload beat takes one load cycle
-and two output cycles, so the stream carries at most two beats in three
-cycles. The final half beat, with TLAST, TKEEP and TUSER, is held until the
-write response has been given and the completion record has arrived. A length
-error whose tag matches the record turns an ok status into a length error.
-After an abort, a count of the entries then in the sequence stream turns the
-status of each of them into aborted as it leaves.
+command becomes one empty TLAST beat with its status. For any other entry it
+waits for either the decode path's write request, which brings payload, or a
+completion record without a request, which becomes one empty TLAST beat. The
+record is checked first. A job that dispatched no code block (one aborted
+before its first block was loaded) hands its record to the completion stage at
+its marker, and reassembly can raise the next job's write request in the cycle
+in which that record is raised. Taking the request first would pair the next
+job's payload with the aborted command and leave the record waiting forever.
+Each 512-bit payload beat takes one load cycle and two output cycles, so the
+stream carries at most two beats in three cycles. The final half beat, with
+TLAST, TKEEP and TUSER, is held until the write response has been given and
+the completion record has arrived. A length error whose tag matches the record
+turns an ok status into a length error. After an abort, a count of the entries
+then in the sequence stream turns the status of each of them into aborted as
+it leaves.
 
 The record of a job follows its marker, and the marker follows every combiner
 status of the job, each of which leaves only with its HARQ write response. The
@@ -797,7 +803,10 @@ them waits on that TLAST beat, so the wait cannot close on itself. The bound
 checker ``nrv_inline_out_sva`` is bound at the inline top. It counts the open
 HARQ write-backs of every job from the combiner's tag and the DMA write
 responses, and checks that a TLAST beat with a record is presented only when
-its job has none open.
+its job has none open. It also checks that no record is offered while a
+payload moves, and that an offered record is taken within 64 cycles of
+TREADY. ``nrv_reassembly_sva`` checks the other side, that the record of a job
+without output is raised no later than the next job's write request.
 
 =========  =============  ==================  ===============================
 Stream     Direction      Depth               Contents
@@ -1376,6 +1385,10 @@ Test                                                  What it checks
 ``top_queue_abort_tests.AbortPhases``                 abort with a job in descriptor fetch, soft-bit read, rate
                                                       recovery, on one and both cores, waiting, in output write and
                                                       in record write, while a second ring keeps decoding
+``top_queue_abort_tests.AbortHarqResponsesHeld``      abort with a job's HARQ write responses held 5,000 cycles: it
+                                                      and the job behind it complete aborted, its record addressed
+                                                      after the last held B response, and a new-data job and a
+                                                      retransmission on the same buffer equal to the model
 ``top_queue_abort_tests.StatisticsCounters``          every statistics counter after good, weak, parameter-error,
                                                       DMA-error, aborted, flushed and encode jobs
 ``top_queue_wrap_tests.IndexWrap``                    HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes
