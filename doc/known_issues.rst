@@ -29,7 +29,7 @@ data corruption or hang.
        rate". This is the best figure after two attempts with the check-node
        magnitude.
    * - Decoder core timing, full size
-     - ``make synth`` gives the 384-lane core +564.3 ps of setup slack at the
+     - ``make synth`` gives the 384-lane core +478.7 ps of setup slack at the
        slow corner before placement, with no register driving more than 15
        macros and no slew or capacitance violation. The full-size core is
        never placed, so that figure holds no wire delay. The original

@@ -126,9 +126,9 @@ those of the requirements.
 | Coverage of `make test` | 99.7 % of lines, 99.2 % of branches, 44 of 49 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, rounding channel quantizer (95 % interval) | BG1 R 1/3: 0.24 dB (0.23 to 0.26), BG1 R 2/3: 0.14 dB (0.12 to 0.16), BG2 R 1/5: 0.32 dB (0.30 to 0.34), BG2 R 1/2: 0.15 dB (0.12 to 0.18) | at most 0.3 dB | `make fer` run as `python3 dv/fer.py --workers 3` (9 minutes on three workers) |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.65 to 1.37 dB better on all four codes | | `make fer` |
-| Decoder core at 384 lanes before placement, slow corner | +564.3 ps slack, total negative slack 0, 326,541 cells and 198 macros, at most 15 macros on any register, no slew or capacitance violation | 2,222 ps | `make synth` |
+| Decoder core at 384 lanes before placement, slow corner | +478.7 ps slack, total negative slack 0, 328,382 cells and 198 macros, at most 15 macros on any register, no slew or capacitance violation | 2,222 ps | `make synth UNITS="nrv_dec_cnu nrv_dec_core" GLUE=` |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros | 2,222 ps | `make synth` flow with `LANES=64` |
-| Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` |
+| Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0, from the previous version's `make synth`; of the units changed since, `nrv_inline_out` gives +507.1 ps | 2,222 ps | `make synth` (`nrv_inline_out` with `make synth UNITS=nrv_inline_out GLUE=`) |
 | CI on two cores | 70 minutes for `make ci`: lint 367 s, test 2,796 s, coverage 3 s, elab 242 s, mutants 766 s, with the proofs (1,576 s) beside them | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes

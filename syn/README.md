@@ -207,12 +207,15 @@ untimed. The units other than the decoder core, its lane, rate recovery
 (`nrv_rx_front`), the job queue and the command FIFO were last synthesized
 before the RAM wrappers gained port copies. They use one copy, which leaves their logic as it was, and the job
 queue and the command FIFO gave the same figures before and after that
-change.
+change. The decoder core and its lane were synthesized again after the
+rounding channel quantizer and the sign mask of unwritten layers
+(`make synth UNITS="nrv_dec_cnu nrv_dec_core" GLUE=`). The levels above the
+core were not run again since.
 
 | Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
 | `nrv_dec_cnu` (one lane) | 848 | 0 | 115 | 202 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
-| `nrv_dec_core` (lanes as 384 instances of the lane run) | 326,541 | 198 | 121,979 | 564 | `u_input.lane_pos_reg` to output `s_load_ready`, 19 levels |
+| `nrv_dec_core` (lanes as 384 instances of the lane run) | 328,382 | 198 | 122,200 | 479 | `u_input.lane_pos_reg` to output `s_load_ready`, 20 levels |
 | `nrv_rx_front` | 162,362 | 48 | 34,267 | 315 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 26 levels |
 | `nrv_dispatch` | 28,035 | 0 | 3,751 | 380 | `abort_ring` to `pool_job_valid`, 13 levels |
 | `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
