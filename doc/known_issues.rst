@@ -38,27 +38,23 @@ data corruption or hang.
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
    * - Layout
-     - ``make pnr`` has not passed, so the tree is not a release. The whole
-       16-lane core (68,155 cells and 12 macros) ran out of memory in
-       detailed routing in earlier runs, so ``make pnr`` now lays out its
-       four units on their own at 16 lanes (``nrv_dec_input`` 14,394 cells,
-       ``nrv_layer_sched`` 26,769, ``nrv_dec_datapath`` 18,103 with 10
-       macros, ``nrv_dec_output`` 12,516). Every unit that reached global
-       routing passed it with no overflow and positive setup slack, but no
-       unit finished detailed routing. The router's memory grows by about
-       2 GB for each of the first 10 % steps of its first pass in every unit,
-       with and without macros (datapath 8.8 GB in its second pass, scheduler
-       7.0 GB at 30 % of its first pass, when it was stopped because the
-       machine ran short of memory), and the datapath's first pass ended with
-       3,463 violations. Only ``nrv_dec_input`` finished: 0 router DRC
-       violations, every net routed, 75,168 um of wire, WC setup +343.9 ps
-       and hold +36.6 ps, BC setup +951.3 ps, but BC hold -20.9 ps (total
-       -623.2 ps) at the write pins of its input-buffer macros, with a peak of
-       5.1 GB. The scheduler and datapath runs were stopped unfinished and
-       the output unit was not started. The timing report of the core
-       assembled from its units fails, because the glue netlist that
-       ``make pnr`` writes for it still holds the units' RTL instead of black
-       boxes.
+     - ``make pnr`` has not passed, so the tree is not a release. It lays out
+       the four units of the 16-lane core on their own, because the whole
+       core (68,155 cells) ran out of memory in detailed routing. After the
+       hold uncertainty was cut to the skew margin (20 ps, without jitter),
+       ``nrv_dec_output`` and ``nrv_dec_input`` routed with 0 violations and
+       every net routed, and the output unit meets setup and hold at both
+       corners. The input unit misses hold at the fast corner by 8.7 ps
+       (total -176.5 ps) on the write data pins of its input-buffer macros,
+       which the flow's hold repair does not see before detailed routing
+       (-20.9 ps in the previous layout). ``nrv_dec_datapath`` went from
+       4,535 violations after its first pass to 434 after its second (9.6 GB)
+       and was not finished in the session. ``nrv_layer_sched`` (27,181
+       cells) still had 7,739 violations at 80 % of its first pass at a
+       placement density of 0.38 (8.8 GB) and was stopped; it must be split
+       further, for example with its ROMs on their own. The timing report of
+       the assembled core and ``make gate`` on routed netlists wait for those
+       two units. These are the best figures after two attempts unit by unit.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may
@@ -67,10 +63,12 @@ data corruption or hang.
        ports, but that report has not yet run on routed data. ``make synth``
        times every unit boundary end to end in the level above it.
    * - Hold buffers in the datapath
-     - After clock-tree synthesis the 16-lane datapath needed 2,057 hold
-       buffers at 1,043 endpoints. The macro clock pins sit about 94 ps
-       earlier on the clock tree than the flip-flops (270 ps against 364 ps),
-       which is the likely cause. No clock-tree setting was tried.
+     - After clock-tree synthesis the 16-lane datapath needs 748 hold
+       buffers (2,057 with 50 ps of hold uncertainty), against 37 in the input
+       unit and 1 in the output unit. The macro clock pins sit about 94 ps
+       earlier on the clock tree than the flip-flops (270 ps against 364 ps in
+       the earlier run), which is the likely cause. No clock-tree setting was
+       tried.
    * - Netlist checks
      - ``make gate`` builds the core from its own RTL glue with every unit
        replaced by its routed netlist, and fails because no routed netlist

@@ -291,39 +291,47 @@ overflow, 650,762 um of wire and +49.6 ps setup slack, and was stopped by the
 kernel at 20 % of the first detailed routing pass. The router had grown from
 7.6 GB at 10 % to 15.9 GB at 20 % with two threads.
 
-The runs below are the unit runs of `make pnr`, with the same flow command,
-two threads each and two at a time, on a machine shared with other jobs.
-Memory is the resident size of the flow's largest process.
+Most of those hold buffers came from the clock uncertainty. With 50 ps for
+hold as well as for setup, about 2,100 of the 2,300 endpoints of the output
+unit missed hold after CTS by up to 21 ps, and the hold repair stopped at its
+buffer limit (20 % of the instances). Cycle jitter does not apply to a hold
+check, which launches and captures on one edge, so `constraint.sdc` now keeps
+20 ps of uncertainty for hold and 50 ps for setup, and `config.mk` repairs
+hold with a margin of 10 ps. The same output unit then needed one hold
+buffer. The layer scheduler is placed at a density of 0.38 instead of 0.50,
+to spread its ROM and scoreboard logic.
 
-| Unit at 16 lanes | Cells after synthesis | Hold buffers after CTS | Global routing | Detailed routing | Peak memory | Run time |
-| --- | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_datapath` | 18,103 (10 macros) | 2,057 | no overflow, 191,181 um, +712 ps setup | first pass ended with 3,463 violations and the second reached 50 %, then the run was stopped unfinished | 8.8 GB | over 2 h 13 min |
-| `nrv_layer_sched` | 26,769 | 27 | no overflow, 270,580 um, +239 ps setup | stopped by hand at 30 % of the first pass (2,560 violations so far), because the machine ran short of memory | 7.0 GB | 1 h 35 min |
-| `nrv_dec_input` | 14,394 (2 macros) | 116 | no overflow, 96,843 um, +294 ps setup | routed, 0 violations after five passes, 15,286 of 15,286 nets routed, 75,168 um | 5.1 GB | 90 min |
-| `nrv_dec_output` | 12,516 | not started | | | | |
+The runs below are the unit runs of `make pnr` with these settings, on the
+RTL of this version, two or three threads each and up to three at a time,
+on a machine shared with test builds. Memory is the peak of the flow's
+largest step, and run time is the sum of its steps.
 
-The routed input unit (`make -C syn pnr-report PNR_UNITS=nrv_dec_input`)
-has 14,593 cells and 2,178 um2. At WC its worst setup slack is +343.9 ps and
-its worst hold slack +36.6 ps. At BC the setup slack is +951.3 ps, but
-hold is missed by up to 20.9 ps (total -623.2 ps). The 40 worst endpoints
-listed in the report are all write address, data and enable pins of the
-input-buffer macros. The hold repair of the flow did not fix them at the BC
-corner, and the cause was not looked into.
+| Unit at 16 lanes | Cells | Hold buffers after CTS | Detailed routing | Peak memory | Run time |
+| --- | --- | --- | --- | --- | --- |
+| `nrv_dec_output` | 11,929 (after layout) | 1 | routed, 0 violations, 11,894 of 11,894 nets, 46,067 um | 8.4 GB | 73 min |
+| `nrv_dec_input` | 16,096 (2 macros, after layout) | 37 | routed, 0 violations, 16,793 of 16,793 nets, 84,084 um | 5.6 GB | 73 min |
+| `nrv_dec_datapath` | 18,008 (10 macros) | 748 | first pass ended with 4,535 violations, the second with 434, then the run was stopped at the end of the session | 9.6 GB | over 90 min |
+| `nrv_layer_sched` | 27,181 | 60 | stopped at 80 % of the first pass with 7,739 violations, to keep memory for the other runs | 8.8 GB | 60 min |
 
-The detailed router grows in the same way in every unit, with and without
-macros: about 2 GB for each of the first 10 % steps of its first pass,
-flattening later (datapath 2.8 GB at 10 %, 5.7 GB at 20 %, 6.7 GB at 50 %,
-7.8 GB at 80 %; scheduler 3.2 GB, 5.8 GB and 6.7 GB at 10 %, 20 % and 30 %).
-In the datapath, the steep part is the band along the bottom edge of the die
-where the macro placer put all ten macros, and the scheduler has none, so the
-macros are not the only cause. Global routing shows no congestion in any
-unit. Pin access took about 20 minutes in the global routing step and again
-at the start of detailed routing for the datapath and the scheduler while the
-machine was fully loaded, and 4 minutes for the input buffer later. `make pnr` therefore does not yet finish within the machine's memory
-and time. Only the input unit has a routed report, and `make gate` has no
-routed netlist of the other units to run on. The timing report of the core
-assembled from its units fails, because the glue netlist written for it still
-holds the RTL of the units instead of black boxes.
+| Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold |
+| --- | --- | --- | --- | --- |
+| `nrv_dec_output` | +858.0 ps | +51.6 ps | +1,232.7 ps | +13.1 ps |
+| `nrv_dec_input` | +448.5 ps | +54.6 ps | +999.5 ps | -8.7 ps (total -176.5 ps) |
+
+The input unit misses hold at the fast corner on the write data pins of its
+input-buffer macros, as in the previous layout (-20.9 ps then). At the slow
+corner the same pins have +54.6 ps. The flow repairs hold after CTS and after
+global routing, so the loss appears in detailed routing, and a larger margin
+for every endpoint would bring back the buffer count above.
+
+The detailed router of the scheduler still meets thousands of violations at
+the lower density (2,504 at 30 % of its first pass at 0.50, 7,739 at 80 % at
+0.38), with no overflow in global routing (284,800 um). The next step is to
+split it, with the ROMs on their own. `make pnr` has therefore not passed.
+The timing report of the core assembled from the routed units and
+`make gate` on routed netlists wait for the datapath and the scheduler. The
+glue netlist that `make pnr` writes for the core report holds the four unit
+instances and no logic.
 
 With `GATE_NETLISTS` set to the four unit netlists synthesized at 16 lanes
 from the same configuration (`1_2_yosys.v`, the flow's synthesis step alone),
