@@ -46,7 +46,7 @@ data corruption or hang.
        every net routed, and the output unit meets setup and hold at both
        corners. The input unit misses hold at the fast corner by 8.7 ps
        (total -176.5 ps) on the write data pins of its input-buffer macros,
-       which the flow's hold repair does not see before detailed routing
+       which the flow's hold repair after CTS and global routing leaves
        (-20.9 ps in the previous layout). ``nrv_dec_datapath`` went from
        4,535 violations after its first pass to 434 after its second (9.6 GB)
        and was not finished in the session. ``nrv_layer_sched`` (27,181

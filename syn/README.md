@@ -321,8 +321,8 @@ largest step, and run time is the sum of its steps.
 The input unit misses hold at the fast corner on the write data pins of its
 input-buffer macros, as in the previous layout (-20.9 ps then). At the slow
 corner the same pins have +54.6 ps. The flow repairs hold after CTS and after
-global routing, so the loss appears in detailed routing, and a larger margin
-for every endpoint would bring back the buffer count above.
+global routing and not after detailed routing, and a larger margin for every
+endpoint would bring back the buffer count above.
 
 The detailed router of the scheduler still meets thousands of violations at
 the lower density (2,504 at 30 % of its first pass at 0.50, 7,739 at 80 % at
