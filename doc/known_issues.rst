@@ -47,14 +47,13 @@ data corruption or hang.
        corners. The input unit misses hold at the fast corner by 8.7 ps
        (total -176.5 ps) on the write data pins of its input-buffer macros,
        which the flow's hold repair after CTS and global routing leaves
-       (-20.9 ps in the previous layout). ``nrv_dec_datapath`` went from
-       4,535 violations after its first pass to 434 after its second (9.6 GB)
-       and was not finished in the session. ``nrv_layer_sched`` (27,181
+       (-20.9 ps in the previous layout). ``nrv_dec_datapath`` routed with 0
+       violations and meets setup and hold at both corners (BC hold +9.8 ps,
+       9.6 GB peak). ``nrv_layer_sched`` (27,181
        cells) still had 7,739 violations at 80 % of its first pass at a
        placement density of 0.38 (8.8 GB) and was stopped; it must be split
        further, for example with its ROMs on their own. The timing report of
-       the assembled core and ``make gate`` on routed netlists wait for those
-       two units. These are the best figures after two attempts unit by unit.
+       the assembled core and ``make gate`` on routed netlists wait for it. These are the best figures after two attempts unit by unit.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may

@@ -310,13 +310,14 @@ largest step, and run time is the sum of its steps.
 | --- | --- | --- | --- | --- | --- |
 | `nrv_dec_output` | 11,929 (after layout) | 1 | routed, 0 violations, 11,894 of 11,894 nets, 46,067 um | 8.4 GB | 73 min |
 | `nrv_dec_input` | 16,096 (2 macros, after layout) | 37 | routed, 0 violations, 16,793 of 16,793 nets, 84,084 um | 5.6 GB | 73 min |
-| `nrv_dec_datapath` | 18,008 (10 macros) | 748 | first pass ended with 4,535 violations, the second with 434, then the run was stopped at the end of the session | 9.6 GB | over 90 min |
+| `nrv_dec_datapath` | 19,553 (10 macros, after layout) | 748 | routed, 0 violations after five passes (4,535 after the first), 20,193 of 20,193 nets, 154,988 um | 9.6 GB | 84 min |
 | `nrv_layer_sched` | 27,181 | 60 | stopped at 80 % of the first pass with 7,739 violations, to keep memory for the other runs | 8.8 GB | 60 min |
 
 | Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- |
 | `nrv_dec_output` | +858.0 ps | +51.6 ps | +1,232.7 ps | +13.1 ps |
 | `nrv_dec_input` | +448.5 ps | +54.6 ps | +999.5 ps | -8.7 ps (total -176.5 ps) |
+| `nrv_dec_datapath` | +699.9 ps | +43.3 ps | +1,260.2 ps | +9.8 ps |
 
 The input unit misses hold at the fast corner on the write data pins of its
 input-buffer macros, as in the previous layout (-20.9 ps then). At the slow
@@ -329,7 +330,7 @@ the lower density (2,504 at 30 % of its first pass at 0.50, 7,739 at 80 % at
 0.38), with no overflow in global routing (284,800 um). The next step is to
 split it, with the ROMs on their own. `make pnr` has therefore not passed.
 The timing report of the core assembled from the routed units and
-`make gate` on routed netlists wait for the datapath and the scheduler. The
+`make gate` on routed netlists wait for the scheduler. The
 glue netlist that `make pnr` writes for the core report holds the four unit
 instances and no logic.
 
