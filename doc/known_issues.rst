@@ -70,10 +70,11 @@ data corruption or hang.
        tried.
    * - Netlist checks
      - ``make gate`` builds the core from its own RTL glue with every unit
-       replaced by its routed netlist, and fails because no routed netlist
-       exists. Pointed at the four unit netlists synthesized at 16 lanes
-       (``GATE_NETLISTS``), both gate tests pass with every macro word and
-       flip-flop starting at X. On netlists the bench's parity check of
+       replaced by its routed netlist, and fails because the scheduler has no
+       routed netlist. With the routed netlists of the other three units and
+       the synthesized one of the scheduler (``GATE_NETLISTS``), and with the
+       four synthesized netlists, both gate tests pass with every macro word
+       and flip-flop starting at X. On netlists the bench's parity check of
        internal posterior writes is off, and blocks are checked against the
        model through their hard decisions and status. At 16 lanes the
        hard-decision buffer is built from flip-flops, so no netlist check

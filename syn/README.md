@@ -334,6 +334,11 @@ The timing report of the core assembled from the routed units and
 glue netlist that `make pnr` writes for the core report holds the four unit
 instances and no logic.
 
+With `GATE_NETLISTS` set to the routed netlists (`6_final.v`) of the
+input, datapath and output units and the synthesized netlist of the
+scheduler, `make gate` passes both tests from X (`blocks`: six blocks
+bit-exact in 4,854 cycles, 139 s for both builds).
+
 With `GATE_NETLISTS` set to the four unit netlists synthesized at 16 lanes
 from the same configuration (`1_2_yosys.v`, the flow's synthesis step alone),
 `make gate` passes both tests on the netlist build with every macro word and
