@@ -106,15 +106,15 @@ data corruption or hang.
        384-lane ``top`` case AbortWhileDecoding.
    * - CI time
      - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
-       empty ``HOME``) ran ``make ci`` in 70 minutes (4,174 s: lint 367 s,
-       test 2,796 s, coverage 3 s, elab 242 s, mutants 766 s, with the proofs
-       taking 1,576 s beside them), over the aim of an hour on a two-core
-       machine and the half-hour aim. The tests take 88.7 processor minutes,
-       of which the builds of the two 64-lane tops, the 384-lane lookaside
-       top and the 384-lane core take about 36. The 384-lane throughput and
-       write-client tests added this version take about 6 processor minutes.
-       An eight-core run was not timed for this version. The ring index wrap
-       test and the inline multi-block case run only in ``make test-long``.
+       empty ``HOME`` and compiler cache) ran ``make ci`` in 42.5 minutes
+       (2,550 s: lint 237 s, test 1,680 s, coverage 4 s, elab 129 s, mutants
+       498 s, with the proofs taking 1,023 s beside them), within the hour
+       set for a two-core machine but over the half-hour aim. The other cores
+       were then lightly loaded. The previous version's 70 minutes were
+       measured while other jobs filled the other cores, and the difference
+       is mostly in the builds, so the figure depends on what else the
+       machine runs. No step was shortened for it. The ring index wrap test
+       and the inline multi-block cases run only in ``make test-long``.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

@@ -85,8 +85,10 @@ coverage at `-O0`, one make job each, and run side by side, each against the
 test named in its row of `dv/mutants/mutants.tsv`.
 
 The CI figure under Results comes from `bash .ci/run` in a clean clone with an
-empty `HOME` and compiler cache, pinned with `taskset` to two cores while the
-other jobs of the machine ran on other cores. The packages were already
+empty `HOME` and compiler cache, pinned with `taskset` to two cores while
+two layout runs and a netlist simulation used some of the other cores. The
+previous version's figure (70 minutes) was taken with the other cores full,
+so the time depends on the load beside it. The packages were already
 installed on that machine, so a fresh one adds the time of `apt-get` and
 `pip`.
 
@@ -129,7 +131,7 @@ those of the requirements.
 | Decoder core at 384 lanes before placement, slow corner | +478.7 ps slack, total negative slack 0, 328,382 cells and 198 macros, at most 15 macros on any register, no slew or capacitance violation | 2,222 ps | `make synth UNITS="nrv_dec_cnu nrv_dec_core" GLUE=` |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros | 2,222 ps | `make synth` flow with `LANES=64` |
 | Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0, from the previous version's `make synth`; of the units changed since, `nrv_inline_out` gives +507.1 ps | 2,222 ps | `make synth` (`nrv_inline_out` with `make synth UNITS=nrv_inline_out GLUE=`) |
-| CI on two cores | 70 minutes for `make ci`: lint 367 s, test 2,796 s, coverage 3 s, elab 242 s, mutants 766 s, with the proofs (1,576 s) beside them | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores | 42.5 minutes for `make ci`: lint 237 s, test 1,680 s (89 passed), coverage 4 s, elab 129 s, mutants 498 s, with the proofs (1,023 s) beside them, the other cores lightly loaded | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
