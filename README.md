@@ -87,9 +87,9 @@ test named in its row of `dv/mutants/mutants.tsv`.
 The CI figure under Results comes from `bash .ci/run` in a clean clone with an
 empty `HOME` and compiler cache, pinned with `taskset` to two cores while
 one layout run, a netlist simulation and other test builds used some of the
-other cores. The
-previous version's figure (70 minutes) was taken with the other cores full,
-so the time depends on the load beside it. The packages were already
+other cores. The previous version's figure (70 minutes) was taken with the
+other cores full, so the time depends on the load beside it. The packages
+were already
 installed on that machine, so a fresh one adds the time of `apt-get` and
 `pip`.
 
