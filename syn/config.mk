@@ -60,3 +60,10 @@ export TNS_END_PERCENT = 100
 # Repair hold with a margin, because routing adds delay differences at the
 # fast corner that the estimate after clock-tree synthesis does not see
 export HOLD_SLACK_MARGIN ?= 10
+
+# The input unit's macro write-data pins lost about 19 ps of hold at the fast
+# corner between the estimate after clock-tree synthesis and the routed
+# result, so that unit alone repairs hold with a wider margin
+ifeq ($(TOP),nrv_dec_input)
+export HOLD_SLACK_MARGIN = 40
+endif
