@@ -9,7 +9,9 @@ and write order of the columns inside each layer change only the timing and
 are not listed. Each line of a table holds ten consecutive layers, and its
 first column gives the step of the first of them. The table, the model's
 copy of the order and this page are written by
-``python3 scripts/gen_schedule.py``.
+``python3 scripts/gen_schedule.py``. BG2 processes its four core rows
+last, because it converges faster that way within a fixed number of
+iterations. BG1 keeps them first.
 
 Base graph 1
 ------------
@@ -29,14 +31,14 @@ Step      +0    +1    +2    +3    +4    +5    +6    +7    +8    +9
 Base graph 2
 ------------
 
-The schedule takes 226 cycles per iteration at Zc 384 for 197 edges.
+The schedule takes 229 cycles per iteration at Zc 384 for 197 edges.
 
 ========  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 Step      +0    +1    +2    +3    +4    +5    +6    +7    +8    +9  
 ========  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
-0         0     1     2     3     4     10    19    7     8     9   
-10        5     11    12    25    14    15    24    17    13    6   
-20        20    21    22    23    16    18    26    27    28    29  
-30        30    31    32    33    34    35    36    37    38    39  
-40        40    41  
+0         6     13    4     7     8     9     10    30    12    11  
+10        14    15    16    5     31    19    20    21    22    23  
+20        24    25    26    27    28    29    17    18    32    33  
+30        34    35    36    37    38    39    40    41    0     1   
+40        2     3   
 ========  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====

@@ -21,6 +21,7 @@ FINISH_AFTER_LAST_WRITE = 5  # Q-buffer read of the last write to the commit pul
 TARGETS = {1: 371, 2: 231}
 LAYER_MARGIN = 6
 CORE_ROWS = 4
+CORE_LAST = {1: False, 2: True}
 ROWS = {1: 46, 2: 42}
 SYSTEMATIC = {1: 22, 2: 10}
 
@@ -147,17 +148,21 @@ def search(bg, layer_rounds, column_rounds, seed):
     rows = base_graph(bg)
     rng = random.Random(seed)
     layers = list(range(ROWS[bg]))
+    if CORE_LAST[bg]:
+        layers = layers[CORE_ROWS:] + layers[:CORE_ROWS]
     reads, writes = initial_orders(rows, layers)
     sched = Schedule(rows, layers, reads, writes)
     sched, best = improve_columns(sched, rng, column_rounds)
-    print(f"BG{bg}: natural layer order, {best} cycles per iteration after column search", flush=True)
+    print(f"BG{bg}: starting layer order, {best} cycles per iteration after column search", flush=True)
     if best <= TARGETS[bg] - LAYER_MARGIN:
         return sched, best
 
-    # Keep the four core rows in front, where they help convergence most
+    # Swap extension rows only, so the core rows keep their place at one end. BG2 converges faster
+    # in a fixed number of iterations with its core rows last.
+    movable = range(len(layers) - CORE_ROWS) if CORE_LAST[bg] else range(CORE_ROWS, len(layers))
     for step in range(layer_rounds):
         layers = list(sched.layers)
-        a, b = rng.sample(range(CORE_ROWS, len(layers)), 2)
+        a, b = rng.sample(movable, 2)
         layers[a], layers[b] = layers[b], layers[a]
         reads, writes = initial_orders(rows, layers)
         trial, value = improve_columns(Schedule(rows, layers, reads, writes), rng, column_rounds // 4)
@@ -284,7 +289,9 @@ def emit_doc(path, scheds, figures):
         "are not listed. Each line of a table holds ten consecutive layers, and its",
         "first column gives the step of the first of them. The table, the model's",
         "copy of the order and this page are written by",
-        "``python3 scripts/gen_schedule.py``.",
+        "``python3 scripts/gen_schedule.py``. BG2 processes its four core rows",
+        "last, because it converges faster that way within a fixed number of",
+        "iterations. BG1 keeps them first.",
         "",
     ]
     for bg in (1, 2):

@@ -20,6 +20,8 @@ module nrv_dec_cnu #(
     input  wire                   r5_last,
     input  wire [      POS_W-1:0] r5_pos,
     input  wire [            3:0] r5_offset,
+    input  wire [            3:0] r5_offset_up,
+    input  wire [            3:0] r5_offset_down,
     input  wire                   r5_fin_sel,
     output wire [     QBUF_W-1:0] r5_qword,
     output wire                   r5_parity_next,
@@ -42,6 +44,14 @@ module nrv_dec_cnu #(
   localparam signed [POST_W+1:0] POST_MAX = 255;
   localparam signed [POST_W+1:0] POST_MIN = -255;
   localparam signed [POST_W+1:0] MAG_LIMIT = 31;
+
+  function [MAG_W-1:0] sub_floor;
+    input [MAG_W-1:0] value;
+    input [3:0] offset;
+    begin
+      sub_floor = (value > {1'b0, offset}) ? value - {1'b0, offset} : {MAG_W{1'b0}};
+    end
+  endfunction
 
   // Old state of the layer being read. The first edge takes it straight from the memory, which
   // returns it in that edge's cycle, and the later edges from the register.
@@ -109,7 +119,7 @@ module nrv_dec_cnu #(
   reg sign_xor_reg;
   reg parity_reg;
 
-  wire [MAG_W-1:0] mag_off = (r5_mag_reg > {1'b0, r5_offset}) ? r5_mag_reg - {1'b0, r5_offset} : {MAG_W{1'b0}};
+  wire [MAG_W-1:0] mag_off = sub_floor(r5_mag_reg, r5_offset);
   wire [MAG_W-1:0] max_off = MAG_MAX - {1'b0, r5_offset};
   wire below1 = r5_mag_reg < min1_reg;
   wire below2 = r5_mag_reg < min2_reg;
@@ -156,10 +166,27 @@ module nrv_dec_cnu #(
 
   assign r5_parity_next = parity_next;
 
+  // Correct the min1 offset by the gap to min2. The gap and both corrected minima are formed
+  // beside the compares, so the final select adds only a few gates. With min2 equal to min1 no
+  // message carries a distinct min2, so min2 takes the raised offset too.
+  wire [MAG_W-1:0] gap_new_min1 = min1_reg - r5_mag_reg;
+  wire [MAG_W-1:0] gap_new_min2 = r5_mag_reg - min1_reg;
+  wire [MAG_W-1:0] gap_kept = min2_reg - min1_reg;
+  wire [MAG_W-1:0] gap_next = below1 ? gap_new_min1 : below2 ? gap_new_min2 : gap_kept;
+  wire min2_full = r5_first || (below1 ? (min1_reg == MAG_MAX) : !below2 && (min2_reg == MAG_MAX));
+  wire raise = !min2_full && (gap_next == {MAG_W{1'b0}});
+  wire lower = !min2_full && (gap_next >= 5'd4) && (gap_next <= 5'd11);
+
+  wire [MAG_W-1:0] min1_up = below1 ? sub_floor(r5_mag_reg, r5_offset_up) : sub_floor(min1_reg, r5_offset_up);
+  wire [MAG_W-1:0] min1_down = below1 ? sub_floor(r5_mag_reg, r5_offset_down) :
+      sub_floor(min1_reg, r5_offset_down);
+  wire [MAG_W-1:0] min1_fin = raise ? min1_up : lower ? min1_down : min1_off_next;
+  wire [MAG_W-1:0] min2_fin = raise ? min1_up : min2_off_next;
+
   // Finalized states of the two layers waiting for or in their write phase
   reg  [FIN_W-1:0] fin0_reg;
   reg  [FIN_W-1:0] fin1_reg;
-  wire [FIN_W-1:0] fin_next = {sign_xor_next, index_next, min2_off_next, min1_off_next};
+  wire [FIN_W-1:0] fin_next = {sign_xor_next, index_next, min2_fin, min1_fin};
 
   always @(posedge clk) begin
     if (r5_valid && r5_last && !r5_fin_sel) fin0_reg <= fin_next;

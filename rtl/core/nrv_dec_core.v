@@ -18,6 +18,8 @@ module nrv_dec_core #(
     // Offset adjustment per base-graph row, held while the core has work
     input  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    // Min1 correction enable per base graph (bit 0 BG1, bit 1 BG2), held the same way
+    input  wire [               1:0] min1_corr_en,
     // Abort
     input  wire                      abort_valid,
     input  wire [   `NRV_RING_W-1:0] abort_ring,
@@ -107,6 +109,8 @@ module nrv_dec_core #(
   wire                     r4_last;
   wire [              4:0] r4_pos;
   wire [              3:0] r4_offset;
+  wire [              3:0] r4_offset_up;
+  wire [              3:0] r4_offset_down;
   wire                     r4_fin_sel;
   wire                     r5_valid;
   wire [              5:0] r5_qslot;
@@ -159,6 +163,7 @@ module nrv_dec_core #(
       .ib_rd_col       (ib_rd_col),
       .offset_adj_bg1  (offset_adj_bg1),
       .offset_adj_bg2  (offset_adj_bg2),
+      .min1_corr_en    (min1_corr_en),
       .abort_valid     (abort_valid),
       .abort_ring      (abort_ring),
       .pool_req_valid  (pool_req_valid),
@@ -202,6 +207,8 @@ module nrv_dec_core #(
       .r4_last         (r4_last),
       .r4_pos          (r4_pos),
       .r4_offset       (r4_offset),
+      .r4_offset_up    (r4_offset_up),
+      .r4_offset_down  (r4_offset_down),
       .r4_fin_sel      (r4_fin_sel),
       .r5_valid        (r5_valid),
       .r5_qslot        (r5_qslot),
@@ -263,6 +270,8 @@ module nrv_dec_core #(
       .r4_last       (r4_last),
       .r4_pos        (r4_pos),
       .r4_offset     (r4_offset),
+      .r4_offset_up  (r4_offset_up),
+      .r4_offset_down(r4_offset_down),
       .r4_fin_sel    (r4_fin_sel),
       .r5_valid      (r5_valid),
       .r5_qslot      (r5_qslot),

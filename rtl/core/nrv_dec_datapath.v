@@ -39,6 +39,8 @@ module nrv_dec_datapath #(
     input  wire                       r4_last,
     input  wire [                4:0] r4_pos,
     input  wire [                3:0] r4_offset,
+    input  wire [                3:0] r4_offset_up,
+    input  wire [                3:0] r4_offset_down,
     input  wire                       r4_fin_sel,
     input  wire                       r5_valid,
     input  wire [                5:0] r5_qslot,
@@ -197,6 +199,8 @@ module nrv_dec_datapath #(
       reg            r5_last_reg;
       reg [     4:0] r5_pos_reg;
       reg [     3:0] r5_offset_reg;
+      reg [     3:0] r5_offset_up_reg;
+      reg [     3:0] r5_offset_down_reg;
       reg            r5_fin_sel_reg;
       reg            min_fin_sel_reg;
       reg            w_bypass_reg;
@@ -249,6 +253,8 @@ module nrv_dec_datapath #(
         r2_pos_reg    <= r1_pos;
         r5_pos_reg    <= r4_pos;
         r5_offset_reg <= r4_offset;
+        r5_offset_up_reg <= r4_offset_up;
+        r5_offset_down_reg <= r4_offset_down;
         w_pos_reg     <= wm1_pos;
       end
 
@@ -302,6 +308,8 @@ module nrv_dec_datapath #(
             .r5_last       (r5_last_reg),
             .r5_pos        (r5_pos_reg),
             .r5_offset     (r5_offset_reg),
+            .r5_offset_up  (r5_offset_up_reg),
+            .r5_offset_down(r5_offset_down_reg),
             .r5_fin_sel    (r5_fin_sel_reg),
             .r5_qword      (qbuf_wr_data[lane*QBUF_W+:QBUF_W]),
             .r5_parity_next(parity_next[lane]),

@@ -31,6 +31,8 @@ module nrv_layer_sched #(
     // Offset adjustment per base-graph row
     input  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    // Min1 correction enable per base graph
+    input  wire [               1:0] min1_corr_en,
     // Abort and iteration pool
     input  wire                      abort_valid,
     input  wire [   `NRV_RING_W-1:0] abort_ring,
@@ -78,6 +80,8 @@ module nrv_layer_sched #(
     output wire                      r4_last,
     output wire [               4:0] r4_pos,
     output wire [               3:0] r4_offset,
+    output wire [               3:0] r4_offset_up,
+    output wire [               3:0] r4_offset_down,
     output wire                      r4_fin_sel,
     output wire                      r5_valid,
     output wire [               5:0] r5_qslot,
@@ -460,6 +464,11 @@ module nrv_layer_sched #(
   reg [3:0] r2_base_reg;
   reg [3:0] r3_offset_reg;
   reg [3:0] r4_offset_reg;
+  reg [1:0] corr_en_reg;
+  reg r2_corr_reg;
+  reg r3_corr_reg;
+  reg [3:0] r4_offset_up_reg;
+  reg [3:0] r4_offset_down_reg;
 
   wire [ADJ_PAD_W-1:0] adj_bg1_pad = {{(ADJ_PAD_W - `NRV_ADJ_BG1_W) {1'b0}}, adj_bg1_reg};
   wire [ADJ_PAD_W-1:0] adj_bg2_pad = {{(ADJ_PAD_W - `NRV_ADJ_BG2_W) {1'b0}}, adj_bg2_reg};
@@ -481,7 +490,19 @@ module nrv_layer_sched #(
     r4_offset_reg <= r3_offset_reg;
   end
 
+  // Form the raised and lowered offsets of the min1 correction, equal to the offset where the
+  // block's graph has the correction off
+  always @(posedge clk) begin
+    corr_en_reg        <= min1_corr_en;
+    r2_corr_reg        <= slot_bg2[r1_slot] ? corr_en_reg[1] : corr_en_reg[0];
+    r3_corr_reg        <= r2_corr_reg;
+    r4_offset_up_reg   <= (r3_corr_reg && (r3_offset_reg != 4'd15)) ? r3_offset_reg + 4'd1 : r3_offset_reg;
+    r4_offset_down_reg <= (r3_corr_reg && (r3_offset_reg != 4'd0)) ? r3_offset_reg - 4'd1 : r3_offset_reg;
+  end
+
   assign r4_offset = r4_offset_reg;
+  assign r4_offset_up = r4_offset_up_reg;
+  assign r4_offset_down = r4_offset_down_reg;
   assign pool_req_iters = rd_iter;
 
 endmodule

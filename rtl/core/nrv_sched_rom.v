@@ -345,203 +345,203 @@ module nrv_sched_rom (
       {1'b0, 9'd313}: begin rd_edge = 9'd313; rd_col = 7'd6; rd_row = 6'd45; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd266; end
       {1'b0, 9'd314}: begin rd_edge = 9'd312; rd_col = 7'd1; rd_row = 6'd45; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd302; end
       {1'b0, 9'd315}: begin rd_edge = 9'd314; rd_col = 7'd10; rd_row = 6'd45; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd281; end
-      {1'b1, 9'd0}: begin rd_edge = 9'd0; rd_col = 7'd0; rd_row = 6'd0; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd185; end
-      {1'b1, 9'd1}: begin rd_edge = 9'd3; rd_col = 7'd3; rd_row = 6'd0; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd125; end
-      {1'b1, 9'd2}: begin rd_edge = 9'd6; rd_col = 7'd10; rd_row = 6'd0; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd190; end
-      {1'b1, 9'd3}: begin rd_edge = 9'd2; rd_col = 7'd2; rd_row = 6'd0; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd189; end
-      {1'b1, 9'd4}: begin rd_edge = 9'd5; rd_col = 7'd9; rd_row = 6'd0; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd153; end
-      {1'b1, 9'd5}: begin rd_edge = 9'd4; rd_col = 7'd6; rd_row = 6'd0; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd141; end
-      {1'b1, 9'd6}: begin rd_edge = 9'd1; rd_col = 7'd1; rd_row = 6'd0; rd_pos = 5'd6; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd193; end
-      {1'b1, 9'd7}: begin rd_edge = 9'd7; rd_col = 7'd11; rd_row = 6'd0; rd_pos = 5'd7; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd195; end
-      {1'b1, 9'd8}: begin rd_edge = 9'd10; rd_col = 7'd4; rd_row = 6'd1; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd148; end
-      {1'b1, 9'd9}: begin rd_edge = 9'd13; rd_col = 7'd7; rd_row = 6'd1; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd186; end
-      {1'b1, 9'd10}: begin rd_edge = 9'd14; rd_col = 7'd8; rd_row = 6'd1; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd118; end
-      {1'b1, 9'd11}: begin rd_edge = 9'd17; rd_col = 7'd12; rd_row = 6'd1; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd187; end
-      {1'b1, 9'd12}: begin rd_edge = 9'd11; rd_col = 7'd5; rd_row = 6'd1; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd194; end
-      {1'b1, 9'd13}: begin rd_edge = 9'd8; rd_col = 7'd0; rd_row = 6'd1; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd0; end
-      {1'b1, 9'd14}: begin rd_edge = 9'd9; rd_col = 7'd3; rd_row = 6'd1; rd_pos = 5'd6; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd3; end
-      {1'b1, 9'd15}: begin rd_edge = 9'd12; rd_col = 7'd6; rd_row = 6'd1; rd_pos = 5'd7; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd4; end
-      {1'b1, 9'd16}: begin rd_edge = 9'd15; rd_col = 7'd9; rd_row = 6'd1; rd_pos = 5'd8; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd5; end
-      {1'b1, 9'd17}: begin rd_edge = 9'd16; rd_col = 7'd11; rd_row = 6'd1; rd_pos = 5'd9; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd7; end
-      {1'b1, 9'd18}: begin rd_edge = 9'd25; rd_col = 7'd13; rd_row = 6'd2; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd191; end
-      {1'b1, 9'd19}: begin rd_edge = 9'd19; rd_col = 7'd1; rd_row = 6'd2; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd1; end
-      {1'b1, 9'd20}: begin rd_edge = 9'd23; rd_col = 7'd10; rd_row = 6'd2; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd6; end
-      {1'b1, 9'd21}: begin rd_edge = 9'd18; rd_col = 7'd0; rd_row = 6'd2; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd8; end
-      {1'b1, 9'd22}: begin rd_edge = 9'd20; rd_col = 7'd3; rd_row = 6'd2; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd9; end
-      {1'b1, 9'd23}: begin rd_edge = 9'd21; rd_col = 7'd4; rd_row = 6'd2; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd10; end
-      {1'b1, 9'd24}: begin rd_edge = 9'd22; rd_col = 7'd8; rd_row = 6'd2; rd_pos = 5'd6; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd14; end
-      {1'b1, 9'd25}: begin rd_edge = 9'd24; rd_col = 7'd12; rd_row = 6'd2; rd_pos = 5'd7; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd17; end
-      {1'b1, 9'd26}: begin rd_edge = 9'd27; rd_col = 7'd2; rd_row = 6'd3; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd2; end
-      {1'b1, 9'd27}: begin rd_edge = 9'd29; rd_col = 7'd5; rd_row = 6'd3; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd11; end
-      {1'b1, 9'd28}: begin rd_edge = 9'd30; rd_col = 7'd6; rd_row = 6'd3; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd12; end
-      {1'b1, 9'd29}: begin rd_edge = 9'd31; rd_col = 7'd7; rd_row = 6'd3; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd13; end
-      {1'b1, 9'd30}: begin rd_edge = 9'd33; rd_col = 7'd9; rd_row = 6'd3; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd15; end
-      {1'b1, 9'd31}: begin rd_edge = 9'd26; rd_col = 7'd1; rd_row = 6'd3; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd19; end
-      {1'b1, 9'd32}: begin rd_edge = 9'd28; rd_col = 7'd4; rd_row = 6'd3; rd_pos = 5'd6; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd21; end
-      {1'b1, 9'd33}: begin rd_edge = 9'd32; rd_col = 7'd8; rd_row = 6'd3; rd_pos = 5'd7; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd22; end
-      {1'b1, 9'd34}: begin rd_edge = 9'd34; rd_col = 7'd10; rd_row = 6'd3; rd_pos = 5'd8; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd23; end
-      {1'b1, 9'd35}: begin rd_edge = 9'd35; rd_col = 7'd13; rd_row = 6'd3; rd_pos = 5'd9; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd25; end
-      {1'b1, 9'd36}: begin rd_edge = 9'd37; rd_col = 7'd1; rd_row = 6'd4; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd26; end
-      {1'b1, 9'd37}: begin rd_edge = 9'd39; rd_col = 7'd14; rd_row = 6'd4; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd39; end
-      {1'b1, 9'd38}: begin rd_edge = 9'd38; rd_col = 7'd11; rd_row = 6'd4; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd16; end
-      {1'b1, 9'd39}: begin rd_edge = 9'd36; rd_col = 7'd0; rd_row = 6'd4; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd18; end
-      {1'b1, 9'd40}: begin rd_edge = 9'd71; rd_col = 7'd20; rd_row = 6'd10; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd71; end
-      {1'b1, 9'd41}: begin rd_edge = 9'd70; rd_col = 7'd7; rd_row = 6'd10; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd31; end
-      {1'b1, 9'd42}: begin rd_edge = 9'd69; rd_col = 7'd6; rd_row = 6'd10; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd30; end
-      {1'b1, 9'd43}: begin rd_edge = 9'd67; rd_col = 7'd0; rd_row = 6'd10; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd36; end
-      {1'b1, 9'd44}: begin rd_edge = 9'd68; rd_col = 7'd1; rd_row = 6'd10; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd37; end
-      {1'b1, 9'd45}: begin rd_edge = 9'd111; rd_col = 7'd10; rd_row = 6'd19; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd34; end
-      {1'b1, 9'd46}: begin rd_edge = 9'd112; rd_col = 7'd29; rd_row = 6'd19; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd112; end
-      {1'b1, 9'd47}: begin rd_edge = 9'd109; rd_col = 7'd0; rd_row = 6'd19; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd67; end
-      {1'b1, 9'd48}: begin rd_edge = 9'd110; rd_col = 7'd1; rd_row = 6'd19; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd68; end
-      {1'b1, 9'd49}: begin rd_edge = 9'd56; rd_col = 7'd13; rd_row = 6'd7; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd35; end
-      {1'b1, 9'd50}: begin rd_edge = 9'd54; rd_col = 7'd7; rd_row = 6'd7; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd70; end
-      {1'b1, 9'd51}: begin rd_edge = 9'd53; rd_col = 7'd5; rd_row = 6'd7; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd29; end
-      {1'b1, 9'd52}: begin rd_edge = 9'd57; rd_col = 7'd17; rd_row = 6'd7; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd57; end
-      {1'b1, 9'd53}: begin rd_edge = 9'd55; rd_col = 7'd11; rd_row = 6'd7; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd38; end
-      {1'b1, 9'd54}: begin rd_edge = 9'd52; rd_col = 7'd1; rd_row = 6'd7; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd110; end
-      {1'b1, 9'd55}: begin rd_edge = 9'd60; rd_col = 7'd12; rd_row = 6'd8; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd24; end
-      {1'b1, 9'd56}: begin rd_edge = 9'd58; rd_col = 7'd0; rd_row = 6'd8; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd109; end
-      {1'b1, 9'd57}: begin rd_edge = 9'd61; rd_col = 7'd18; rd_row = 6'd8; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd61; end
-      {1'b1, 9'd58}: begin rd_edge = 9'd59; rd_col = 7'd1; rd_row = 6'd8; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd52; end
-      {1'b1, 9'd59}: begin rd_edge = 9'd63; rd_col = 7'd8; rd_row = 6'd9; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd32; end
-      {1'b1, 9'd60}: begin rd_edge = 9'd64; rd_col = 7'd10; rd_row = 6'd9; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd111; end
-      {1'b1, 9'd61}: begin rd_edge = 9'd66; rd_col = 7'd19; rd_row = 6'd9; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd66; end
-      {1'b1, 9'd62}: begin rd_edge = 9'd65; rd_col = 7'd11; rd_row = 6'd9; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd55; end
-      {1'b1, 9'd63}: begin rd_edge = 9'd62; rd_col = 7'd1; rd_row = 6'd9; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd59; end
-      {1'b1, 9'd64}: begin rd_edge = 9'd45; rd_col = 7'd15; rd_row = 6'd5; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd45; end
-      {1'b1, 9'd65}: begin rd_edge = 9'd40; rd_col = 7'd0; rd_row = 6'd5; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd58; end
-      {1'b1, 9'd66}: begin rd_edge = 9'd43; rd_col = 7'd7; rd_row = 6'd5; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd54; end
-      {1'b1, 9'd67}: begin rd_edge = 9'd42; rd_col = 7'd5; rd_row = 6'd5; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd53; end
-      {1'b1, 9'd68}: begin rd_edge = 9'd41; rd_col = 7'd1; rd_row = 6'd5; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd62; end
-      {1'b1, 9'd69}: begin rd_edge = 9'd44; rd_col = 7'd11; rd_row = 6'd5; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd65; end
-      {1'b1, 9'd70}: begin rd_edge = 9'd74; rd_col = 7'd9; rd_row = 6'd11; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd33; end
-      {1'b1, 9'd71}: begin rd_edge = 9'd75; rd_col = 7'd13; rd_row = 6'd11; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd56; end
-      {1'b1, 9'd72}: begin rd_edge = 9'd76; rd_col = 7'd21; rd_row = 6'd11; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd76; end
-      {1'b1, 9'd73}: begin rd_edge = 9'd72; rd_col = 7'd0; rd_row = 6'd11; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd40; end
-      {1'b1, 9'd74}: begin rd_edge = 9'd73; rd_col = 7'd7; rd_row = 6'd11; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd43; end
-      {1'b1, 9'd75}: begin rd_edge = 9'd80; rd_col = 7'd22; rd_row = 6'd12; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd80; end
-      {1'b1, 9'd76}: begin rd_edge = 9'd78; rd_col = 7'd3; rd_row = 6'd12; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd20; end
-      {1'b1, 9'd77}: begin rd_edge = 9'd77; rd_col = 7'd1; rd_row = 6'd12; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd41; end
-      {1'b1, 9'd78}: begin rd_edge = 9'd79; rd_col = 7'd11; rd_row = 6'd12; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd44; end
-      {1'b1, 9'd79}: begin rd_edge = 9'd134; rd_col = 7'd35; rd_row = 6'd25; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd134; end
-      {1'b1, 9'd80}: begin rd_edge = 9'd133; rd_col = 7'd5; rd_row = 6'd25; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd42; end
-      {1'b1, 9'd81}: begin rd_edge = 9'd132; rd_col = 7'd0; rd_row = 6'd25; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd72; end
-      {1'b1, 9'd82}: begin rd_edge = 9'd87; rd_col = 7'd6; rd_row = 6'd14; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd69; end
-      {1'b1, 9'd83}: begin rd_edge = 9'd89; rd_col = 7'd13; rd_row = 6'd14; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd75; end
-      {1'b1, 9'd84}: begin rd_edge = 9'd90; rd_col = 7'd24; rd_row = 6'd14; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd90; end
-      {1'b1, 9'd85}: begin rd_edge = 9'd86; rd_col = 7'd1; rd_row = 6'd14; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd77; end
-      {1'b1, 9'd86}: begin rd_edge = 9'd88; rd_col = 7'd11; rd_row = 6'd14; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd79; end
-      {1'b1, 9'd87}: begin rd_edge = 9'd92; rd_col = 7'd10; rd_row = 6'd15; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd64; end
-      {1'b1, 9'd88}: begin rd_edge = 9'd94; rd_col = 7'd25; rd_row = 6'd15; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd94; end
-      {1'b1, 9'd89}: begin rd_edge = 9'd91; rd_col = 7'd0; rd_row = 6'd15; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd132; end
-      {1'b1, 9'd90}: begin rd_edge = 9'd93; rd_col = 7'd11; rd_row = 6'd15; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd88; end
-      {1'b1, 9'd91}: begin rd_edge = 9'd129; rd_col = 7'd2; rd_row = 6'd24; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd27; end
+      {1'b1, 9'd0}: begin rd_edge = 9'd50; rd_col = 7'd11; rd_row = 6'd6; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd16; end
+      {1'b1, 9'd1}: begin rd_edge = 9'd46; rd_col = 7'd0; rd_row = 6'd6; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd18; end
+      {1'b1, 9'd2}: begin rd_edge = 9'd51; rd_col = 7'd16; rd_row = 6'd6; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd51; end
+      {1'b1, 9'd3}: begin rd_edge = 9'd48; rd_col = 7'd7; rd_row = 6'd6; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd31; end
+      {1'b1, 9'd4}: begin rd_edge = 9'd49; rd_col = 7'd9; rd_row = 6'd6; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd33; end
+      {1'b1, 9'd5}: begin rd_edge = 9'd47; rd_col = 7'd5; rd_row = 6'd6; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd29; end
+      {1'b1, 9'd6}: begin rd_edge = 9'd85; rd_col = 7'd23; rd_row = 6'd13; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd85; end
+      {1'b1, 9'd7}: begin rd_edge = 9'd82; rd_col = 7'd1; rd_row = 6'd13; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd26; end
+      {1'b1, 9'd8}: begin rd_edge = 9'd83; rd_col = 7'd8; rd_row = 6'd13; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd32; end
+      {1'b1, 9'd9}: begin rd_edge = 9'd84; rd_col = 7'd13; rd_row = 6'd13; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd35; end
+      {1'b1, 9'd10}: begin rd_edge = 9'd81; rd_col = 7'd0; rd_row = 6'd13; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd46; end
+      {1'b1, 9'd11}: begin rd_edge = 9'd39; rd_col = 7'd14; rd_row = 6'd4; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd39; end
+      {1'b1, 9'd12}: begin rd_edge = 9'd38; rd_col = 7'd11; rd_row = 6'd4; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd50; end
+      {1'b1, 9'd13}: begin rd_edge = 9'd36; rd_col = 7'd0; rd_row = 6'd4; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd81; end
+      {1'b1, 9'd14}: begin rd_edge = 9'd37; rd_col = 7'd1; rd_row = 6'd4; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd82; end
+      {1'b1, 9'd15}: begin rd_edge = 9'd56; rd_col = 7'd13; rd_row = 6'd7; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd84; end
+      {1'b1, 9'd16}: begin rd_edge = 9'd57; rd_col = 7'd17; rd_row = 6'd7; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd57; end
+      {1'b1, 9'd17}: begin rd_edge = 9'd54; rd_col = 7'd7; rd_row = 6'd7; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd48; end
+      {1'b1, 9'd18}: begin rd_edge = 9'd53; rd_col = 7'd5; rd_row = 6'd7; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd47; end
+      {1'b1, 9'd19}: begin rd_edge = 9'd52; rd_col = 7'd1; rd_row = 6'd7; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd37; end
+      {1'b1, 9'd20}: begin rd_edge = 9'd55; rd_col = 7'd11; rd_row = 6'd7; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd38; end
+      {1'b1, 9'd21}: begin rd_edge = 9'd61; rd_col = 7'd18; rd_row = 6'd8; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd61; end
+      {1'b1, 9'd22}: begin rd_edge = 9'd60; rd_col = 7'd12; rd_row = 6'd8; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd24; end
+      {1'b1, 9'd23}: begin rd_edge = 9'd58; rd_col = 7'd0; rd_row = 6'd8; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd36; end
+      {1'b1, 9'd24}: begin rd_edge = 9'd59; rd_col = 7'd1; rd_row = 6'd8; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd52; end
+      {1'b1, 9'd25}: begin rd_edge = 9'd63; rd_col = 7'd8; rd_row = 6'd9; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd83; end
+      {1'b1, 9'd26}: begin rd_edge = 9'd64; rd_col = 7'd10; rd_row = 6'd9; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd34; end
+      {1'b1, 9'd27}: begin rd_edge = 9'd66; rd_col = 7'd19; rd_row = 6'd9; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd66; end
+      {1'b1, 9'd28}: begin rd_edge = 9'd65; rd_col = 7'd11; rd_row = 6'd9; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd55; end
+      {1'b1, 9'd29}: begin rd_edge = 9'd62; rd_col = 7'd1; rd_row = 6'd9; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd59; end
+      {1'b1, 9'd30}: begin rd_edge = 9'd69; rd_col = 7'd6; rd_row = 6'd10; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd30; end
+      {1'b1, 9'd31}: begin rd_edge = 9'd67; rd_col = 7'd0; rd_row = 6'd10; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd58; end
+      {1'b1, 9'd32}: begin rd_edge = 9'd70; rd_col = 7'd7; rd_row = 6'd10; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd54; end
+      {1'b1, 9'd33}: begin rd_edge = 9'd71; rd_col = 7'd20; rd_row = 6'd10; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd71; end
+      {1'b1, 9'd34}: begin rd_edge = 9'd68; rd_col = 7'd1; rd_row = 6'd10; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd62; end
+      {1'b1, 9'd35}: begin rd_edge = 9'd150; rd_col = 7'd2; rd_row = 6'd30; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd27; end
+      {1'b1, 9'd36}: begin rd_edge = 9'd153; rd_col = 7'd9; rd_row = 6'd30; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd49; end
+      {1'b1, 9'd37}: begin rd_edge = 9'd154; rd_col = 7'd40; rd_row = 6'd30; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd154; end
+      {1'b1, 9'd38}: begin rd_edge = 9'd151; rd_col = 7'd5; rd_row = 6'd30; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd53; end
+      {1'b1, 9'd39}: begin rd_edge = 9'd152; rd_col = 7'd7; rd_row = 6'd30; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd70; end
+      {1'b1, 9'd40}: begin rd_edge = 9'd80; rd_col = 7'd22; rd_row = 6'd12; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd80; end
+      {1'b1, 9'd41}: begin rd_edge = 9'd77; rd_col = 7'd1; rd_row = 6'd12; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd68; end
+      {1'b1, 9'd42}: begin rd_edge = 9'd78; rd_col = 7'd3; rd_row = 6'd12; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd20; end
+      {1'b1, 9'd43}: begin rd_edge = 9'd79; rd_col = 7'd11; rd_row = 6'd12; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd65; end
+      {1'b1, 9'd44}: begin rd_edge = 9'd72; rd_col = 7'd0; rd_row = 6'd11; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd67; end
+      {1'b1, 9'd45}: begin rd_edge = 9'd75; rd_col = 7'd13; rd_row = 6'd11; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd56; end
+      {1'b1, 9'd46}: begin rd_edge = 9'd76; rd_col = 7'd21; rd_row = 6'd11; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd76; end
+      {1'b1, 9'd47}: begin rd_edge = 9'd73; rd_col = 7'd7; rd_row = 6'd11; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd152; end
+      {1'b1, 9'd48}: begin rd_edge = 9'd74; rd_col = 7'd9; rd_row = 6'd11; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd153; end
+      {1'b1, 9'd49}: begin rd_edge = 9'd90; rd_col = 7'd24; rd_row = 6'd14; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd90; end
+      {1'b1, 9'd50}: begin rd_edge = 9'd88; rd_col = 7'd11; rd_row = 6'd14; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd79; end
+      {1'b1, 9'd51}: begin rd_edge = 9'd86; rd_col = 7'd1; rd_row = 6'd14; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd77; end
+      {1'b1, 9'd52}: begin rd_edge = 9'd87; rd_col = 7'd6; rd_row = 6'd14; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd69; end
+      {1'b1, 9'd53}: begin rd_edge = 9'd89; rd_col = 7'd13; rd_row = 6'd14; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd75; end
+      {1'b1, 9'd54}: begin rd_edge = 9'd92; rd_col = 7'd10; rd_row = 6'd15; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd64; end
+      {1'b1, 9'd55}: begin rd_edge = 9'd91; rd_col = 7'd0; rd_row = 6'd15; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd72; end
+      {1'b1, 9'd56}: begin rd_edge = 9'd94; rd_col = 7'd25; rd_row = 6'd15; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd94; end
+      {1'b1, 9'd57}: begin rd_edge = 9'd93; rd_col = 7'd11; rd_row = 6'd15; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd88; end
+      {1'b1, 9'd58}: begin rd_edge = 9'd96; rd_col = 7'd9; rd_row = 6'd16; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd74; end
+      {1'b1, 9'd59}: begin rd_edge = 9'd95; rd_col = 7'd1; rd_row = 6'd16; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd86; end
+      {1'b1, 9'd60}: begin rd_edge = 9'd98; rd_col = 7'd12; rd_row = 6'd16; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd60; end
+      {1'b1, 9'd61}: begin rd_edge = 9'd99; rd_col = 7'd26; rd_row = 6'd16; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd99; end
+      {1'b1, 9'd62}: begin rd_edge = 9'd97; rd_col = 7'd11; rd_row = 6'd16; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd93; end
+      {1'b1, 9'd63}: begin rd_edge = 9'd45; rd_col = 7'd15; rd_row = 6'd5; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd45; end
+      {1'b1, 9'd64}: begin rd_edge = 9'd43; rd_col = 7'd7; rd_row = 6'd5; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd73; end
+      {1'b1, 9'd65}: begin rd_edge = 9'd40; rd_col = 7'd0; rd_row = 6'd5; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd91; end
+      {1'b1, 9'd66}: begin rd_edge = 9'd42; rd_col = 7'd5; rd_row = 6'd5; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd151; end
+      {1'b1, 9'd67}: begin rd_edge = 9'd41; rd_col = 7'd1; rd_row = 6'd5; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd95; end
+      {1'b1, 9'd68}: begin rd_edge = 9'd44; rd_col = 7'd11; rd_row = 6'd5; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd97; end
+      {1'b1, 9'd69}: begin rd_edge = 9'd156; rd_col = 7'd13; rd_row = 6'd31; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd89; end
+      {1'b1, 9'd70}: begin rd_edge = 9'd157; rd_col = 7'd41; rd_row = 6'd31; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd157; end
+      {1'b1, 9'd71}: begin rd_edge = 9'd155; rd_col = 7'd1; rd_row = 6'd31; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd41; end
+      {1'b1, 9'd72}: begin rd_edge = 9'd112; rd_col = 7'd29; rd_row = 6'd19; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd112; end
+      {1'b1, 9'd73}: begin rd_edge = 9'd109; rd_col = 7'd0; rd_row = 6'd19; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd40; end
+      {1'b1, 9'd74}: begin rd_edge = 9'd111; rd_col = 7'd10; rd_row = 6'd19; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd92; end
+      {1'b1, 9'd75}: begin rd_edge = 9'd110; rd_col = 7'd1; rd_row = 6'd19; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd155; end
+      {1'b1, 9'd76}: begin rd_edge = 9'd115; rd_col = 7'd11; rd_row = 6'd20; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd44; end
+      {1'b1, 9'd77}: begin rd_edge = 9'd114; rd_col = 7'd4; rd_row = 6'd20; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd28; end
+      {1'b1, 9'd78}: begin rd_edge = 9'd116; rd_col = 7'd30; rd_row = 6'd20; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd116; end
+      {1'b1, 9'd79}: begin rd_edge = 9'd113; rd_col = 7'd1; rd_row = 6'd20; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd110; end
+      {1'b1, 9'd80}: begin rd_edge = 9'd119; rd_col = 7'd13; rd_row = 6'd21; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd156; end
+      {1'b1, 9'd81}: begin rd_edge = 9'd120; rd_col = 7'd31; rd_row = 6'd21; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd120; end
+      {1'b1, 9'd82}: begin rd_edge = 9'd118; rd_col = 7'd8; rd_row = 6'd21; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd63; end
+      {1'b1, 9'd83}: begin rd_edge = 9'd117; rd_col = 7'd0; rd_row = 6'd21; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd109; end
+      {1'b1, 9'd84}: begin rd_edge = 9'd122; rd_col = 7'd2; rd_row = 6'd22; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd150; end
+      {1'b1, 9'd85}: begin rd_edge = 9'd123; rd_col = 7'd32; rd_row = 6'd22; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd123; end
+      {1'b1, 9'd86}: begin rd_edge = 9'd121; rd_col = 7'd1; rd_row = 6'd22; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd113; end
+      {1'b1, 9'd87}: begin rd_edge = 9'd126; rd_col = 7'd5; rd_row = 6'd23; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd42; end
+      {1'b1, 9'd88}: begin rd_edge = 9'd125; rd_col = 7'd3; rd_row = 6'd23; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd78; end
+      {1'b1, 9'd89}: begin rd_edge = 9'd127; rd_col = 7'd33; rd_row = 6'd23; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd127; end
+      {1'b1, 9'd90}: begin rd_edge = 9'd124; rd_col = 7'd0; rd_row = 6'd23; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd117; end
+      {1'b1, 9'd91}: begin rd_edge = 9'd130; rd_col = 7'd9; rd_row = 6'd24; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd96; end
       {1'b1, 9'd92}: begin rd_edge = 9'd131; rd_col = 7'd34; rd_row = 6'd24; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd131; end
-      {1'b1, 9'd93}: begin rd_edge = 9'd130; rd_col = 7'd9; rd_row = 6'd24; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd74; end
-      {1'b1, 9'd94}: begin rd_edge = 9'd128; rd_col = 7'd1; rd_row = 6'd24; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd86; end
-      {1'b1, 9'd95}: begin rd_edge = 9'd101; rd_col = 7'd5; rd_row = 6'd17; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd133; end
-      {1'b1, 9'd96}: begin rd_edge = 9'd104; rd_col = 7'd27; rd_row = 6'd17; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd104; end
-      {1'b1, 9'd97}: begin rd_edge = 9'd103; rd_col = 7'd12; rd_row = 6'd17; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd60; end
-      {1'b1, 9'd98}: begin rd_edge = 9'd102; rd_col = 7'd11; rd_row = 6'd17; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd93; end
-      {1'b1, 9'd99}: begin rd_edge = 9'd100; rd_col = 7'd1; rd_row = 6'd17; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd128; end
-      {1'b1, 9'd100}: begin rd_edge = 9'd81; rd_col = 7'd0; rd_row = 6'd13; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd91; end
-      {1'b1, 9'd101}: begin rd_edge = 9'd83; rd_col = 7'd8; rd_row = 6'd13; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd63; end
-      {1'b1, 9'd102}: begin rd_edge = 9'd84; rd_col = 7'd13; rd_row = 6'd13; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd89; end
-      {1'b1, 9'd103}: begin rd_edge = 9'd85; rd_col = 7'd23; rd_row = 6'd13; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd85; end
-      {1'b1, 9'd104}: begin rd_edge = 9'd82; rd_col = 7'd1; rd_row = 6'd13; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd100; end
-      {1'b1, 9'd105}: begin rd_edge = 9'd50; rd_col = 7'd11; rd_row = 6'd6; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd102; end
-      {1'b1, 9'd106}: begin rd_edge = 9'd49; rd_col = 7'd9; rd_row = 6'd6; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd130; end
-      {1'b1, 9'd107}: begin rd_edge = 9'd48; rd_col = 7'd7; rd_row = 6'd6; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd73; end
-      {1'b1, 9'd108}: begin rd_edge = 9'd47; rd_col = 7'd5; rd_row = 6'd6; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd101; end
-      {1'b1, 9'd109}: begin rd_edge = 9'd51; rd_col = 7'd16; rd_row = 6'd6; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd51; end
-      {1'b1, 9'd110}: begin rd_edge = 9'd46; rd_col = 7'd0; rd_row = 6'd6; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd81; end
-      {1'b1, 9'd111}: begin rd_edge = 9'd114; rd_col = 7'd4; rd_row = 6'd20; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd28; end
-      {1'b1, 9'd112}: begin rd_edge = 9'd113; rd_col = 7'd1; rd_row = 6'd20; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd82; end
-      {1'b1, 9'd113}: begin rd_edge = 9'd116; rd_col = 7'd30; rd_row = 6'd20; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd116; end
-      {1'b1, 9'd114}: begin rd_edge = 9'd115; rd_col = 7'd11; rd_row = 6'd20; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd50; end
-      {1'b1, 9'd115}: begin rd_edge = 9'd119; rd_col = 7'd13; rd_row = 6'd21; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd84; end
-      {1'b1, 9'd116}: begin rd_edge = 9'd120; rd_col = 7'd31; rd_row = 6'd21; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd120; end
-      {1'b1, 9'd117}: begin rd_edge = 9'd117; rd_col = 7'd0; rd_row = 6'd21; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd46; end
-      {1'b1, 9'd118}: begin rd_edge = 9'd118; rd_col = 7'd8; rd_row = 6'd21; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd83; end
-      {1'b1, 9'd119}: begin rd_edge = 9'd122; rd_col = 7'd2; rd_row = 6'd22; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd129; end
-      {1'b1, 9'd120}: begin rd_edge = 9'd123; rd_col = 7'd32; rd_row = 6'd22; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd123; end
-      {1'b1, 9'd121}: begin rd_edge = 9'd121; rd_col = 7'd1; rd_row = 6'd22; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd113; end
-      {1'b1, 9'd122}: begin rd_edge = 9'd127; rd_col = 7'd33; rd_row = 6'd23; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd127; end
-      {1'b1, 9'd123}: begin rd_edge = 9'd125; rd_col = 7'd3; rd_row = 6'd23; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd78; end
-      {1'b1, 9'd124}: begin rd_edge = 9'd126; rd_col = 7'd5; rd_row = 6'd23; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd47; end
-      {1'b1, 9'd125}: begin rd_edge = 9'd124; rd_col = 7'd0; rd_row = 6'd23; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd117; end
-      {1'b1, 9'd126}: begin rd_edge = 9'd96; rd_col = 7'd9; rd_row = 6'd16; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd49; end
-      {1'b1, 9'd127}: begin rd_edge = 9'd97; rd_col = 7'd11; rd_row = 6'd16; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd115; end
-      {1'b1, 9'd128}: begin rd_edge = 9'd95; rd_col = 7'd1; rd_row = 6'd16; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd121; end
-      {1'b1, 9'd129}: begin rd_edge = 9'd99; rd_col = 7'd26; rd_row = 6'd16; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd99; end
-      {1'b1, 9'd130}: begin rd_edge = 9'd98; rd_col = 7'd12; rd_row = 6'd16; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd103; end
-      {1'b1, 9'd131}: begin rd_edge = 9'd108; rd_col = 7'd28; rd_row = 6'd18; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd108; end
-      {1'b1, 9'd132}: begin rd_edge = 9'd106; rd_col = 7'd6; rd_row = 6'd18; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd87; end
-      {1'b1, 9'd133}: begin rd_edge = 9'd107; rd_col = 7'd7; rd_row = 6'd18; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd48; end
-      {1'b1, 9'd134}: begin rd_edge = 9'd105; rd_col = 7'd0; rd_row = 6'd18; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd124; end
-      {1'b1, 9'd135}: begin rd_edge = 9'd135; rd_col = 7'd2; rd_row = 6'd26; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd122; end
-      {1'b1, 9'd136}: begin rd_edge = 9'd138; rd_col = 7'd13; rd_row = 6'd26; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd119; end
-      {1'b1, 9'd137}: begin rd_edge = 9'd137; rd_col = 7'd12; rd_row = 6'd26; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd98; end
-      {1'b1, 9'd138}: begin rd_edge = 9'd139; rd_col = 7'd36; rd_row = 6'd26; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd139; end
-      {1'b1, 9'd139}: begin rd_edge = 9'd136; rd_col = 7'd7; rd_row = 6'd26; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd107; end
-      {1'b1, 9'd140}: begin rd_edge = 9'd142; rd_col = 7'd37; rd_row = 6'd27; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd142; end
-      {1'b1, 9'd141}: begin rd_edge = 9'd140; rd_col = 7'd0; rd_row = 6'd27; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd105; end
-      {1'b1, 9'd142}: begin rd_edge = 9'd141; rd_col = 7'd6; rd_row = 6'd27; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd106; end
-      {1'b1, 9'd143}: begin rd_edge = 9'd143; rd_col = 7'd1; rd_row = 6'd28; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd95; end
-      {1'b1, 9'd144}: begin rd_edge = 9'd145; rd_col = 7'd5; rd_row = 6'd28; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd126; end
-      {1'b1, 9'd145}: begin rd_edge = 9'd146; rd_col = 7'd38; rd_row = 6'd28; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd146; end
-      {1'b1, 9'd146}: begin rd_edge = 9'd144; rd_col = 7'd2; rd_row = 6'd28; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd135; end
-      {1'b1, 9'd147}: begin rd_edge = 9'd149; rd_col = 7'd39; rd_row = 6'd29; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd149; end
-      {1'b1, 9'd148}: begin rd_edge = 9'd148; rd_col = 7'd4; rd_row = 6'd29; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd114; end
-      {1'b1, 9'd149}: begin rd_edge = 9'd147; rd_col = 7'd0; rd_row = 6'd29; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd140; end
-      {1'b1, 9'd150}: begin rd_edge = 9'd153; rd_col = 7'd9; rd_row = 6'd30; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd96; end
-      {1'b1, 9'd151}: begin rd_edge = 9'd154; rd_col = 7'd40; rd_row = 6'd30; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd154; end
-      {1'b1, 9'd152}: begin rd_edge = 9'd150; rd_col = 7'd2; rd_row = 6'd30; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd144; end
-      {1'b1, 9'd153}: begin rd_edge = 9'd152; rd_col = 7'd7; rd_row = 6'd30; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd136; end
-      {1'b1, 9'd154}: begin rd_edge = 9'd151; rd_col = 7'd5; rd_row = 6'd30; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd145; end
-      {1'b1, 9'd155}: begin rd_edge = 9'd155; rd_col = 7'd1; rd_row = 6'd31; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd143; end
-      {1'b1, 9'd156}: begin rd_edge = 9'd156; rd_col = 7'd13; rd_row = 6'd31; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd138; end
-      {1'b1, 9'd157}: begin rd_edge = 9'd157; rd_col = 7'd41; rd_row = 6'd31; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd157; end
-      {1'b1, 9'd158}: begin rd_edge = 9'd158; rd_col = 7'd0; rd_row = 6'd32; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd147; end
-      {1'b1, 9'd159}: begin rd_edge = 9'd161; rd_col = 7'd42; rd_row = 6'd32; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd161; end
-      {1'b1, 9'd160}: begin rd_edge = 9'd160; rd_col = 7'd12; rd_row = 6'd32; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd137; end
-      {1'b1, 9'd161}: begin rd_edge = 9'd159; rd_col = 7'd5; rd_row = 6'd32; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd151; end
-      {1'b1, 9'd162}: begin rd_edge = 9'd164; rd_col = 7'd10; rd_row = 6'd33; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd92; end
-      {1'b1, 9'd163}: begin rd_edge = 9'd163; rd_col = 7'd7; rd_row = 6'd33; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd152; end
-      {1'b1, 9'd164}: begin rd_edge = 9'd162; rd_col = 7'd2; rd_row = 6'd33; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd150; end
-      {1'b1, 9'd165}: begin rd_edge = 9'd165; rd_col = 7'd43; rd_row = 6'd33; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd165; end
-      {1'b1, 9'd166}: begin rd_edge = 9'd169; rd_col = 7'd44; rd_row = 6'd34; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd169; end
-      {1'b1, 9'd167}: begin rd_edge = 9'd166; rd_col = 7'd0; rd_row = 6'd34; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd158; end
-      {1'b1, 9'd168}: begin rd_edge = 9'd168; rd_col = 7'd13; rd_row = 6'd34; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd156; end
-      {1'b1, 9'd169}: begin rd_edge = 9'd167; rd_col = 7'd12; rd_row = 6'd34; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd160; end
-      {1'b1, 9'd170}: begin rd_edge = 9'd170; rd_col = 7'd1; rd_row = 6'd35; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd155; end
-      {1'b1, 9'd171}: begin rd_edge = 9'd171; rd_col = 7'd5; rd_row = 6'd35; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd159; end
-      {1'b1, 9'd172}: begin rd_edge = 9'd172; rd_col = 7'd11; rd_row = 6'd35; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd97; end
-      {1'b1, 9'd173}: begin rd_edge = 9'd173; rd_col = 7'd45; rd_row = 6'd35; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd173; end
-      {1'b1, 9'd174}: begin rd_edge = 9'd175; rd_col = 7'd2; rd_row = 6'd36; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd162; end
-      {1'b1, 9'd175}: begin rd_edge = 9'd177; rd_col = 7'd46; rd_row = 6'd36; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd177; end
-      {1'b1, 9'd176}: begin rd_edge = 9'd176; rd_col = 7'd7; rd_row = 6'd36; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd163; end
-      {1'b1, 9'd177}: begin rd_edge = 9'd174; rd_col = 7'd0; rd_row = 6'd36; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd166; end
-      {1'b1, 9'd178}: begin rd_edge = 9'd180; rd_col = 7'd47; rd_row = 6'd37; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd180; end
-      {1'b1, 9'd179}: begin rd_edge = 9'd178; rd_col = 7'd10; rd_row = 6'd37; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd164; end
-      {1'b1, 9'd180}: begin rd_edge = 9'd179; rd_col = 7'd13; rd_row = 6'd37; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd168; end
-      {1'b1, 9'd181}: begin rd_edge = 9'd182; rd_col = 7'd5; rd_row = 6'd38; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd171; end
-      {1'b1, 9'd182}: begin rd_edge = 9'd183; rd_col = 7'd11; rd_row = 6'd38; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd172; end
-      {1'b1, 9'd183}: begin rd_edge = 9'd181; rd_col = 7'd1; rd_row = 6'd38; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd170; end
-      {1'b1, 9'd184}: begin rd_edge = 9'd184; rd_col = 7'd48; rd_row = 6'd38; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd184; end
-      {1'b1, 9'd185}: begin rd_edge = 9'd187; rd_col = 7'd12; rd_row = 6'd39; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd167; end
-      {1'b1, 9'd186}: begin rd_edge = 9'd186; rd_col = 7'd7; rd_row = 6'd39; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd176; end
-      {1'b1, 9'd187}: begin rd_edge = 9'd185; rd_col = 7'd0; rd_row = 6'd39; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd174; end
-      {1'b1, 9'd188}: begin rd_edge = 9'd188; rd_col = 7'd49; rd_row = 6'd39; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd188; end
-      {1'b1, 9'd189}: begin rd_edge = 9'd191; rd_col = 7'd13; rd_row = 6'd40; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd179; end
-      {1'b1, 9'd190}: begin rd_edge = 9'd190; rd_col = 7'd10; rd_row = 6'd40; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd178; end
-      {1'b1, 9'd191}: begin rd_edge = 9'd189; rd_col = 7'd2; rd_row = 6'd40; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd175; end
-      {1'b1, 9'd192}: begin rd_edge = 9'd192; rd_col = 7'd50; rd_row = 6'd40; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd192; end
-      {1'b1, 9'd193}: begin rd_edge = 9'd193; rd_col = 7'd1; rd_row = 6'd41; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd181; end
-      {1'b1, 9'd194}: begin rd_edge = 9'd196; rd_col = 7'd51; rd_row = 6'd41; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd196; end
-      {1'b1, 9'd195}: begin rd_edge = 9'd194; rd_col = 7'd5; rd_row = 6'd41; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd182; end
-      {1'b1, 9'd196}: begin rd_edge = 9'd195; rd_col = 7'd11; rd_row = 6'd41; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd183; end
+      {1'b1, 9'd93}: begin rd_edge = 9'd128; rd_col = 7'd1; rd_row = 6'd24; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd121; end
+      {1'b1, 9'd94}: begin rd_edge = 9'd129; rd_col = 7'd2; rd_row = 6'd24; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd122; end
+      {1'b1, 9'd95}: begin rd_edge = 9'd134; rd_col = 7'd35; rd_row = 6'd25; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd134; end
+      {1'b1, 9'd96}: begin rd_edge = 9'd132; rd_col = 7'd0; rd_row = 6'd25; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd124; end
+      {1'b1, 9'd97}: begin rd_edge = 9'd133; rd_col = 7'd5; rd_row = 6'd25; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd126; end
+      {1'b1, 9'd98}: begin rd_edge = 9'd138; rd_col = 7'd13; rd_row = 6'd26; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd119; end
+      {1'b1, 9'd99}: begin rd_edge = 9'd137; rd_col = 7'd12; rd_row = 6'd26; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd98; end
+      {1'b1, 9'd100}: begin rd_edge = 9'd136; rd_col = 7'd7; rd_row = 6'd26; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd43; end
+      {1'b1, 9'd101}: begin rd_edge = 9'd139; rd_col = 7'd36; rd_row = 6'd26; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd139; end
+      {1'b1, 9'd102}: begin rd_edge = 9'd135; rd_col = 7'd2; rd_row = 6'd26; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd129; end
+      {1'b1, 9'd103}: begin rd_edge = 9'd142; rd_col = 7'd37; rd_row = 6'd27; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd142; end
+      {1'b1, 9'd104}: begin rd_edge = 9'd140; rd_col = 7'd0; rd_row = 6'd27; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd132; end
+      {1'b1, 9'd105}: begin rd_edge = 9'd141; rd_col = 7'd6; rd_row = 6'd27; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd87; end
+      {1'b1, 9'd106}: begin rd_edge = 9'd143; rd_col = 7'd1; rd_row = 6'd28; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd128; end
+      {1'b1, 9'd107}: begin rd_edge = 9'd144; rd_col = 7'd2; rd_row = 6'd28; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd135; end
+      {1'b1, 9'd108}: begin rd_edge = 9'd145; rd_col = 7'd5; rd_row = 6'd28; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd133; end
+      {1'b1, 9'd109}: begin rd_edge = 9'd146; rd_col = 7'd38; rd_row = 6'd28; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd146; end
+      {1'b1, 9'd110}: begin rd_edge = 9'd148; rd_col = 7'd4; rd_row = 6'd29; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd114; end
+      {1'b1, 9'd111}: begin rd_edge = 9'd149; rd_col = 7'd39; rd_row = 6'd29; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd149; end
+      {1'b1, 9'd112}: begin rd_edge = 9'd147; rd_col = 7'd0; rd_row = 6'd29; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd140; end
+      {1'b1, 9'd113}: begin rd_edge = 9'd102; rd_col = 7'd11; rd_row = 6'd17; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd115; end
+      {1'b1, 9'd114}: begin rd_edge = 9'd104; rd_col = 7'd27; rd_row = 6'd17; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd104; end
+      {1'b1, 9'd115}: begin rd_edge = 9'd101; rd_col = 7'd5; rd_row = 6'd17; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd145; end
+      {1'b1, 9'd116}: begin rd_edge = 9'd100; rd_col = 7'd1; rd_row = 6'd17; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd143; end
+      {1'b1, 9'd117}: begin rd_edge = 9'd103; rd_col = 7'd12; rd_row = 6'd17; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd137; end
+      {1'b1, 9'd118}: begin rd_edge = 9'd107; rd_col = 7'd7; rd_row = 6'd18; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd136; end
+      {1'b1, 9'd119}: begin rd_edge = 9'd106; rd_col = 7'd6; rd_row = 6'd18; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd141; end
+      {1'b1, 9'd120}: begin rd_edge = 9'd105; rd_col = 7'd0; rd_row = 6'd18; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd147; end
+      {1'b1, 9'd121}: begin rd_edge = 9'd108; rd_col = 7'd28; rd_row = 6'd18; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd108; end
+      {1'b1, 9'd122}: begin rd_edge = 9'd159; rd_col = 7'd5; rd_row = 6'd32; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd101; end
+      {1'b1, 9'd123}: begin rd_edge = 9'd161; rd_col = 7'd42; rd_row = 6'd32; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd161; end
+      {1'b1, 9'd124}: begin rd_edge = 9'd160; rd_col = 7'd12; rd_row = 6'd32; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd103; end
+      {1'b1, 9'd125}: begin rd_edge = 9'd158; rd_col = 7'd0; rd_row = 6'd32; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd105; end
+      {1'b1, 9'd126}: begin rd_edge = 9'd164; rd_col = 7'd10; rd_row = 6'd33; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd111; end
+      {1'b1, 9'd127}: begin rd_edge = 9'd163; rd_col = 7'd7; rd_row = 6'd33; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd107; end
+      {1'b1, 9'd128}: begin rd_edge = 9'd162; rd_col = 7'd2; rd_row = 6'd33; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd144; end
+      {1'b1, 9'd129}: begin rd_edge = 9'd165; rd_col = 7'd43; rd_row = 6'd33; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd165; end
+      {1'b1, 9'd130}: begin rd_edge = 9'd169; rd_col = 7'd44; rd_row = 6'd34; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd169; end
+      {1'b1, 9'd131}: begin rd_edge = 9'd168; rd_col = 7'd13; rd_row = 6'd34; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd138; end
+      {1'b1, 9'd132}: begin rd_edge = 9'd167; rd_col = 7'd12; rd_row = 6'd34; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd160; end
+      {1'b1, 9'd133}: begin rd_edge = 9'd166; rd_col = 7'd0; rd_row = 6'd34; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd158; end
+      {1'b1, 9'd134}: begin rd_edge = 9'd170; rd_col = 7'd1; rd_row = 6'd35; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd100; end
+      {1'b1, 9'd135}: begin rd_edge = 9'd171; rd_col = 7'd5; rd_row = 6'd35; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd159; end
+      {1'b1, 9'd136}: begin rd_edge = 9'd172; rd_col = 7'd11; rd_row = 6'd35; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd102; end
+      {1'b1, 9'd137}: begin rd_edge = 9'd173; rd_col = 7'd45; rd_row = 6'd35; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd173; end
+      {1'b1, 9'd138}: begin rd_edge = 9'd176; rd_col = 7'd7; rd_row = 6'd36; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd163; end
+      {1'b1, 9'd139}: begin rd_edge = 9'd177; rd_col = 7'd46; rd_row = 6'd36; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd177; end
+      {1'b1, 9'd140}: begin rd_edge = 9'd175; rd_col = 7'd2; rd_row = 6'd36; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd162; end
+      {1'b1, 9'd141}: begin rd_edge = 9'd174; rd_col = 7'd0; rd_row = 6'd36; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd166; end
+      {1'b1, 9'd142}: begin rd_edge = 9'd178; rd_col = 7'd10; rd_row = 6'd37; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd164; end
+      {1'b1, 9'd143}: begin rd_edge = 9'd179; rd_col = 7'd13; rd_row = 6'd37; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd168; end
+      {1'b1, 9'd144}: begin rd_edge = 9'd180; rd_col = 7'd47; rd_row = 6'd37; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd180; end
+      {1'b1, 9'd145}: begin rd_edge = 9'd183; rd_col = 7'd11; rd_row = 6'd38; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd172; end
+      {1'b1, 9'd146}: begin rd_edge = 9'd182; rd_col = 7'd5; rd_row = 6'd38; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd171; end
+      {1'b1, 9'd147}: begin rd_edge = 9'd181; rd_col = 7'd1; rd_row = 6'd38; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd170; end
+      {1'b1, 9'd148}: begin rd_edge = 9'd184; rd_col = 7'd48; rd_row = 6'd38; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd184; end
+      {1'b1, 9'd149}: begin rd_edge = 9'd185; rd_col = 7'd0; rd_row = 6'd39; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd174; end
+      {1'b1, 9'd150}: begin rd_edge = 9'd187; rd_col = 7'd12; rd_row = 6'd39; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd167; end
+      {1'b1, 9'd151}: begin rd_edge = 9'd186; rd_col = 7'd7; rd_row = 6'd39; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd176; end
+      {1'b1, 9'd152}: begin rd_edge = 9'd188; rd_col = 7'd49; rd_row = 6'd39; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd188; end
+      {1'b1, 9'd153}: begin rd_edge = 9'd192; rd_col = 7'd50; rd_row = 6'd40; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b1; rd_prev_edge = 9'd192; end
+      {1'b1, 9'd154}: begin rd_edge = 9'd190; rd_col = 7'd10; rd_row = 6'd40; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd178; end
+      {1'b1, 9'd155}: begin rd_edge = 9'd191; rd_col = 7'd13; rd_row = 6'd40; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd179; end
+      {1'b1, 9'd156}: begin rd_edge = 9'd189; rd_col = 7'd2; rd_row = 6'd40; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd175; end
+      {1'b1, 9'd157}: begin rd_edge = 9'd193; rd_col = 7'd1; rd_row = 6'd41; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd181; end
+      {1'b1, 9'd158}: begin rd_edge = 9'd195; rd_col = 7'd11; rd_row = 6'd41; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd183; end
+      {1'b1, 9'd159}: begin rd_edge = 9'd194; rd_col = 7'd5; rd_row = 6'd41; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd182; end
+      {1'b1, 9'd160}: begin rd_edge = 9'd196; rd_col = 7'd51; rd_row = 6'd41; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b1; rd_prev_edge = 9'd196; end
+      {1'b1, 9'd161}: begin rd_edge = 9'd5; rd_col = 7'd9; rd_row = 6'd0; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd130; end
+      {1'b1, 9'd162}: begin rd_edge = 9'd0; rd_col = 7'd0; rd_row = 6'd0; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd185; end
+      {1'b1, 9'd163}: begin rd_edge = 9'd6; rd_col = 7'd10; rd_row = 6'd0; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd190; end
+      {1'b1, 9'd164}: begin rd_edge = 9'd3; rd_col = 7'd3; rd_row = 6'd0; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd125; end
+      {1'b1, 9'd165}: begin rd_edge = 9'd2; rd_col = 7'd2; rd_row = 6'd0; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd189; end
+      {1'b1, 9'd166}: begin rd_edge = 9'd4; rd_col = 7'd6; rd_row = 6'd0; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd106; end
+      {1'b1, 9'd167}: begin rd_edge = 9'd1; rd_col = 7'd1; rd_row = 6'd0; rd_pos = 5'd6; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd193; end
+      {1'b1, 9'd168}: begin rd_edge = 9'd7; rd_col = 7'd11; rd_row = 6'd0; rd_pos = 5'd7; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd195; end
+      {1'b1, 9'd169}: begin rd_edge = 9'd10; rd_col = 7'd4; rd_row = 6'd1; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd148; end
+      {1'b1, 9'd170}: begin rd_edge = 9'd13; rd_col = 7'd7; rd_row = 6'd1; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd186; end
+      {1'b1, 9'd171}: begin rd_edge = 9'd14; rd_col = 7'd8; rd_row = 6'd1; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd118; end
+      {1'b1, 9'd172}: begin rd_edge = 9'd17; rd_col = 7'd12; rd_row = 6'd1; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd187; end
+      {1'b1, 9'd173}: begin rd_edge = 9'd11; rd_col = 7'd5; rd_row = 6'd1; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd194; end
+      {1'b1, 9'd174}: begin rd_edge = 9'd8; rd_col = 7'd0; rd_row = 6'd1; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd0; end
+      {1'b1, 9'd175}: begin rd_edge = 9'd9; rd_col = 7'd3; rd_row = 6'd1; rd_pos = 5'd6; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd3; end
+      {1'b1, 9'd176}: begin rd_edge = 9'd12; rd_col = 7'd6; rd_row = 6'd1; rd_pos = 5'd7; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd4; end
+      {1'b1, 9'd177}: begin rd_edge = 9'd15; rd_col = 7'd9; rd_row = 6'd1; rd_pos = 5'd8; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd5; end
+      {1'b1, 9'd178}: begin rd_edge = 9'd16; rd_col = 7'd11; rd_row = 6'd1; rd_pos = 5'd9; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd7; end
+      {1'b1, 9'd179}: begin rd_edge = 9'd25; rd_col = 7'd13; rd_row = 6'd2; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd191; end
+      {1'b1, 9'd180}: begin rd_edge = 9'd19; rd_col = 7'd1; rd_row = 6'd2; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd1; end
+      {1'b1, 9'd181}: begin rd_edge = 9'd23; rd_col = 7'd10; rd_row = 6'd2; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd6; end
+      {1'b1, 9'd182}: begin rd_edge = 9'd18; rd_col = 7'd0; rd_row = 6'd2; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd8; end
+      {1'b1, 9'd183}: begin rd_edge = 9'd20; rd_col = 7'd3; rd_row = 6'd2; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd9; end
+      {1'b1, 9'd184}: begin rd_edge = 9'd21; rd_col = 7'd4; rd_row = 6'd2; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd10; end
+      {1'b1, 9'd185}: begin rd_edge = 9'd22; rd_col = 7'd8; rd_row = 6'd2; rd_pos = 5'd6; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd14; end
+      {1'b1, 9'd186}: begin rd_edge = 9'd24; rd_col = 7'd12; rd_row = 6'd2; rd_pos = 5'd7; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd17; end
+      {1'b1, 9'd187}: begin rd_edge = 9'd27; rd_col = 7'd2; rd_row = 6'd3; rd_pos = 5'd0; rd_first = 1'b1; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd2; end
+      {1'b1, 9'd188}: begin rd_edge = 9'd29; rd_col = 7'd5; rd_row = 6'd3; rd_pos = 5'd1; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd11; end
+      {1'b1, 9'd189}: begin rd_edge = 9'd30; rd_col = 7'd6; rd_row = 6'd3; rd_pos = 5'd2; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd12; end
+      {1'b1, 9'd190}: begin rd_edge = 9'd31; rd_col = 7'd7; rd_row = 6'd3; rd_pos = 5'd3; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd13; end
+      {1'b1, 9'd191}: begin rd_edge = 9'd33; rd_col = 7'd9; rd_row = 6'd3; rd_pos = 5'd4; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd15; end
+      {1'b1, 9'd192}: begin rd_edge = 9'd26; rd_col = 7'd1; rd_row = 6'd3; rd_pos = 5'd5; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd19; end
+      {1'b1, 9'd193}: begin rd_edge = 9'd28; rd_col = 7'd4; rd_row = 6'd3; rd_pos = 5'd6; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd21; end
+      {1'b1, 9'd194}: begin rd_edge = 9'd32; rd_col = 7'd8; rd_row = 6'd3; rd_pos = 5'd7; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd22; end
+      {1'b1, 9'd195}: begin rd_edge = 9'd34; rd_col = 7'd10; rd_row = 6'd3; rd_pos = 5'd8; rd_first = 1'b0; rd_last = 1'b0; rd_first_read = 1'b0; rd_prev_edge = 9'd23; end
+      {1'b1, 9'd196}: begin rd_edge = 9'd35; rd_col = 7'd13; rd_row = 6'd3; rd_pos = 5'd9; rd_first = 1'b0; rd_last = 1'b1; rd_first_read = 1'b0; rd_prev_edge = 9'd25; end
       default: ;
     endcase
   end
@@ -867,203 +867,203 @@ module nrv_sched_rom (
       {1'b0, 9'd313}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b0, 9'd314}: begin wr_pos = 5'd3; wr_last = 1'b0; end
       {1'b0, 9'd315}: begin wr_pos = 5'd2; wr_last = 1'b1; end
-      {1'b1, 9'd0}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd1}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd2}: begin wr_pos = 5'd5; wr_last = 1'b0; end
-      {1'b1, 9'd3}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd4}: begin wr_pos = 5'd7; wr_last = 1'b0; end
-      {1'b1, 9'd5}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd6}: begin wr_pos = 5'd6; wr_last = 1'b0; end
-      {1'b1, 9'd7}: begin wr_pos = 5'd2; wr_last = 1'b1; end
-      {1'b1, 9'd8}: begin wr_pos = 5'd5; wr_last = 1'b0; end
-      {1'b1, 9'd9}: begin wr_pos = 5'd6; wr_last = 1'b0; end
-      {1'b1, 9'd10}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd11}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd12}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd13}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd14}: begin wr_pos = 5'd7; wr_last = 1'b0; end
-      {1'b1, 9'd15}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd16}: begin wr_pos = 5'd8; wr_last = 1'b0; end
-      {1'b1, 9'd17}: begin wr_pos = 5'd9; wr_last = 1'b1; end
-      {1'b1, 9'd18}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd19}: begin wr_pos = 5'd5; wr_last = 1'b0; end
-      {1'b1, 9'd20}: begin wr_pos = 5'd6; wr_last = 1'b0; end
-      {1'b1, 9'd21}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd22}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd23}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd24}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd25}: begin wr_pos = 5'd7; wr_last = 1'b1; end
-      {1'b1, 9'd26}: begin wr_pos = 5'd5; wr_last = 1'b0; end
-      {1'b1, 9'd27}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd28}: begin wr_pos = 5'd6; wr_last = 1'b0; end
-      {1'b1, 9'd29}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd0}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd1}: begin wr_pos = 5'd5; wr_last = 1'b0; end
+      {1'b1, 9'd2}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd3}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd4}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd5}: begin wr_pos = 5'd4; wr_last = 1'b1; end
+      {1'b1, 9'd6}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd7}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd8}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd9}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd10}: begin wr_pos = 5'd0; wr_last = 1'b1; end
+      {1'b1, 9'd11}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd12}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd13}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd14}: begin wr_pos = 5'd0; wr_last = 1'b1; end
+      {1'b1, 9'd15}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd16}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd17}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd18}: begin wr_pos = 5'd5; wr_last = 1'b0; end
+      {1'b1, 9'd19}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd20}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd21}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd22}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd23}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd24}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd25}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd26}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd27}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd28}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd29}: begin wr_pos = 5'd3; wr_last = 1'b1; end
       {1'b1, 9'd30}: begin wr_pos = 5'd2; wr_last = 1'b0; end
       {1'b1, 9'd31}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd32}: begin wr_pos = 5'd7; wr_last = 1'b0; end
-      {1'b1, 9'd33}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd34}: begin wr_pos = 5'd8; wr_last = 1'b0; end
-      {1'b1, 9'd35}: begin wr_pos = 5'd9; wr_last = 1'b1; end
-      {1'b1, 9'd36}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd37}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd38}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd39}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd32}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd33}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd34}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd35}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd36}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd37}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd38}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd39}: begin wr_pos = 5'd3; wr_last = 1'b1; end
       {1'b1, 9'd40}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd41}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd42}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd43}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd44}: begin wr_pos = 5'd2; wr_last = 1'b1; end
-      {1'b1, 9'd45}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd46}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd47}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd48}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd49}: begin wr_pos = 5'd5; wr_last = 1'b0; end
-      {1'b1, 9'd50}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd51}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd52}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd53}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd54}: begin wr_pos = 5'd2; wr_last = 1'b1; end
-      {1'b1, 9'd55}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd41}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd42}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd43}: begin wr_pos = 5'd0; wr_last = 1'b1; end
+      {1'b1, 9'd44}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd45}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd46}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd47}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd48}: begin wr_pos = 5'd4; wr_last = 1'b1; end
+      {1'b1, 9'd49}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd50}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd51}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd52}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd53}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd54}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd55}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b1, 9'd56}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd57}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd58}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd57}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd58}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b1, 9'd59}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd60}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd61}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd62}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd63}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd64}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd65}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd60}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd61}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd62}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd63}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd64}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd65}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b1, 9'd66}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd67}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd68}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd69}: begin wr_pos = 5'd5; wr_last = 1'b1; end
-      {1'b1, 9'd70}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd71}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd72}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd67}: begin wr_pos = 5'd5; wr_last = 1'b0; end
+      {1'b1, 9'd68}: begin wr_pos = 5'd0; wr_last = 1'b1; end
+      {1'b1, 9'd69}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd70}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd71}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd72}: begin wr_pos = 5'd3; wr_last = 1'b0; end
       {1'b1, 9'd73}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd74}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd75}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd74}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd75}: begin wr_pos = 5'd0; wr_last = 1'b1; end
       {1'b1, 9'd76}: begin wr_pos = 5'd3; wr_last = 1'b0; end
       {1'b1, 9'd77}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd78}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd79}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd80}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd81}: begin wr_pos = 5'd1; wr_last = 1'b1; end
-      {1'b1, 9'd82}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd83}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd84}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd78}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd79}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd80}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd81}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd82}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd83}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd84}: begin wr_pos = 5'd2; wr_last = 1'b0; end
       {1'b1, 9'd85}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd86}: begin wr_pos = 5'd2; wr_last = 1'b1; end
-      {1'b1, 9'd87}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd88}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd89}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd86}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd87}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd88}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd89}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b1, 9'd90}: begin wr_pos = 5'd2; wr_last = 1'b1; end
-      {1'b1, 9'd91}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd92}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd91}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd92}: begin wr_pos = 5'd3; wr_last = 1'b0; end
       {1'b1, 9'd93}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd94}: begin wr_pos = 5'd2; wr_last = 1'b1; end
-      {1'b1, 9'd95}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd96}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd97}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd98}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd99}: begin wr_pos = 5'd1; wr_last = 1'b1; end
-      {1'b1, 9'd100}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd101}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd102}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd103}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd104}: begin wr_pos = 5'd3; wr_last = 1'b1; end
-      {1'b1, 9'd105}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd94}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd95}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd96}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd97}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd98}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd99}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd100}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd101}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd102}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd103}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd104}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd105}: begin wr_pos = 5'd0; wr_last = 1'b1; end
       {1'b1, 9'd106}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd107}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd108}: begin wr_pos = 5'd5; wr_last = 1'b0; end
-      {1'b1, 9'd109}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd110}: begin wr_pos = 5'd3; wr_last = 1'b1; end
-      {1'b1, 9'd111}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd112}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd113}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd114}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd107}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd108}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd109}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd110}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd111}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd112}: begin wr_pos = 5'd0; wr_last = 1'b1; end
+      {1'b1, 9'd113}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd114}: begin wr_pos = 5'd0; wr_last = 1'b0; end
       {1'b1, 9'd115}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd116}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd117}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd118}: begin wr_pos = 5'd3; wr_last = 1'b1; end
-      {1'b1, 9'd119}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd120}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd121}: begin wr_pos = 5'd1; wr_last = 1'b1; end
-      {1'b1, 9'd122}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd123}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd124}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd125}: begin wr_pos = 5'd3; wr_last = 1'b1; end
-      {1'b1, 9'd126}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd127}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd128}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd129}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd130}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd116}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd117}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd118}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd119}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd120}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd121}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd122}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd123}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd124}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd125}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd126}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd127}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd128}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd129}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd130}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b1, 9'd131}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd132}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd133}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd134}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd135}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd136}: begin wr_pos = 5'd4; wr_last = 1'b0; end
-      {1'b1, 9'd137}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd138}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd139}: begin wr_pos = 5'd3; wr_last = 1'b1; end
-      {1'b1, 9'd140}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd141}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd142}: begin wr_pos = 5'd2; wr_last = 1'b1; end
-      {1'b1, 9'd143}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd144}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd145}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd146}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd147}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd148}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd149}: begin wr_pos = 5'd1; wr_last = 1'b1; end
-      {1'b1, 9'd150}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd151}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd152}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd132}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd133}: begin wr_pos = 5'd0; wr_last = 1'b1; end
+      {1'b1, 9'd134}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd135}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd136}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd137}: begin wr_pos = 5'd0; wr_last = 1'b1; end
+      {1'b1, 9'd138}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd139}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd140}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd141}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd142}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd143}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd144}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd145}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd146}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd147}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd148}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd149}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd150}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd151}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd152}: begin wr_pos = 5'd2; wr_last = 1'b1; end
       {1'b1, 9'd153}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd154}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd154}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b1, 9'd155}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd156}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd157}: begin wr_pos = 5'd1; wr_last = 1'b1; end
+      {1'b1, 9'd156}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd157}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b1, 9'd158}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd159}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd160}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd161}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd159}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd160}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd161}: begin wr_pos = 5'd1; wr_last = 1'b0; end
       {1'b1, 9'd162}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd163}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd164}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd165}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd166}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd167}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd168}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd169}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd170}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd171}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd172}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd173}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd174}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd175}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd176}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd177}: begin wr_pos = 5'd1; wr_last = 1'b1; end
-      {1'b1, 9'd178}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd179}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd180}: begin wr_pos = 5'd0; wr_last = 1'b1; end
-      {1'b1, 9'd181}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd163}: begin wr_pos = 5'd5; wr_last = 1'b0; end
+      {1'b1, 9'd164}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd165}: begin wr_pos = 5'd7; wr_last = 1'b0; end
+      {1'b1, 9'd166}: begin wr_pos = 5'd6; wr_last = 1'b0; end
+      {1'b1, 9'd167}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd168}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd169}: begin wr_pos = 5'd5; wr_last = 1'b0; end
+      {1'b1, 9'd170}: begin wr_pos = 5'd6; wr_last = 1'b0; end
+      {1'b1, 9'd171}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd172}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd173}: begin wr_pos = 5'd3; wr_last = 1'b0; end
+      {1'b1, 9'd174}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd175}: begin wr_pos = 5'd7; wr_last = 1'b0; end
+      {1'b1, 9'd176}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd177}: begin wr_pos = 5'd8; wr_last = 1'b0; end
+      {1'b1, 9'd178}: begin wr_pos = 5'd9; wr_last = 1'b1; end
+      {1'b1, 9'd179}: begin wr_pos = 5'd1; wr_last = 1'b0; end
+      {1'b1, 9'd180}: begin wr_pos = 5'd5; wr_last = 1'b0; end
+      {1'b1, 9'd181}: begin wr_pos = 5'd6; wr_last = 1'b0; end
       {1'b1, 9'd182}: begin wr_pos = 5'd2; wr_last = 1'b0; end
       {1'b1, 9'd183}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd184}: begin wr_pos = 5'd1; wr_last = 1'b1; end
-      {1'b1, 9'd185}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd186}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd187}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd188}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd184}: begin wr_pos = 5'd7; wr_last = 1'b0; end
+      {1'b1, 9'd185}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd186}: begin wr_pos = 5'd3; wr_last = 1'b1; end
+      {1'b1, 9'd187}: begin wr_pos = 5'd4; wr_last = 1'b0; end
+      {1'b1, 9'd188}: begin wr_pos = 5'd3; wr_last = 1'b0; end
       {1'b1, 9'd189}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd190}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd191}: begin wr_pos = 5'd2; wr_last = 1'b0; end
-      {1'b1, 9'd192}: begin wr_pos = 5'd3; wr_last = 1'b1; end
-      {1'b1, 9'd193}: begin wr_pos = 5'd0; wr_last = 1'b0; end
-      {1'b1, 9'd194}: begin wr_pos = 5'd1; wr_last = 1'b0; end
-      {1'b1, 9'd195}: begin wr_pos = 5'd3; wr_last = 1'b0; end
-      {1'b1, 9'd196}: begin wr_pos = 5'd2; wr_last = 1'b1; end
+      {1'b1, 9'd190}: begin wr_pos = 5'd5; wr_last = 1'b0; end
+      {1'b1, 9'd191}: begin wr_pos = 5'd0; wr_last = 1'b0; end
+      {1'b1, 9'd192}: begin wr_pos = 5'd6; wr_last = 1'b0; end
+      {1'b1, 9'd193}: begin wr_pos = 5'd2; wr_last = 1'b0; end
+      {1'b1, 9'd194}: begin wr_pos = 5'd7; wr_last = 1'b0; end
+      {1'b1, 9'd195}: begin wr_pos = 5'd8; wr_last = 1'b0; end
+      {1'b1, 9'd196}: begin wr_pos = 5'd9; wr_last = 1'b1; end
       default: ;
     endcase
   end

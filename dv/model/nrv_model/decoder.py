@@ -17,6 +17,9 @@ SCALE_CLASSES = 3
 SCALE_BITS = 2
 CORE_ROWS = 4
 LOW_DEGREE_MAX = 4
+# Min1 correction by min2 - min1: raise the offset at a gap of 0, lower it at a gap of 4 to 11
+RAISE_GAP = 0
+LOWER_GAPS = (4, 11)
 LAYER_ORDER_FILE = Path(__file__).resolve().parents[1] / "nrv_layer_order.py"
 
 
@@ -131,13 +134,33 @@ def quantize(llr, filler, shift):
     return np.where(filler, CH_MAX, channel)
 
 
-def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None, adjust=None, scale=None):
+def corrected_offsets(min1, min2, offset):
+    """Offsets of the min1 and min2 messages of a layer under the min1 correction.
+
+    The min1 offset is raised by one where min2 equals min1 and lowered by one where min2 - min1 is 4 to 11,
+    within 0..15, and kept where min2 is MAG_MAX. Where min2 equals min1 the min2 message takes the raised
+    offset too, so the result never depends on which of the equal magnitudes is called min1.
+    """
+    gap = min2 - min1
+    full = min2 >= MAG_MAX
+    raise_ = ~full & (gap == RAISE_GAP)
+    lower = ~full & (gap >= LOWER_GAPS[0]) & (gap <= LOWER_GAPS[1])
+    up = min(offset + 1, OFFSET_MAX)
+    down = max(offset - 1, 0)
+    min1_offset = np.where(raise_, up, np.where(lower, down, offset))
+    min2_offset = np.where(raise_, up, offset)
+    return min1_offset, min2_offset
+
+
+def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None, adjust=None, scale=None,
+                 correction=True):
     """Decode a batch of code blocks from 6-bit channel LLRs of shape (frames, columns * Zc).
 
     extra is the number of iterations past max_iter that an unconverged block may run (pool credits).
     adjust is the offset table of the graph, one signed entry per base-graph row, or None for all zeros.
     scale is the three class codes of the graph's check-node scale, or None for a scale of 1. The scaled
     minima are what a layer stores, so the old message of the next iteration subtracts only the offset.
+    correction switches the min1 correction (corrected_offsets) on, as the core has it after reset.
     Returns the final posteriors, iteration counts and convergence flags.
     """
     channel = np.atleast_2d(np.asarray(channel, dtype=np.int16))
@@ -192,7 +215,12 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
             parity = np.bitwise_xor.reduce(sign, axis=1, keepdims=True)
             is_min = np.arange(len(edges_of_row))[None, :, None] == position[:, None, :]
             chosen = scale_magnitude(np.where(is_min, min2, min1), scales[layer])
-            new_magnitude = np.maximum(chosen - offsets[layer], 0)
+            if correction:
+                min1_offset, min2_offset = corrected_offsets(min1, min2, offsets[layer])
+                layer_offset = np.where(is_min, min2_offset, min1_offset)
+            else:
+                layer_offset = offsets[layer]
+            new_magnitude = np.maximum(chosen - layer_offset, 0)
             new_message = np.where(parity ^ sign, -new_magnitude, new_magnitude).astype(np.int16)
 
             # Write phase
@@ -214,11 +242,11 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
 
 
 def decode(llr, filler, bg, zc, kprime, max_iter, shift, offset, et_en=True, extra=0, order=None, adjust=None,
-           scale=None):
+           scale=None, correction=True):
     """Decode one code block from its loaded 8-bit LLRs into K' hard decisions, iterations and the flag."""
     channel = quantize(llr, filler, shift)
     posterior, iterations, converged = decode_batch(channel[None, :], bg, zc, max_iter, offset, et_en, extra, order,
-                                                    adjust, scale)
+                                                    adjust, scale, correction)
     hard = (posterior[0] < 0).astype(np.uint8)
     return {"hard": hard[:kprime], "full_hard": hard, "iterations": int(iterations[0]),
             "converged": bool(converged[0])}

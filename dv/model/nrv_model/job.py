@@ -118,25 +118,34 @@ def graph_table(tbp, tables):
     return None if tables is None else tables.get(bg)
 
 
-def decode_code_block(soft, tbp, desc, harq=None, extra=0, tables=None):
-    """Rate recovery, combine and decode of one code block, with the offset tables in place for it."""
+def graph_correction(tbp, corrections):
+    """Whether the min1 correction of the job's graph is on, from a dict of 1 and 2 to flags, or None (on)."""
+    bg = 2 if tbp["BG2"] else 1
+    return True if corrections is None else bool(corrections.get(bg, True))
+
+
+def decode_code_block(soft, tbp, desc, harq=None, extra=0, tables=None, corrections=None):
+    """Rate recovery, combine and decode of one code block, with the offset tables and corrections in place."""
     sums = raterecover.recover(soft, tbp)
     held = harq if desc["harq_en"] and not desc["new_data"] else None
     combined = raterecover.combine(sums, tbp, held)
     llr, filler = raterecover.load_stream(combined, tbp)
     bg = 2 if tbp["BG2"] else 1
     result = decoder.decode(llr, filler, bg, tbp["ZC"], tbp["KPRIME"], desc["max_iter"], desc["shift"],
-                            desc["offset"], bool(desc["et_en"]), extra, adjust=graph_table(tbp, tables))
+                            desc["offset"], bool(desc["et_en"]), extra, adjust=graph_table(tbp, tables),
+                            correction=graph_correction(tbp, corrections))
     result.update(sums=sums, combined=combined, llr=llr, filler=filler)
     return result
 
 
 def decode_job(desc, soft, harq=None, ring=0, index=0, lanes=params.DEFAULT_LANES, ring_type=OP_DECODE,
-               tables=None):
+               tables=None, corrections=None):
     """Decode a TB from its G soft bytes, with harq mapping each code block to its Ncb-byte buffer.
 
     tables holds the offset tables that were in place when the job was posted, as a dict from base graph
     (1 or 2) to its entries. None, or a graph left out, decodes with the descriptor's offset in every layer.
+    corrections maps base graph to the min1 correction flag in place for the job; None, or a graph left out,
+    decodes with the correction on, its state after reset.
 
     Returns the A/8 output bytes, the completion record, the HARQ buffers written back and the per-block results.
     """
@@ -148,7 +157,7 @@ def decode_job(desc, soft, harq=None, ring=0, index=0, lanes=params.DEFAULT_LANE
     pieces = raterecover.split_tb(soft, tbp)
 
     def one(r, extra):
-        return decode_code_block(pieces[r], tbp, desc, harq.get(r), extra, tables)
+        return decode_code_block(pieces[r], tbp, desc, harq.get(r), extra, tables, corrections)
 
     blocks = decode_tb(range(tbp["C"]), desc["max_iter"], desc["iter_cap"], desc["pool_en"], one)
     payload, tb_ok, block_ok = segment.desegment([b["hard"] for b in blocks], tbp)

@@ -69,9 +69,11 @@ class Block:
     """One code block: its load beats and the model's result."""
 
     def __init__(self, rng, bg, zc, tag, shift=2, offset=1, max_iter=8, et_en=True, noise=0.5, fillers=0,
-                 ncb=None, pool_en=False, iter_cap=0, credits=0, adjust=None, channel_limit=None, ties=0.0):
+                 ncb=None, pool_en=False, iter_cap=0, credits=0, adjust=None, channel_limit=None, ties=0.0,
+                 correction=True):
         self.bg, self.zc, self.tag = bg, zc, tag
         self.adjust = adjust
+        self.correction = correction
         self.max_iter, self.et_en, self.shift, self.offset = max_iter, et_en, shift, offset
         self.pool_en, self.iter_cap, self.credits = pool_en, iter_cap, credits
         systematic = graph.SYSTEMATIC[bg] * zc
@@ -110,13 +112,14 @@ class Block:
         # Decode with the model
         extra = min(credits, iter_cap - max_iter) if pool_en else 0
         self.expected = decoder.decode(self.llr, self.filler, bg, zc, self.kprime, max_iter, shift, offset,
-                                       et_en, extra, adjust=adjust)
+                                       et_en, extra, adjust=adjust, correction=correction)
         self.aborted = False
 
     def describe(self):
         table = "" if not any(self.adjust or ()) else f" table {self.adjust_text()}"
         return (f"tag {self.tag:#06x} BG{self.bg} Zc={self.zc} K'={self.kprime} shift={self.shift} "
-                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}{table}")
+                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}{table}"
+                f"{'' if self.correction else ' no correction'}")
 
     def adjust_text(self):
         return "".join(f"{entry & 0xF:x}" for entry in self.adjust)
@@ -156,10 +159,20 @@ class CoreBench:
         self.slot_writes = ({}, {})
         self.parity_checked = 0
         self.tables = {1: [0] * graph.ROWS[1], 2: [0] * graph.ROWS[2]}
+        self.corrections = {1: True, 2: True}
 
     def block(self, bg, zc, **options):
         tag = options.pop("tag", self.rng.randrange(1 << 16))
-        return Block(self.np_rng, bg, zc, tag, adjust=list(self.tables[bg]), **options)
+        return Block(self.np_rng, bg, zc, tag, adjust=list(self.tables[bg]), correction=self.corrections[bg],
+                     **options)
+
+    def set_corrections(self, bg1=True, bg2=True):
+        """Switch the min1 correction of each graph, which may change only while the core has no block."""
+        assert self.idle(), f"{self.name}: min1 correction changed while blocks are outstanding"
+        self.corrections = {1: bool(bg1), 2: bool(bg2)}
+        self.dut.min1_corr_en.value = int(bool(bg1)) | int(bool(bg2)) << 1
+        self.log.info("%s: min1 correction BG1 %s, BG2 %s", self.name, "on" if bg1 else "off",
+                      "on" if bg2 else "off")
 
     def set_tables(self, bg1=None, bg2=None):
         """Drive new offset tables, which may change only while the core has no block."""
@@ -196,10 +209,12 @@ class CoreBench:
         dut.m_hd_ready.value = 0
         dut.offset_adj_bg1.value = 0
         dut.offset_adj_bg2.value = 0
+        dut.min1_corr_en.value = 3
         await reset(self.dut, self.clk)
 
     def queue(self, block):
         assert block.adjust == self.tables[block.bg], f"{block.describe()} was made for other offset tables"
+        assert block.correction == self.corrections[block.bg], f"{block.describe()} was made for another correction"
         self.pending.append(block)
         self.log.info("%s: queued %s, model %d iterations, converged %d", self.name, block.describe(),
                       block.expected["iterations"], block.expected["converged"])

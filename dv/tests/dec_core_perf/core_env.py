@@ -95,6 +95,7 @@ class CoreEnv:
         dut.abort_ring.value = 0
         dut.offset_adj_bg1.value = 0
         dut.offset_adj_bg2.value = 0
+        dut.min1_corr_en.value = 3
         dut.pool_req_ready.value = 0
         dut.pool_grant_valid.value = 0
         dut.pool_grant.value = 0
