@@ -153,7 +153,7 @@ def corrected_offsets(min1, min2, offset):
 
 
 def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None, adjust=None, scale=None,
-                 correction=True):
+                 correction=True, observe=None):
     """Decode a batch of code blocks from 6-bit channel LLRs of shape (frames, columns * Zc).
 
     extra is the number of iterations past max_iter that an unconverged block may run (pool credits).
@@ -161,6 +161,8 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
     scale is the three class codes of the graph's check-node scale, or None for a scale of 1. The scaled
     minima are what a layer stores, so the old message of the next iteration subtracts only the offset.
     correction switches the min1 correction (corrected_offsets) on, as the core has it after reset.
+    observe, when given, is called after every layer's minima with the row, min1 and min2 of shape
+    (running frames, Zc) and the layer offset, for test statistics only.
     Returns the final posteriors, iteration counts and convergence flags.
     """
     channel = np.atleast_2d(np.asarray(channel, dtype=np.int16))
@@ -213,6 +215,8 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
             np.put_along_axis(masked, position[:, None, :], MAG_MAX + 1, axis=1)
             min2 = masked.min(axis=1, keepdims=True)
             parity = np.bitwise_xor.reduce(sign, axis=1, keepdims=True)
+            if observe is not None:
+                observe(layer, min1[:, 0], min2[:, 0], offsets[layer])
             is_min = np.arange(len(edges_of_row))[None, :, None] == position[:, None, :]
             chosen = scale_magnitude(np.where(is_min, min2, min1), scales[layer])
             if correction:

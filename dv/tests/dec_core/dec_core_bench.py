@@ -70,7 +70,7 @@ class Block:
 
     def __init__(self, rng, bg, zc, tag, shift=2, offset=1, max_iter=8, et_en=True, noise=0.5, fillers=0,
                  ncb=None, pool_en=False, iter_cap=0, credits=0, adjust=None, channel_limit=None, ties=0.0,
-                 correction=True):
+                 correction=True, amplitude=6):
         self.bg, self.zc, self.tag = bg, zc, tag
         self.adjust = adjust
         self.correction = correction
@@ -87,8 +87,8 @@ class Block:
         self.codeword = encode.encode(bits, bg, zc)
 
         # Form 8-bit combined LLRs as rate recovery would load them
-        # The amplitude is six channel units after the shift, so from shift 5 up the LLRs saturate at 127.
-        amplitude = 6 << shift
+        # The amplitude is in channel units after the shift (six by default), so large shifts saturate at 127.
+        amplitude <<= shift
         soft = (1 - 2 * self.codeword.astype(float)) * amplitude + rng.normal(0, noise * amplitude, length)
         self.llr = np.clip(np.round(soft), -127, 127).astype(np.int64)
         if channel_limit is not None:
@@ -123,6 +123,48 @@ class Block:
 
     def adjust_text(self):
         return "".join(f"{entry & 0xF:x}" for entry in self.adjust)
+
+
+# Layer-lane events of the min1 correction, by the branch of the rule that a layer's minima take
+CORRECTION_EVENTS = ("equal", "equal at 15", "gap 1 to 3", "gap 4 to 11", "gap 4 to 11 at 0", "gap 12 up",
+                     "gap 3", "gap 4", "gap 11", "gap 12", "min2 at 31", "min2 at 31 with a correcting gap",
+                     "off with a correcting gap")
+
+
+def correction_events(block, counts=None):
+    """Count, in the model's decode of a block, the layer-lane events of every branch of the min1 correction.
+
+    The block is decoded again with a statistics hook, and the result must equal the block's expected one.
+    """
+    counts = dict.fromkeys(CORRECTION_EVENTS, 0) if counts is None else counts
+
+    def observe(layer, min1, min2, offset):
+        gap = min2 - min1
+        below = min2 < decoder.MAG_MAX
+        correcting = (gap == 0) | ((gap >= 4) & (gap <= 11))
+        if not block.correction:
+            counts["off with a correcting gap"] += int(np.count_nonzero(below & correcting))
+            return
+        equal = int(np.count_nonzero(below & (gap == 0)))
+        lower = int(np.count_nonzero(below & (gap >= 4) & (gap <= 11)))
+        counts["equal at 15" if offset == decoder.OFFSET_MAX else "equal"] += equal
+        counts["gap 4 to 11 at 0" if offset == 0 else "gap 4 to 11"] += lower
+        counts["gap 1 to 3"] += int(np.count_nonzero(below & (gap >= 1) & (gap <= 3)))
+        counts["gap 12 up"] += int(np.count_nonzero(below & (gap >= 12)))
+        for bound in (3, 4, 11, 12):
+            counts[f"gap {bound}"] += int(np.count_nonzero(below & (gap == bound)))
+        counts["min2 at 31"] += int(np.count_nonzero(~below))
+        counts["min2 at 31 with a correcting gap"] += int(np.count_nonzero(~below & correcting))
+
+    channel = decoder.quantize(block.llr, block.filler, block.shift)
+    extra = min(block.credits, block.iter_cap - block.max_iter) if block.pool_en else 0
+    posterior, iterations, converged = decoder.decode_batch(
+        channel[None, :], block.bg, block.zc, block.max_iter, block.offset, block.et_en, extra,
+        adjust=block.adjust, correction=block.correction, observe=observe)
+    hard = (posterior[0] < 0).astype(np.uint8)[:block.kprime]
+    assert np.array_equal(hard, block.expected["hard"]) and iterations[0] == block.expected["iterations"], \
+        f"{block.describe()}: decode with the statistics hook differs from the plain decode"
+    return counts
 
 
 class CoreBench:
@@ -160,6 +202,8 @@ class CoreBench:
         self.parity_checked = 0
         self.tables = {1: [0] * graph.ROWS[1], 2: [0] * graph.ROWS[2]}
         self.corrections = {1: True, 2: True}
+        self.correction_counts = dict.fromkeys(CORRECTION_EVENTS, 0)
+        self.correction_visible = 0
 
     def block(self, bg, zc, **options):
         tag = options.pop("tag", self.rng.randrange(1 << 16))
@@ -173,6 +217,29 @@ class CoreBench:
         self.dut.min1_corr_en.value = int(bool(bg1)) | int(bool(bg2)) << 1
         self.log.info("%s: min1 correction BG1 %s, BG2 %s", self.name, "on" if bg1 else "off",
                       "on" if bg2 else "off")
+
+    def queue_counted(self, block):
+        """Queue a block and add its min1 correction events, noting whether the correction shows at the ports."""
+        correction_events(block, self.correction_counts)
+        extra = min(block.credits, block.iter_cap - block.max_iter) if block.pool_en else 0
+        other = decoder.decode(block.llr, block.filler, block.bg, block.zc, block.kprime, block.max_iter,
+                               block.shift, block.offset, block.et_en, extra, adjust=block.adjust,
+                               correction=not block.correction)
+        want = block.expected
+        visible = not np.array_equal(other["hard"], want["hard"]) or \
+            (other["iterations"], other["converged"]) != (want["iterations"], want["converged"])
+        self.correction_visible += int(visible)
+        self.queue(block)
+
+    def check_correction_reach(self):
+        """Every branch of the min1 correction was taken, and the correction changed some block's result."""
+        self.log.info("%s: min1 correction events %s", self.name,
+                      ", ".join(f"{name} {count}" for name, count in self.correction_counts.items()))
+        self.log.info("%s: %d blocks decode differently with the other correction setting", self.name,
+                      self.correction_visible)
+        missed = [name for name, count in self.correction_counts.items() if count == 0]
+        assert not missed, f"{self.name}: no layer reached {', '.join(missed)}"
+        assert self.correction_visible, f"{self.name}: no block shows the correction at the ports"
 
     def set_tables(self, bg1=None, bg2=None):
         """Drive new offset tables, which may change only while the core has no block."""

@@ -1,7 +1,7 @@
 """Decoder core tests at 384 lanes"""
 import cocotb
 
-from dec_core_bench import CoreBench
+from dec_core_bench import CoreBench, graph
 
 
 @cocotb.test()
@@ -50,3 +50,32 @@ async def offset_tables_full_size(dut):
         bench.log.info("offset tables full size: %d blocks bit-exact", bench.hd_count)
     finally:
         bench.set_tables()
+
+
+@cocotb.test()
+async def min1_correction_full_size(dut):
+    """The min1 correction at Zc 384 on both graphs, at the offset limits and off on one graph."""
+    bench = CoreBench(dut, 727, "min1_correction_full_size", watchdog=300000)
+    await bench.start()
+    bench.hd_ready_probability = 1.0
+
+    # Take every gap at job offsets 0 and 15
+    bench.queue_counted(bench.block(1, 384, offset=0, max_iter=3, noise=1.2, et_en=False))
+    bench.queue_counted(bench.block(2, 384, offset=15, max_iter=3, noise=1.0, et_en=False, shift=0, amplitude=16))
+    await bench.run_until_idle()
+    bench.log.info("min1 correction full size: job offsets 0 and 15 bit-exact")
+
+    # Spread the layer offsets over 0 to 15 with a table
+    bench.set_tables(bg2=[(r % 16) - 8 for r in range(graph.ROWS[2])])
+    bench.queue_counted(bench.block(2, 384, offset=8, max_iter=3, noise=1.0, et_en=False, shift=0, amplitude=16))
+    await bench.run_until_idle()
+    bench.set_tables()
+    bench.log.info("min1 correction full size: BG2 table at the offset limits bit-exact")
+
+    # Switch the correction off on BG1 only, with the graphs back to back
+    bench.set_corrections(False, True)
+    bench.queue_counted(bench.block(1, 384, offset=2, max_iter=3, noise=1.2, et_en=False))
+    bench.queue_counted(bench.block(2, 384, offset=2, max_iter=3, noise=1.2, et_en=True))
+    await bench.run_until_idle()
+    bench.log.info("min1 correction full size: BG1 off, BG2 on bit-exact, %d blocks", bench.hd_count)
+    bench.check_correction_reach()

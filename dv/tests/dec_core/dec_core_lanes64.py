@@ -218,3 +218,45 @@ async def offset_saturation(dut):
         bench.log.info("offset saturation: %d blocks bit-exact", bench.hd_count)
     finally:
         bench.set_tables()
+
+
+@cocotb.test()
+async def min1_correction(dut):
+    """Layers on every branch of the min1 correction, at the offset limits, and with it off or mixed per graph."""
+    bench = CoreBench(dut, 920, "min1_correction", watchdog=400000)
+    await bench.start()
+    rows = graph.ROWS
+
+    # Take equal minima and every gap at job offsets 0, 2 and 15
+    for bg, zc in ((1, 64), (2, 64), (2, 13), (1, 36)):
+        bench.queue_counted(bench.block(bg, zc, offset=0, max_iter=6, noise=1.2, et_en=False))
+        bench.queue_counted(bench.block(bg, zc, offset=2, max_iter=5, noise=1.2, et_en=bench.rng.random() < 0.5))
+        bench.queue_counted(bench.block(bg, zc, offset=15, max_iter=5, noise=1.0, et_en=False, shift=0,
+                                        amplitude=16))
+    await bench.run_until_idle()
+    bench.log.info("min1 correction: job offsets 0, 2 and 15 bit-exact, %d blocks", bench.hd_count)
+
+    # Push layers to 0 and 15 with the tables, then spread them over 0 to 15
+    bench.set_tables([-8] * rows[1], [7] * rows[2])
+    bench.queue_counted(bench.block(1, 64, offset=5, max_iter=5, noise=1.2, et_en=False))
+    bench.queue_counted(bench.block(2, 64, offset=12, max_iter=5, noise=1.0, et_en=False, shift=0, amplitude=16))
+    await bench.run_until_idle()
+    spread = {bg: [(r % 16) - 8 for r in range(rows[bg])] for bg in (1, 2)}
+    bench.set_tables(spread[1], spread[2])
+    for bg, zc in ((1, 64), (2, 52)):
+        bench.queue_counted(bench.block(bg, zc, offset=8, max_iter=5, noise=1.0, et_en=False, shift=0,
+                                        amplitude=16))
+    await bench.run_until_idle()
+    bench.log.info("min1 correction: tables at the offset limits bit-exact, %d blocks", bench.hd_count)
+
+    # Switch the correction off, then off on one graph only, with the graphs back to back
+    bench.set_tables()
+    for bg1, bg2 in ((False, False), (True, False), (False, True)):
+        bench.set_corrections(bg1, bg2)
+        for bg, zc in ((1, 64), (2, 64), (2, 24), (1, 16)):
+            bench.queue_counted(bench.block(bg, zc, offset=bench.rng.choice((0, 1, 2, 8)), max_iter=4,
+                                            noise=1.2, et_en=False))
+        await bench.run_until_idle()
+        bench.log.info("min1 correction: BG1 %s, BG2 %s bit-exact, %d blocks", "on" if bg1 else "off",
+                       "on" if bg2 else "off", bench.hd_count)
+    bench.check_correction_reach()

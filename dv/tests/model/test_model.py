@@ -323,8 +323,23 @@ def test_limited_wrap():
     log.info("wrap: rv3 start %d wraps at Ncb %d", tbp["K0"], tbp["NCB"])
 
 
-def scalar_decode(channel, bg, zc, max_iter, offset, et_en, adjust=None):
-    """The decoding algorithm edge by edge and lane by lane."""
+def scalar_offsets(min1, min2, offset, correction):
+    """Offsets of the messages that carry min1 and of the one that carries min2, by the gap between them."""
+    if not correction or min2 == 31:
+        return offset, offset
+    gap = min2 - min1
+    if gap == 0:
+        return min(offset + 1, 15), min(offset + 1, 15)
+    if 4 <= gap <= 11:
+        return max(offset - 1, 0), offset
+    return offset, offset
+
+
+def scalar_decode(channel, bg, zc, max_iter, offset, et_en, adjust=None, correction=False, last_tie=False):
+    """The decoding algorithm edge by edge and lane by lane.
+
+    last_tie takes the last of equal smallest magnitudes as min1 instead of the first.
+    """
     post = [int(v) for v in channel]
     rows = graph.row_edges(bg, zc)
     msgs = {}
@@ -348,14 +363,21 @@ def scalar_decode(channel, bg, zc, max_iter, offset, et_en, adjust=None):
                 q = [max(-255, min(255, post[v] - msgs.get((n, lane), 0))) for n, v in zip(numbers, variables)]
                 mags = [min(abs(x), 31) for x in q]
                 signs = [x < 0 for x in q]
-                first = mags.index(min(mags))
+                if last_tie:
+                    first = len(mags) - 1 - mags[::-1].index(min(mags))
+                else:
+                    first = mags.index(min(mags))
                 min1 = mags[first]
                 min2 = min(mags[:first] + mags[first + 1:])
+                min1_offset, min2_offset = scalar_offsets(min1, min2, row_offset, correction)
                 total = sum(signs) % 2
                 parity = sum(post[v] < 0 for v in variables) % 2
                 clean &= parity == 0
                 for slot, (n, v) in enumerate(zip(numbers, variables)):
-                    size = max((min2 if slot == first else min1) - row_offset, 0)
+                    if slot == first:
+                        size = max(min2 - min2_offset, 0)
+                    else:
+                        size = max(min1 - min1_offset, 0)
                     r = -size if total ^ signs[slot] else size
                     msgs[(n, lane)] = r
                     new = max(-255, min(255, q[slot] + r))
@@ -376,10 +398,18 @@ def test_decoder_matches_scalar(bg, zc, et_en):
         channel = np.clip((1 - 2 * cw.astype(int)) * 6 + rng.integers(-12, 13, len(cw)), -31, 31)
         channel[:2 * zc] = 0
         offset = int(rng.integers(0, 4))
+
+        # Compare with the correction on, taking the other equal magnitude as min1 in odd trials
         post, iters, conv = decoder.decode_batch(channel[None, :], bg, zc, 5, offset, et_en)
+        ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 5, offset, et_en, correction=True,
+                                                      last_tie=trial % 2 == 1)
+        assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
+
+        # Compare with the correction off against the offset-only form
+        post, iters, conv = decoder.decode_batch(channel[None, :], bg, zc, 5, offset, et_en, correction=False)
         ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 5, offset, et_en)
         assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
-    log.info("decoder BG%d Zc=%d: vectorised and scalar forms agree", bg, zc)
+    log.info("decoder BG%d Zc=%d: vectorised and scalar forms agree with the correction on and off", bg, zc)
 
 
 def random_table(rng, bg, low=-8, high=7):
@@ -396,13 +426,15 @@ def test_layer_offsets_match_scalar(bg, zc, offset):
         channel = np.clip((1 - 2 * cw.astype(int)) * 8 + rng.integers(-14, 15, len(cw)), -31, 31)
         channel[:2 * zc] = 0
         et_en = trial != 1
-        post, iters, conv = decoder.decode_batch(channel[None, :], bg, zc, 4, offset, et_en, adjust=adjust)
-        ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 4, offset, et_en, adjust)
-        assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
+        for correction in (True, False):
+            post, iters, conv = decoder.decode_batch(channel[None, :], bg, zc, 4, offset, et_en, adjust=adjust,
+                                                     correction=correction)
+            ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 4, offset, et_en, adjust, correction)
+            assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
 
-        # Check that the table changes the outcome, so the comparison above means something
-        plain, _, _ = decoder.decode_batch(channel[None, :], bg, zc, 4, offset, et_en)
-        assert not np.array_equal(plain[0], post[0]), "the table left every posterior unchanged"
+            # Check that the table changes the outcome, so the comparison above means something
+            plain, _, _ = decoder.decode_batch(channel[None, :], bg, zc, 4, offset, et_en, correction=correction)
+            assert not np.array_equal(plain[0], post[0]), "the table left every posterior unchanged"
     log.info("layer offsets BG%d Zc=%d offset %d: vectorised and scalar forms agree", bg, zc, offset)
 
 
@@ -417,6 +449,64 @@ def test_layer_offset_rule():
                 want = 0 if want < 0 else 15 if want > 15 else want
                 assert got[r] == want, f"BG{bg} row {r} offset {offset}"
             assert decoder.layer_offsets(bg, offset) == [offset] * rows
+
+
+# Min1 correction by min2 - min1, gaps 0 to 31: + raises the offset, - lowers it, . keeps it
+CORRECTION_BY_GAP = "+...--------...................."
+RAISED = {0: 1, 1: 2, 7: 8, 14: 15, 15: 15}
+LOWERED = {0: 0, 1: 0, 7: 6, 14: 13, 15: 14}
+
+
+def test_corrected_offsets_table():
+    assert len(CORRECTION_BY_GAP) == 32
+    cases, expected = [], []
+    for offset in (0, 1, 7, 14, 15):
+        for gap in range(32):
+            # Take min2 below 31 at both ends of the range, then min2 at 31
+            pairs = [(min1, min1 + gap, gap) for min1 in sorted({0, 30 - gap}) if min1 >= 0]
+            pairs.append((31 - gap, 31, None))
+            for min1, min2, below in pairs:
+                mark = "." if below is None else CORRECTION_BY_GAP[below]
+                if mark == "+":
+                    want = (RAISED[offset], RAISED[offset])
+                elif mark == "-":
+                    want = (LOWERED[offset], offset)
+                else:
+                    want = (offset, offset)
+                got = decoder.corrected_offsets(np.int64(min1), np.int64(min2), offset)
+                assert (int(got[0]), int(got[1])) == want, f"min1 {min1} min2 {min2} offset {offset}"
+                cases.append((min1, min2, offset))
+                expected.append(want)
+
+    # Check the same cases as arrays, one offset at a time
+    cases = np.array(cases)
+    expected = np.array(expected)
+    for offset in RAISED:
+        chosen = cases[:, 2] == offset
+        min1_offset, min2_offset = decoder.corrected_offsets(cases[chosen, 0], cases[chosen, 1], offset)
+        assert np.array_equal(min1_offset, expected[chosen, 0]) and np.array_equal(min2_offset, expected[chosen, 1])
+    log.info("min1 correction: %d cases of gap, min2 and offset match the typed table", len(cases))
+
+
+def test_correction_off_is_offset_only():
+    rng = np.random.default_rng(151)
+    changed = 0
+    for bg, zc, offset in ((1, 8, 1), (2, 16, 2), (2, 6, 0), (1, 5, 15)):
+        bits = random_tb(rng, graph.SYSTEMATIC[bg] * zc)
+        cw = encode.encode(bits, bg, zc)
+        channel = np.clip((1 - 2 * cw.astype(int)) * 7 + rng.integers(-14, 15, len(cw)), -31, 31)
+        channel[:2 * zc] = 0
+        adjust = random_table(rng, bg, -3, 3)
+        post, iters, conv = decoder.decode_batch(channel[None, :], bg, zc, 4, offset, False, adjust=adjust,
+                                                 correction=False)
+        ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 4, offset, False, adjust)
+        assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
+
+        # Count the blocks whose posteriors the correction changes
+        on, _, _ = decoder.decode_batch(channel[None, :], bg, zc, 4, offset, False, adjust=adjust)
+        changed += not np.array_equal(on[0], post[0])
+    assert changed >= 3, f"the correction changed only {changed} of 4 blocks"
+    log.info("min1 correction off: offset-only decoding on 4 blocks, %d changed by the correction", changed)
 
 
 def test_offset_table_layout():
