@@ -94,6 +94,7 @@ s_load_last         in     1               last beat of the code block
 load_free           out    1               the input buffer can take a new code block
 offset_adj_bg1      in     NRV_ADJ_BG1_W   offset adjustment of BG1 row ``r`` in bits ``4r+3:4r``
 offset_adj_bg2      in     NRV_ADJ_BG2_W   offset adjustment of BG2 row ``r`` in bits ``4r+3:4r``
+min1_corr_en        in     2               min1 correction on, bit 0 for BG1 and bit 1 for BG2
 abort_valid         in     1               abort every code block of ``abort_ring``
 abort_ring          in     3
 pool_req_valid      out    1               a code block reached its maximum iterations
@@ -126,7 +127,7 @@ zero.
 The adjustment entries are signed 4-bit values. The core registers both tables
 and does not synchronize them otherwise, so they must stay constant while the
 core holds a code block. With both tables at zero every layer uses the offset of
-its code block.
+its code block. ``min1_corr_en`` is registered and held in the same way.
 
 Encoder and rate matcher
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -856,7 +857,17 @@ not the position in the layer order) in the registered table of the graph of
 the edge's own code block, so a block that starts while the previous one of
 the other graph still drains keeps its own table. At r2 it adds the block's
 offset, saturates the sum to 0..15 and delivers it at r4 as ``r4_offset``.
-The lookup adds no stage to the issue loop.
+The lookup adds no stage to the issue loop. From the saturated offset and the
+correction bit of the block's graph, r3 also forms the raised and lowered
+offsets of the min1 correction (``r4_offset_up`` and ``r4_offset_down``, equal to
+``r4_offset`` where the correction is off or the offset is at its limit).
+
+The check node lane finalizes a layer in the cycle of its last edge. Beside
+the compares that update min1 and min2, it forms the three possible gaps and
+the new min1 with each of the three offsets, so the correction adds only the
+gap classification and a three-way select before the finalize register. The
+stored minimum-memory word holds the corrected magnitudes, and the next
+iteration subtracts the message that was sent.
 
 The memory macros are driven from registers as well. The issue stage keeps
 its own copy of the column for the side information, loaded from the next
@@ -1157,9 +1168,13 @@ the overlapped pipeline equal to processing the layers one after the other.
    ``m'`` is min2 for the edge that holds min1 and min1 for the others. The
    posterior becomes ``P = sat255(Q + R_new)``, and ``R_new`` replaces
    ``R_old`` for the next iteration. The offset of the layer of base-graph row
-   ``r`` is ``min(max(offset + adj[r], 0), 15)``, where offset is the code
+   ``r`` is ``o = min(max(offset + adj[r], 0), 15)``, where offset is the code
    block's (``NRV_CBP_OFFSET``) and ``adj[r]`` is entry ``r`` of the table of
-   the block's base graph.
+   the block's base graph. With the min1 correction of the block's graph on
+   and min2 below 31, the edges with ``m' = min1`` use ``min(o + 1, 15)`` when
+   min2 equals min1 and ``max(o - 1, 0)`` when min2 - min1 is 4 to 11, and the
+   edge that holds min1 uses ``min(o + 1, 15)`` when min2 equals min1. A min2 of
+   31, two equal minima of 31 included, and every other gap leave ``o``.
 6. The hard decision of a posterior is one when it is negative.
 7. During an iteration every layer forms, per lane below Zc, the XOR of the
    hard decisions of the posteriors it reads, and every write compares the sign
@@ -1171,7 +1186,11 @@ the overlapped pipeline equal to processing the layers one after the other.
 9. The output is the hard decision of the first K' positions.
 
 Ties between equal magnitudes need no rule, because equal min1 and min2 give
-every edge the same magnitude.
+every edge the same magnitude, with the correction on as well. The study of
+the correction raised only the min1 messages in that case. The core raises
+the min2 message too, because otherwise the edge that the core calls min1
+among equal magnitudes (the first in its read order) would change the result,
+and a model would need the read order of every layer.
 
 Frame error rate
 ----------------

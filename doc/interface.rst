@@ -155,6 +155,35 @@ write accepted before the CTRL write that enabled its ring (lookaside) or
 before its CMD_PUSH (inline). The recommended entries are listed above, next
 to the shift and offset of each code.
 
+Min1 correction
+---------------
+
+The check node of a layer finds the two smallest magnitudes min1 and min2 of
+``min(|Q|, 31)`` over the layer's edges, with the gap min2 - min1. Every message of the layer
+takes the layer's offset o, except as follows with the correction on:
+
+===================  ====================================  =====================================
+min1 and min2        Messages that carry min1              Message of the edge that holds min1
+===================  ====================================  =====================================
+min2 is 31           o                                     o
+min2 equals min1     ``min(o + 1, 15)``                    ``min(o + 1, 15)``
+gap of 4 to 11       ``max(o - 1, 0)``                     o
+any other gap        o                                     o
+===================  ====================================  =====================================
+
+The first row that applies is taken, so two equal minima of 31 keep o. With
+two equal minima below 31 no edge holds a distinct min2, so every message is
+raised and the result never depends on which of them the core calls min1.
+Every magnitude is ``max(min - offset, 0)``, and the next iteration removes
+exactly the message that was sent.
+
+DEC_CTRL bit 0 switches the correction for BG1 and bit 1 for BG2. Both are on
+after reset. DEC_CTRL is written under the rule of the offset tables (see Offset
+per layer), so every code block of a job decodes with one setting. With a bit
+cleared, that graph decodes with the layer offsets alone, and with DEC_CTRL
+at zero and both tables at zero the core is plain offset min-sum with the
+descriptor's offset.
+
 Derived parameters
 ------------------
 
