@@ -97,6 +97,8 @@ module nrv_scoreboard_props (
       .r4_last         (),
       .r4_pos          (),
       .r4_offset       (),
+      .r4_offset_up    (),
+      .r4_offset_down  (),
       .r4_fin_sel      (),
       .r5_valid        (),
       .r5_qslot        (),
