@@ -147,13 +147,23 @@ changes nothing. The decode path holds a job in these cases:
   changed while it held them.
 
 A write to any of the twelve table words counts as a table write, whatever
-its strobes. DEC_STATUS bit 0 reads one exactly when a table write in the
-cycle of the read would be accepted.
+its strobes. DEC_STATUS bit 0 reads one exactly when a table or DEC_CTRL
+write in the cycle of the read would be accepted.
 
-Every code block of a job therefore decodes with the tables of the last table
-write accepted before the CTRL write that enabled its ring (lookaside) or
-before its CMD_PUSH (inline). The recommended entries are listed above, next
-to the shift and offset of each code.
+DEC_CTRL switches the min1 correction of the check node on or off for each
+base graph (bit 0 BG1, bit 1 BG2, 1 for on). The decoder section describes
+the correction itself. DEC_CTRL resets to 0x3, so both graphs decode with the
+correction until you clear a bit. A DEC_CTRL
+write follows the rule of a table write. It is accepted only while the decode
+path holds no job, and at any other time it gets SLVERR and changes nothing,
+whatever its strobes. An accepted write changes the bits whose byte strobe is
+set, so a write with strobe bit 0 clear leaves DEC_CTRL as it was. Reads
+always return the value in place.
+
+Every code block of a job therefore decodes with the tables and the DEC_CTRL
+value of the last writes accepted before the CTRL write that enabled its ring
+(lookaside) or before its CMD_PUSH (inline). The recommended entries are
+listed above, next to the shift and offset of each code.
 
 Derived parameters
 ------------------
@@ -330,7 +340,7 @@ Registers
 
 The register port is 32 bits wide. Read-only fields ignore writes, and writes
 to unmapped addresses are ignored. Every access gets OKAY except a refused
-offset-table write, which gets SLVERR.
+offset-table or DEC_CTRL write, which gets SLVERR.
 
 ======  =================  ======  ===================================================
 Offset  Register           Access  Contents
@@ -343,8 +353,10 @@ Offset  Register           Access  Contents
                                    [15:8] ring n entered the error state,
                                    [16] inline command dropped on a full FIFO
 0x014   IRQ_ENABLE         RW      same layout as IRQ_STATUS
-0x018   DEC_STATUS         RO      [0] decode path idle, so the offset tables can be
-                                   written
+0x018   DEC_STATUS         RO      [0] decode path idle, so the offset tables and
+                                   DEC_CTRL can be written
+0x01C   DEC_CTRL           RW      [0] BG1 min1 correction on, [1] BG2 min1
+                                   correction on, reset value 0x3
 0x020   STAT_JOBS          RO      completed jobs
 0x024   STAT_CBS           RO      decoded code blocks
 0x028   STAT_CB_FAIL       RO      decoded code blocks that did not converge
@@ -504,17 +516,18 @@ Where requests meet
 
 * When a register read and a register write are accepted in the same cycle,
   the read returns the value from before the write.
-* A write to an offset table is accepted or refused as a whole, from the
-  state that every register write accepted before it has left. A CTRL write
-  that enables a decode ring, or a CMD_PUSH, accepted before the table write
-  makes it get SLVERR, also when the table write follows directly. A HEAD
-  write starts a job only on a running decode ring, which refuses the table
-  write anyway. After a HEAD write to a ring that is not running the table
-  write is accepted, and those descriptors decode with the new table once the
-  ring is enabled. A CTRL write or a CMD_PUSH accepted after the table write
-  finds the new table in place, and its jobs decode with it.
-* A job that completes in the cycle of a table write still holds the decode
-  path, and the write gets SLVERR.
+* A write to an offset table or to DEC_CTRL is accepted or refused as a whole,
+  from the state that every register write accepted before it has left. A CTRL
+  write that enables a decode ring, or a CMD_PUSH, accepted before the table
+  write makes it get SLVERR, also when the table write follows directly. A
+  HEAD write starts a job only on a running decode ring, which refuses the
+  table write anyway. After a HEAD write to a ring that is not running the
+  table write is accepted, and those descriptors decode with the new table
+  once the ring is enabled. A CTRL write or a CMD_PUSH accepted after the
+  table write finds the new table in place, and its jobs decode with it. The
+  same holds for a DEC_CTRL write in place of the table write.
+* A job that completes in the cycle of a table or DEC_CTRL write still holds
+  the decode path, and the write gets SLVERR.
 * An interrupt event in the same cycle as a write-1-to-clear of its
   IRQ_STATUS bit leaves the bit set.
 * A HEAD write that races with a descriptor fetch is safe, because the block

@@ -12,6 +12,7 @@
 #define NRV_REG_IRQ_STATUS      0x010u
 #define NRV_REG_IRQ_ENABLE      0x014u
 #define NRV_REG_DEC_STATUS      0x018u
+#define NRV_REG_DEC_CTRL        0x01Cu
 #define NRV_REG_STAT_JOBS       0x020u
 #define NRV_REG_STAT_CBS        0x024u
 #define NRV_REG_STAT_CB_FAIL    0x028u
@@ -27,6 +28,13 @@
 #define NRV_OFFSET_ENTRY_SHIFT(row) (4u * ((row) % 8u))
 #define NRV_OFFSET_ENTRY_MASK   0xFu
 #define NRV_DEC_STATUS_IDLE     (1u << 0)
+
+/* DEC_CTRL fields, written under the offset tables' rule */
+#define NRV_DEC_CTRL_CORR_BG1   (1u << 0)
+#define NRV_DEC_CTRL_CORR_BG2   (1u << 1)
+#define NRV_DEC_CTRL_CORR(bg)   (1u << ((bg) - 1u))
+#define NRV_DEC_CTRL_MASK       0x00000003u
+#define NRV_DEC_CTRL_RESET      0x00000003u
 
 #define NRV_ID_VALUE            0x4E52564Cu
 #define NRV_VERSION_VALUE       0x00010000u

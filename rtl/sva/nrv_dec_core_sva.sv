@@ -29,6 +29,7 @@ module nrv_dec_core_sva #(
     input logic                   hd_commit_valid,
     input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    input logic [               1:0] min1_corr_en,
     // Memory port copies and the registers they stand beside
     input logic [  POST_COPIES-1:0] post_rd_en,
     input logic [POST_COPIES*7-1:0] post_rd_col,
@@ -62,6 +63,8 @@ module nrv_dec_core_sva #(
     input logic [            5:0] offset_row,
     input logic                   offset_slot,
     input logic [            3:0] offset_seen,
+    input logic [            3:0] offset_up_seen,
+    input logic [            3:0] offset_down_seen,
     input logic                   block_start,
     input logic                   block_finish,
     input logic                   read_fire,
@@ -226,6 +229,47 @@ module nrv_dec_core_sva #(
       offset_valid |-> offset_seen ==
       layer_offset(block_offset[offset_slot], block_bg2[offset_slot], offset_row));
 
+  // Raised and lowered min1 offsets, equal to the layer offset where the block's graph has the
+  // correction off
+  function automatic logic [3:0] raised(input logic [3:0] offset, input logic on);
+    return (on && offset != 4'd15) ? offset + 4'd1 : offset;
+  endfunction
+
+  function automatic logic [3:0] lowered(input logic [3:0] offset, input logic on);
+    return (on && offset != 4'd0) ? offset - 4'd1 : offset;
+  endfunction
+
+  wire offset_corr = block_bg2[offset_slot] ? min1_corr_en[1] : min1_corr_en[0];
+
+  a_corr_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offset_valid |-> offset_up_seen == raised(offset_seen, offset_corr) &&
+      offset_down_seen == lowered(offset_seen, offset_corr));
+
+  // Tables and correction enables held from a block's first load beat to its last hard decision
+  logic       loading;
+  logic [2:0] blocks_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loading     <= 1'b0;
+      blocks_held <= 3'd0;
+    end else begin
+      if (s_load_valid && s_load_ready) loading <= !s_load_last;
+      blocks_held <= blocks_held + {2'd0, s_load_valid && s_load_ready && !loading}
+                     - {2'd0, m_hd_valid && m_hd_ready && m_hd_last};
+    end
+  end
+
+  a_controls_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      offset_adj_bg1
+  ) || !$stable(
+      offset_adj_bg2
+  ) || !$stable(
+      min1_corr_en
+  ) |-> blocks_held == 3'd0);
+
   a_layer_row_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       offset_valid |-> offset_row < (block_bg2[offset_slot] ? `NRV_BG2_ROWS : `NRV_BG1_ROWS));
@@ -329,6 +373,7 @@ bind nrv_dec_core nrv_dec_core_sva #(
     .hd_commit_valid (hd_commit_valid),
     .offset_adj_bg1  (offset_adj_bg1),
     .offset_adj_bg2  (offset_adj_bg2),
+    .min1_corr_en    (min1_corr_en),
     .post_rd_en      (p_rd_en),
     .post_rd_col     (p_rd_col),
     .post_wr_en      (post_wr_en),
@@ -360,6 +405,8 @@ bind nrv_dec_core nrv_dec_core_sva #(
     .offset_row      (u_sched.u_issue.rrow_reg[4]),
     .offset_slot     (u_sched.u_issue.rslot_reg[4]),
     .offset_seen     (u_sched.r4_offset),
+    .offset_up_seen  (u_sched.r4_offset_up),
+    .offset_down_seen(u_sched.r4_offset_down),
     .block_start     (u_sched.block_start),
     .block_finish    (u_sched.finish),
     .read_fire       (u_sched.r0_fire),

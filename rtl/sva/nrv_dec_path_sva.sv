@@ -24,6 +24,7 @@ module nrv_dec_path_sva #(
     input logic [               1:0] hd_last,
     input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    input logic [               1:0] min1_corr_en,
     input logic                      idle
 );
 
@@ -65,12 +66,14 @@ module nrv_dec_path_sva #(
       idle |-> !cmd_valid && !load_valid && !status_valid && !order_valid && !info_valid &&
                core_load_valid == '0 && hd_valid == '0 && blocks[0] == '0 && blocks[1] == '0);
 
-  // The tables change only while the path is idle and stays so
+  // The tables and the min1 correction change only while the path is idle and stays so
   a_tables_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
       offset_adj_bg1
   ) || !$stable(
       offset_adj_bg2
+  ) || !$stable(
+      min1_corr_en
   ) |-> idle && $past(
       idle
   ));
@@ -99,5 +102,6 @@ bind nrv_dec_path nrv_dec_path_sva #(
     .hd_last        (hd_last),
     .offset_adj_bg1 (offset_adj_bg1),
     .offset_adj_bg2 (offset_adj_bg2),
+    .min1_corr_en   (min1_corr_en),
     .idle           (idle)
 );

@@ -32,13 +32,15 @@ module nrv_regfile_sva #(
     input logic                      dec_queued,
     input logic                      dec_path_idle,
     input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
-    input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2
+    input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    input logic [               1:0] min1_corr_en
 );
 
   localparam WORDS = `NRV_ADJ_WORDS;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [11:0] DEC_STATUS = `NRV_REG_DEC_STATUS;
+  localparam logic [11:0] DEC_CTRL = `NRV_REG_DEC_CTRL;
   localparam logic [11:0] BG1_BASE = `NRV_REG_OFFSET_BG1;
   localparam logic [11:0] BG2_BASE = `NRV_REG_OFFSET_BG2;
 
@@ -75,15 +77,23 @@ module nrv_regfile_sva #(
     return 4'd0;
   endfunction
 
-  // Shadow tables written under the strobes, entries past the last row left out
+  // Shadow tables and DEC_CTRL written under the strobes, entries past the last row left out
   logic [`NRV_ADJ_BG1_W-1:0] shadow_bg1;
   logic [`NRV_ADJ_BG2_W-1:0] shadow_bg2;
+  logic [               1:0] shadow_corr;
 
   wire  [               3:0] wr_table = table_of(aw_addr);
   wire                       wr_bg2 = (aw_addr >= BG2_BASE[11:2]);
   wire                       table_write = do_write && wr_table[3];
+  wire                       corr_write = do_write && (aw_addr == DEC_CTRL[11:2]);
   wire                       accepted = table_write && !holds;
-  wire                       refused = table_write && holds;
+  wire                       corr_accepted = corr_write && !holds;
+  wire                       refused = (table_write || corr_write) && holds;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) shadow_corr <= 2'b11;
+    else if (corr_accepted && w_strb[0]) shadow_corr <= w_data[1:0];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -115,6 +125,8 @@ module nrv_regfile_sva #(
       offset_adj_bg1
   ) && $stable(
       offset_adj_bg2
+  ) && $stable(
+      min1_corr_en
   ));
   a_other_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,7 +147,13 @@ module nrv_regfile_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       offset_adj_bg1 == shadow_bg1 && offset_adj_bg2 == shadow_bg2);
 
-  // DEC_STATUS and table words read back from the state of the read cycle
+  // DEC_CTRL changes only through an accepted write, to the value written
+  a_corr_change_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) !corr_accepted |=> $stable(min1_corr_en));
+  a_corr_match :
+  assert property (@(posedge clk) disable iff (!rst_n) min1_corr_en == shadow_corr);
+
+  // DEC_STATUS, DEC_CTRL and table words read back from the state of the read cycle
   logic        read_checked;
   logic [31:0] read_expect;
 
@@ -147,6 +165,9 @@ module nrv_regfile_sva #(
       if (s_axil_araddr == DEC_STATUS[11:2]) begin
         read_checked <= 1'b1;
         read_expect  <= {31'd0, !holds};
+      end else if (s_axil_araddr == DEC_CTRL[11:2]) begin
+        read_checked <= 1'b1;
+        read_expect  <= {30'd0, shadow_corr};
       end else if (table_of(s_axil_araddr) != 4'd0) begin
         read_checked <= 1'b1;
         read_expect  <= shadow_word(s_axil_araddr >= BG2_BASE[11:2], table_of(s_axil_araddr) [2:0]);
@@ -169,7 +190,7 @@ module nrv_regfile_sva #(
   // Known control after reset
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {s_axil_bvalid, s_axil_bresp, offset_adj_bg1, offset_adj_bg2}
+      {s_axil_bvalid, s_axil_bresp, offset_adj_bg1, offset_adj_bg2, min1_corr_en}
   ));
 
 endmodule
@@ -204,5 +225,6 @@ bind nrv_regfile nrv_regfile_sva #(
     .dec_queued     (dec_queued),
     .dec_path_idle  (dec_path_idle),
     .offset_adj_bg1 (offset_adj_bg1),
-    .offset_adj_bg2 (offset_adj_bg2)
+    .offset_adj_bg2 (offset_adj_bg2),
+    .min1_corr_en   (min1_corr_en)
 );

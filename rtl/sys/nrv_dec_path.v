@@ -63,6 +63,7 @@ module nrv_dec_path #(
     output wire [    `NRV_ITER_W-1:0] stat_cb_iters,
     input  wire [ `NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input  wire [ `NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    input  wire [                1:0] min1_corr_en,
     output wire                       idle
 );
 
@@ -293,6 +294,7 @@ module nrv_dec_path #(
           .load_free       (core_load_free[core]),
           .offset_adj_bg1  (offset_adj_bg1),
           .offset_adj_bg2  (offset_adj_bg2),
+          .min1_corr_en    (min1_corr_en),
           .abort_valid     (abort_valid),
           .abort_ring      (abort_ring),
           .pool_req_valid  (pool_req_valid[core]),

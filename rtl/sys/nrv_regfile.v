@@ -78,11 +78,12 @@ module nrv_regfile #(
     input  wire [ 31:0] cmd_status,
     input  wire         cmd_take,
 
-    // Decode path occupancy and the offset tables
+    // Decode path occupancy, the offset tables and the min1 correction
     input  wire                      dec_queued,
     input  wire                      dec_path_idle,
     output wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
-    output wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2
+    output wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    output wire [               1:0] min1_corr_en
 );
 
   localparam RINGS = 8;
@@ -101,6 +102,7 @@ module nrv_regfile #(
   localparam [2:0] ADJ_LAST_WORD = ADJ_WORDS - 1;
   localparam [11:0] ADJ_BG1_BASE = `NRV_REG_OFFSET_BG1;
   localparam [11:0] ADJ_BG2_BASE = `NRV_REG_OFFSET_BG2;
+  localparam [1:0] CORR_RESET = 2'b11;
 
   // Merge a write under its byte strobes
   function [31:0] merge;
@@ -416,10 +418,28 @@ module nrv_regfile #(
   assign offset_adj_bg1 = adj_bg1_reg;
   assign offset_adj_bg2 = adj_bg2_reg;
 
-  // Refuse a table write while the decode path holds a job
+  // Min1 correction enables, written under the tables' rule
+  reg  [ 1:0] corr_en_reg;
+
+  wire        wr_dec_ctrl = (aw_addr_reg == `NRV_REG_DEC_CTRL);
+  wire        dec_ctrl_write = do_write && wr_dec_ctrl && !dec_hold;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] dec_ctrl_value = merge({30'd0, corr_en_reg}, w_data_reg, w_strb_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) corr_en_reg <= CORR_RESET;
+    else if (dec_ctrl_write) corr_en_reg <= dec_ctrl_value[1:0];
+  end
+
+  assign min1_corr_en = corr_en_reg;
+
+  // Refuse a table or DEC_CTRL write while the decode path holds a job
+  wire wr_held = wr_adj_hit || wr_dec_ctrl;
+
   always @(posedge clk) begin
     if (!rst_n) b_resp_reg <= RESP_OKAY;
-    else if (do_write) b_resp_reg <= (wr_adj_hit && dec_hold) ? RESP_SLVERR : RESP_OKAY;
+    else if (do_write) b_resp_reg <= (wr_held && dec_hold) ? RESP_SLVERR : RESP_OKAY;
   end
 
   // Read data is taken from the registers in the cycle the address is accepted
@@ -451,6 +471,7 @@ module nrv_regfile #(
         `NRV_REG_IRQ_STATUS:   rd_value = {15'd0, irq_status_reg};
         `NRV_REG_IRQ_ENABLE:   rd_value = {15'd0, irq_enable_reg};
         `NRV_REG_DEC_STATUS:   rd_value = {31'd0, !dec_hold};
+        `NRV_REG_DEC_CTRL:     rd_value = {30'd0, corr_en_reg};
         `NRV_REG_STAT_JOBS:    rd_value = stat_jobs_reg;
         `NRV_REG_STAT_CBS:     rd_value = stat_cbs_reg;
         `NRV_REG_STAT_CB_FAIL: rd_value = stat_cb_fail_reg;

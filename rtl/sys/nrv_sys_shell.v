@@ -223,9 +223,10 @@ module nrv_sys_shell #(
   wire                      harq_wr_last;
   wire                      harq_wr_resp_ready;
 
-  // Offset tables and decode path occupancy
+  // Offset tables, min1 correction and decode path occupancy
   wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1;
   wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2;
+  wire [               1:0] min1_corr_en;
   wire                      dec_path_idle;
 
   // Decode statistics
@@ -330,7 +331,8 @@ module nrv_sys_shell #(
       .dec_queued     (dec_queued),
       .dec_path_idle  (dec_path_idle),
       .offset_adj_bg1 (offset_adj_bg1),
-      .offset_adj_bg2 (offset_adj_bg2)
+      .offset_adj_bg2 (offset_adj_bg2),
+      .min1_corr_en   (min1_corr_en)
   );
 
   assign s_axil_awready = s_axil_awready_int && port_enable;
@@ -472,6 +474,7 @@ module nrv_sys_shell #(
       .stat_cb_iters       (stat_cb_iters),
       .offset_adj_bg1      (offset_adj_bg1),
       .offset_adj_bg2      (offset_adj_bg2),
+      .min1_corr_en        (min1_corr_en),
       .idle                (dec_path_idle)
   );
 
