@@ -411,3 +411,171 @@ async def table_after_abort(dut):
         later.append(want)
     await env.check(later, base=base)
     log.info("after the abort: %d commands bit-exact with the new tables", len(later))
+
+
+REG_DEC_CTRL = 0x01C
+CTRL_RESET = 0x3
+
+
+def corrections_of(value):
+    return {1: bool(value & 1), 2: bool(value & 2)}
+
+
+def expect_corr(desc, soft, value):
+    """Model output of one command decoded with zero tables and DEC_CTRL at value."""
+    result = job.decode_job(desc, np.frombuffer(bytes(soft), dtype=np.uint8), None, lanes=LANES,
+                            tables=zero_tables(), corrections=corrections_of(value))
+    record = result["record"]
+    assert record["status"] == ST_OK, f"tag {desc['tag']}: model status {record['status']}"
+    fields = {name: record[name] for name in CHECKED_FIELDS}
+    return {"tag": desc["tag"], "status": ST_OK, "payload": result["output"], "fields": fields,
+            "harq": result["harq"], "tbp": result["tbp"], "desc": desc, "blocks": result["blocks"]}
+
+
+def ctrl_command(rng, tag, value, other, sigma=(24.0, 32.0), attempts=30, **fields):
+    """A command and its soft bits whose model output differs between the two DEC_CTRL values.
+
+    The correction seldom changes a block that converges in a few iterations, so the default noise puts most
+    blocks past the point where they converge.
+    """
+    for _ in range(attempts):
+        desc = command(tag, **fields)
+        _, soft = transmit(desc, rng, 24.0, rng.uniform(*sigma))
+        want = expect_corr(desc, soft, value)
+        alternative = expect_corr(desc, soft, other)
+        if alternative["payload"] != want["payload"] or alternative["fields"] != want["fields"]:
+            return desc, soft, want
+    raise AssertionError(f"tag {tag}: no command in {attempts} tries whose result depends on DEC_CTRL")
+
+
+async def check_ctrl(access, value, when):
+    seen = await access.env.axil.read(REG_DEC_CTRL)
+    assert seen == value, f"{when}: DEC_CTRL reads {seen:#x}, expected {value:#x}"
+
+
+async def ctrl_expect(access, current, value, resp, when, log, strobe=0xF):
+    """Write DEC_CTRL, check the response and the value kept, and return the value now in place."""
+    got = await access.write(REG_DEC_CTRL, value, strobe)
+    assert got == resp, f"{when}: DEC_CTRL write of {value:#x} answered {got}, expected {resp}"
+    if got == OKAY and strobe & 1:
+        current = value & 0x3
+    await check_ctrl(access, current, when)
+    log.info("%s: DEC_CTRL write of %#x answered %d, value %#x", when, value, got, current)
+    return current
+
+
+@cocotb.test()
+async def dec_ctrl_fields(dut):
+    """DEC_CTRL resets to 0x3, keeps two bits under strobes, and commands decode with the value in place."""
+    env, access, rng, np_rng = await setup(dut, 86, "dec_ctrl_fields")
+    log = dut._log
+    value = CTRL_RESET
+    await check_ctrl(access, value, "after reset")
+    for written in (0, 1, 2, 3, 0xFFFFFFFC, 0xFFFFFFFF):
+        value = await ctrl_expect(access, value, written, OKAY, f"idle, {written:#x}", log)
+    value = await ctrl_expect(access, value, 0, OKAY, "byte 0 not strobed", log, strobe=0xE)
+    value = await ctrl_expect(access, value, 0xFF01, OKAY, "byte 0 alone", log, strobe=0x1)
+
+    # Decode both graphs under three values, each command sensitive to its graph's bit
+    tag = 0x0800
+    base = 0
+    for written in (0x2, 0x1, 0x0):
+        value = await ctrl_expect(access, value, written, OKAY, "between commands", log)
+        expected = []
+        for bg2 in (0, 1):
+            desc, soft, want = ctrl_command(np_rng, tag, value, value ^ (1 << bg2), A=560, G=1800, bg2=bg2,
+                                            offset=rng.randint(0, 4))
+            tag += 1
+            await env.push(command_word(desc))
+            env.source.send(desc["tag"], soft)
+            expected.append(want)
+        await env.check(expected, base=base)
+        base += len(expected)
+        log.info("DEC_CTRL %#x: %d commands bit-exact", value, len(expected))
+
+    # Check that a reset sets both bits again
+    await env.reset()
+    await check_ctrl(access, CTRL_RESET, "after a second reset")
+
+
+@cocotb.test()
+async def dec_ctrl_while_decoding(dut):
+    """A DEC_CTRL write with commands queued or decoding is refused and changes neither the value nor a result."""
+    env, access, rng, np_rng = await setup(dut, 87, "dec_ctrl_while_decoding", 300000)
+    log = dut._log
+    old, new = 0x2, 0x1
+    value = await ctrl_expect(access, CTRL_RESET, old, OKAY, "before the commands", log)
+
+    # Queue a command with no soft bits yet
+    tag = 0x0900
+    plan = [(0, 1000, 2400), (1, 560, 1800), (0, 1000, 3000), (1, 560, 2400)]
+    commands = [ctrl_command(np_rng, tag + n, old, new, sigma=(26.0, 34.0), A=a, G=g, bg2=bg2, et_en=1,
+                             max_iter=rng.randint(20, 31), offset=rng.randint(0, 4))
+                for n, (bg2, a, g) in enumerate(plan)]
+    await env.push(command_word(commands[0][0]))
+    assert not await access.dec_idle(), "DEC_STATUS idle with a command queued"
+    value = await ctrl_expect(access, value, new, SLVERR, "command queued", log)
+
+    # Stream every TB and write while both cores decode
+    for desc, _, _ in commands[1:]:
+        await env.push(command_word(desc))
+    for desc, soft, _ in commands:
+        env.source.send(desc["tag"], soft)
+    first_beats = sum(-(-desc["G"] // 64) for desc, _, _ in commands[:2])
+    while env.source.sent_beats < first_beats:
+        await RisingEdge(env.clk)
+    await env.cycles(200)
+    assert len(env.sink.done) < 2, "the first commands ended before the DEC_CTRL write"
+    value = await ctrl_expect(access, value, new, SLVERR, "cores decoding", log)
+    value = await ctrl_expect(access, value, new, SLVERR, "cores decoding, no strobes", log, strobe=0)
+    await env.check([want for _, _, want in commands])
+    log.info("%d commands bit-exact with DEC_CTRL %#x after the refused writes", len(commands), old)
+
+    # Write once the last TLAST beat is out and decode with the new value
+    assert await access.dec_idle(), "DEC_STATUS busy after every command ended"
+    value = await ctrl_expect(access, value, new, OKAY, "after the commands", log)
+    base = len(env.sink.done)
+    later = []
+    for number, bg2 in enumerate((1, 0)):
+        desc, soft, want = ctrl_command(np_rng, tag + 4 + number, new, old, A=560, G=1800, bg2=bg2)
+        await env.push(command_word(desc))
+        env.source.send(desc["tag"], soft)
+        later.append(want)
+    await env.check(later, base=base)
+    log.info("DEC_CTRL %#x: %d commands bit-exact", value, len(later))
+
+
+@cocotb.test()
+async def dec_ctrl_race_with_push(dut):
+    """A DEC_CTRL write right after a CMD_PUSH is refused; one right before it is used by the command."""
+    env, access, rng, np_rng = await setup(dut, 88, "dec_ctrl_race_with_push")
+    log = dut._log
+    value = CTRL_RESET
+
+    # Push and write DEC_CTRL in the next cycle
+    tag = 0x0A00
+    new = value ^ 0x2
+    desc, soft, want_old = ctrl_command(np_rng, tag, value, new, A=560, G=1800, bg2=1)
+    want_new = expect_corr(desc, soft, new)
+    await access.write_command_words(desc)
+    accepted, responses = await access.writes([(REG_CMD_PUSH, 1), (REG_DEC_CTRL, new)])
+    log.info("CMD_PUSH accepted at cycle %d, DEC_CTRL at %d, answered %s", accepted[0], accepted[1], responses)
+    assert responses[0] == OKAY, f"CMD_PUSH answered {responses[0]}"
+    assert responses[1] == SLVERR, f"DEC_CTRL write {accepted[1] - accepted[0]} cycles after CMD_PUSH answered " \
+                                   f"{responses[1]}"
+    await check_ctrl(access, value, "after the push race")
+    env.source.send(desc["tag"], soft)
+    await env.check([want_new if responses[1] == OKAY else want_old])
+
+    # Write DEC_CTRL and push in the next cycle
+    new = value ^ 0x1
+    desc, soft, want = ctrl_command(np_rng, tag + 1, new, value, A=1000, G=2400, bg2=0)
+    await access.write_command_words(desc)
+    accepted, responses = await access.writes([(REG_DEC_CTRL, new), (REG_CMD_PUSH, 1)])
+    log.info("DEC_CTRL accepted at cycle %d, CMD_PUSH at %d, answered %s", accepted[0], accepted[1], responses)
+    assert responses == [OKAY, OKAY], f"DEC_CTRL write ahead of CMD_PUSH answered {responses}"
+    value = new
+    await check_ctrl(access, value, "written ahead of the push")
+    env.source.send(desc["tag"], soft)
+    await env.check([want], base=1)
+    log.info("push race: both commands bit-exact, DEC_CTRL %#x", value)

@@ -197,7 +197,8 @@ module nrv_job_queue_tb (
       .dec_queued     (dec_queued),
       .dec_path_idle  (dec_path_idle),
       .offset_adj_bg1 (),
-      .offset_adj_bg2 ()
+      .offset_adj_bg2 (),
+      .min1_corr_en   ()
   );
 
   nrv_job_queue u_job_queue (

@@ -4,8 +4,8 @@ import random
 import cocotb
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 
-from jq_tb import (BG1_ROWS, OFFSET_WORDS, OKAY, REG_CAPS, REG_DEC_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS,
-                   REG_OFFSET_BG1, REG_OFFSET_BG2, SLVERR_RESP, LiteDriver, table_mask)
+from jq_tb import (BG1_ROWS, DEC_CTRL_RESET, OFFSET_WORDS, OKAY, REG_CAPS, REG_DEC_CTRL, REG_DEC_STATUS,
+                   REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET_BG1, REG_OFFSET_BG2, SLVERR_RESP, LiteDriver, table_mask)
 from tb.clock import reset, start_clock, start_watchdog
 
 REG_CMD_WORD = 0x400
@@ -283,3 +283,85 @@ async def regfile_inline_offset_tables(dut):
     bench.queued = 0
     await bench.idle(2)
     await table_write(bench, image, 2, OKAY, "command FIFO emptied")
+
+
+async def dec_ctrl_write(bench, expected, want_resp, what, data=None, strb=0xF):
+    """Write DEC_CTRL, check the answer, the register and the port, and return the value now expected."""
+    if data is None:
+        data = expected ^ random.randint(1, 3) | (random.getrandbits(30) << 2)
+    status = await bench.read(REG_DEC_STATUS)
+    assert status == int(want_resp == OKAY), f"{what}: DEC_STATUS {status:#x}"
+    resp = await bench.write(REG_DEC_CTRL, data, strb, check=False)
+    assert resp == want_resp, f"{what}: DEC_CTRL write answered {resp}, expected {want_resp}"
+    if resp == OKAY and strb & 1:
+        expected = data & 0x3
+    await check_dec_ctrl(bench, expected, what)
+    bench.dut._log.info("inline DEC_CTRL: %s, write %s, value %#x", what,
+                        "accepted" if resp == OKAY else "refused with SLVERR", expected)
+    return expected
+
+
+async def check_dec_ctrl(bench, expected, what):
+    got = await bench.read(REG_DEC_CTRL)
+    assert got == expected, f"{what}: DEC_CTRL reads {got:#x}, expected {expected:#x}"
+    port = int(bench.dut.min1_corr_en.value)
+    assert port == expected, f"{what}: min1_corr_en {port:#x}, expected {expected:#x}"
+
+
+@cocotb.test()
+async def regfile_inline_dec_ctrl(dut):
+    """DEC_CTRL in the inline build: reset value, fields, refusal while a command is queued or open, push races."""
+    clk = start_clock(dut)
+    start_watchdog(clk, 40000, "regfile_inline_dec_ctrl")
+    random.seed(33)
+    bench = RegfileBench(dut, clk)
+    bench.idle_inputs()
+    bench.fifo_model = True
+    await reset(dut, clk)
+    cocotb.start_soon(bench.run())
+    expected = DEC_CTRL_RESET
+    await check_dec_ctrl(bench, expected, "after reset")
+    for value in (0, 1, 2, 3, 0xFFFFFFFC, 0xFFFFFFFF):
+        expected = await dec_ctrl_write(bench, expected, OKAY, f"written {value:#x}", data=value)
+    expected = await dec_ctrl_write(bench, expected, OKAY, "byte 0 not strobed", data=0, strb=0xE)
+    expected = await dec_ctrl_write(bench, expected, OKAY, "byte 0 alone", data=0x100, strb=0x1)
+
+    # A queued command, one taken whose TLAST has not been sent, and code blocks still in the path
+    await bench.write(0x440, 0)
+    await bench.idle(2)
+    expected = await dec_ctrl_write(bench, expected, SLVERR_RESP, "one command queued")
+    expected = await dec_ctrl_write(bench, expected, SLVERR_RESP, "one command queued, no strobes", strb=0x0)
+    bench.take_pulses = 1
+    await bench.idle(2)
+    assert bench.queued == 0
+    expected = await dec_ctrl_write(bench, expected, SLVERR_RESP, "command taken, TLAST not sent")
+    bench.path_idle = 0
+    bench.tlast_pulses = 1
+    await bench.idle(2)
+    expected = await dec_ctrl_write(bench, expected, SLVERR_RESP, "TLAST sent, code blocks still in the path")
+    bench.path_idle = 1
+    await bench.idle(1)
+    expected = await dec_ctrl_write(bench, expected, OKAY, "decode path drained")
+
+    # CMD_PUSH right ahead of a DEC_CTRL write, and a DEC_CTRL write right ahead of CMD_PUSH
+    resps = await bench.write_pair((0x440, 0), (REG_DEC_CTRL, expected ^ 3))
+    assert resps == [OKAY, SLVERR_RESP], f"push then DEC_CTRL write answered {resps}"
+    await check_dec_ctrl(bench, expected, "DEC_CTRL write right behind a push")
+    bench.take_pulses = 1
+    bench.tlast_pulses = 1
+    await bench.idle(4)
+    resps = await bench.write_pair((REG_DEC_CTRL, expected ^ 3), (0x440, 0))
+    assert resps == [OKAY, OKAY], f"DEC_CTRL write then push answered {resps}"
+    expected ^= 3
+    await check_dec_ctrl(bench, expected, "DEC_CTRL write right ahead of a push")
+    dut._log.info("inline DEC_CTRL: refused right behind CMD_PUSH, accepted right ahead of it")
+
+    # A reset returns DEC_CTRL to 0x3
+    bench.take_pulses = 1
+    bench.tlast_pulses = 1
+    await bench.idle(4)
+    expected = await dec_ctrl_write(bench, expected, OKAY, "cleared before the reset", data=0)
+    await RisingEdge(clk)
+    await reset(dut, clk)
+    await check_dec_ctrl(bench, DEC_CTRL_RESET, "after a second reset")
+    dut._log.info("inline DEC_CTRL: 0x3 again after a reset")

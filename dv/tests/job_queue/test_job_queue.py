@@ -10,9 +10,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from nrv_sim import run  # noqa: E402
 from tb.clock import reset, start_clock, start_watchdog  # noqa: E402
 
-from jq_tb import (BG1_ROWS, BG2_ROWS, OFFSET_WORDS, OKAY, OP_DECODE, OP_ENCODE, REG_CAPS,  # noqa: E402
-                   REG_DEC_STATUS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET_BG1, REG_OFFSET_BG2,
-                   REG_STAT_CB_FAIL, REG_STAT_CBS, REG_STAT_ERRORS, REG_STAT_ITERS, REG_STAT_JOBS, REG_VERSION,
+from jq_tb import (BG1_ROWS, BG2_ROWS, DEC_CTRL_RESET, OFFSET_WORDS, OKAY, OP_DECODE, OP_ENCODE,  # noqa: E402
+                   REG_CAPS, REG_DEC_CTRL, REG_DEC_STATUS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET_BG1,
+                   REG_OFFSET_BG2, REG_STAT_CB_FAIL, REG_STAT_CBS, REG_STAT_ERRORS, REG_STAT_ITERS, REG_STAT_JOBS,
+                   REG_VERSION,
                    RING_CPL_HEAD, RING_CPL_TAIL, RING_CTRL, RING_DESC_LO, RING_ERR_INFO, RING_ERR_SLOT, RING_HEAD,
                    RING_SIZE, RING_STATUS, RING_TAIL, SLVERR_RESP, ST_ABORTED, ST_DMA_RD_ERR, ST_FLUSHED, ST_OK,
                    ST_PARAM_ERR, STATE_ERROR, STATE_RUNNING, STATE_STOPPED, JobQueueBench, RingSoftware, ring_reg,
@@ -728,6 +729,106 @@ async def jq_offset_race(dut):
     await tables.check("table write right behind an encode ring enable")
     await drain(bench, [enc], 20000)
     dut._log.info("offset race: a table write behind an encode ring enable is accepted")
+
+
+class DecCtrl:
+    """Expected DEC_CTRL from the writes that the specification accepts, checked on the register and the port."""
+
+    def __init__(self, bench, port):
+        self.bench = bench
+        self.port = port
+        self.value = DEC_CTRL_RESET
+
+    async def write(self, data, strb=0xF):
+        resp = await self.bench.write(REG_DEC_CTRL, data, strb, check=False)
+        if resp == OKAY and strb & 1:
+            self.value = data & 0x3
+        return resp
+
+    async def check(self, what):
+        got = await self.bench.read(REG_DEC_CTRL)
+        assert got == self.value, f"{what}: DEC_CTRL reads {got:#x}, expected {self.value:#x}"
+        port = int(self.port.value)
+        assert port == self.value, f"{what}: min1_corr_en {port:#x}, expected {self.value:#x}"
+
+
+async def expect_ctrl(bench, ctrl, resp_want, what):
+    """Write a DEC_CTRL value other than the one in place and check the answer and the value kept."""
+    value = ctrl.value ^ bench.rng.randint(1, 3) | (bench.rng.getrandbits(30) << 2)
+    status = await dec_status(bench)
+    assert status == int(resp_want == OKAY), f"{what}: DEC_STATUS {status:#x}"
+    resp = await ctrl.write(value)
+    assert resp == resp_want, f"{what}: DEC_CTRL write answered {resp}, expected {resp_want}"
+    await ctrl.check(what)
+    bench.dut._log.info("DEC_CTRL: %s, write %s, value %#x", what, "accepted" if resp == OKAY else "refused",
+                        ctrl.value)
+
+
+@cocotb.test()
+async def jq_dec_ctrl(dut):
+    """DEC_CTRL resets to 0x3, keeps two bits under strobes, and follows the offset tables' write rule."""
+    bench = await start(dut, 44, 120000, "jq_dec_ctrl")
+    ctrl = DecCtrl(bench, dut.u_regfile.min1_corr_en)
+    await ctrl.check("after reset")
+    for value in (0, 1, 2, 3, 0xFFFFFFFC, 0xFFFFFFFD, 0xFFFFFFFE, 0xFFFFFFFF):
+        assert await ctrl.write(value) == OKAY
+        await ctrl.check(f"written {value:#x}")
+    dut._log.info("DEC_CTRL: 0x3 after reset, values 0 to 3 read back, bits 31:2 read zero")
+    assert await ctrl.write(0, strb=0xE) == OKAY
+    await ctrl.check("write without byte 0")
+    assert await ctrl.write(0xFFFFFF02, strb=0x1) == OKAY
+    await ctrl.check("write of byte 0 alone")
+    dut._log.info("DEC_CTRL: byte strobes honoured")
+
+    # Refused while a decode ring runs or its jobs are in flight
+    dec = RingSoftware(bench, 1, 4, OP_DECODE, 2)
+    await dec.setup()
+    await expect_ctrl(bench, ctrl, SLVERR_RESP, "decode ring running with nothing posted")
+    resp = await ctrl.write(ctrl.value ^ 3, strb=0x0)
+    assert resp == SLVERR_RESP, f"DEC_CTRL write without strobes on a running ring answered {resp}"
+    await ctrl.check("write without strobes on a running ring")
+    bench.dec.latency = (1500, 1600)
+    await dec.post(2)
+    await bench.wait_until(lambda: len(bench.dec.seen) >= 2, 5000, "decode jobs in the path")
+    await dec.stop()
+    await expect_ctrl(bench, ctrl, SLVERR_RESP, "decode ring stopped with jobs in flight")
+    await drain(bench, [dec], 20000)
+    await expect_ctrl(bench, ctrl, OKAY, "decode ring stopped, its jobs completed")
+
+    bench.dec.latency = (5, 40)
+
+    # Writes right behind an enable or a HEAD write, and right ahead of an enable
+    ctrl_reg = ring_reg(dec.ring, RING_CTRL)
+    head = ring_reg(dec.ring, RING_HEAD)
+    resps = await bench.write_pair((ctrl_reg, dec.ctrl_value | 1), (REG_DEC_CTRL, ctrl.value ^ 3))
+    assert resps == [OKAY, SLVERR_RESP], f"enable then DEC_CTRL write answered {resps}"
+    await ctrl.check("DEC_CTRL write right behind an enable")
+    dec.stage(1)
+    resps = await bench.write_pair((head, dec.head), (REG_DEC_CTRL, ctrl.value ^ 1))
+    assert resps == [OKAY, SLVERR_RESP], f"HEAD write to a running ring then DEC_CTRL write answered {resps}"
+    await ctrl.check("DEC_CTRL write right behind a HEAD write to a running ring")
+    await drain(bench, [dec], 20000)
+    await dec.stop()
+    dec.stage(1)
+    await bench.write(head, dec.head)
+    value = ctrl.value ^ 2
+    resps = await bench.write_pair((REG_DEC_CTRL, value), (ctrl_reg, dec.ctrl_value | 1))
+    assert resps == [OKAY, OKAY], f"DEC_CTRL write then enable answered {resps}"
+    ctrl.value = value
+    await ctrl.check("DEC_CTRL write right ahead of an enable")
+    await drain(bench, [dec], 20000)
+    dut._log.info("DEC_CTRL: refused behind an enable or a HEAD write, accepted ahead of an enable")
+
+    # A reset returns DEC_CTRL to 0x3
+    bench.paused = True
+    await RisingEdge(bench.clk)
+    bench.reset_models()
+    bench.idle_inputs()
+    await reset(dut, bench.clk)
+    bench.paused = False
+    ctrl.value = DEC_CTRL_RESET
+    await ctrl.check("after a second reset")
+    dut._log.info("DEC_CTRL: 0x3 again after a reset")
 
 
 def test_job_queue():

@@ -503,3 +503,216 @@ class TableRingTypeChange(OffsetTest):
         assert status & 3 == STATE_RUNNING, f"retyped ring in state {status & 3}"
         await self.write_tables_expect(self.random_tables(), OKAY, "retyped ring running as encode")
         self.logger.info("retyped ring: decode jobs bit-exact with the old tables, tables written after them")
+
+
+REG_DEC_CTRL = 0x01C
+CTRL_RESET = 0x3
+
+
+def corrections_of(value):
+    return {1: bool(value & 1), 2: bool(value & 2)}
+
+
+class DecCtrlTest(OffsetTest):
+    """DEC_CTRL access, and decode jobs predicted with the min1 correction in place."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.corr = CTRL_RESET
+
+    async def check_ctrl(self, when):
+        seen = await self.env.registers.read(REG_DEC_CTRL)
+        if seen != self.corr:
+            self.env.scoreboard.fail(f"{when}: DEC_CTRL reads {seen:#x}, expected {self.corr:#x}")
+
+    async def write_ctrl_expect(self, value, resp, when):
+        """Write DEC_CTRL, check the response, and keep the expected value in step with the block."""
+        got = await self.write_word(REG_DEC_CTRL, value)
+        if got != resp:
+            self.env.scoreboard.fail(f"{when}: DEC_CTRL write of {value:#x} answered {got}, expected {resp}")
+        if got == OKAY:
+            self.corr = value & 0x3
+        await self.check_ctrl(when)
+        self.logger.info("%s: DEC_CTRL write of %#x answered %d, value %#x", when, value, got, self.corr)
+
+    def predict_with(self, item, value):
+        soft = np.frombuffer(item.data, dtype=np.uint8)
+        return model_job.decode_job(item.desc, soft, item.harq_in, lanes=self.lanes, tables=self.tables,
+                                    corrections=corrections_of(value))
+
+    def ctrl_job(self, ring, bg2, value, other=None, name="corr", size=(200, 1200), sigma=(24.0, 32.0),
+                 attempts=30, **fields):
+        """A decode job predicted with DEC_CTRL at value, whose record or output differs under other if given.
+
+        The correction seldom changes a block that converges in a few iterations, so the default noise puts
+        most blocks past the point where they converge.
+        """
+        for _ in range(attempts):
+            a, g = self.valid_size(bg2, *size, g_rate=self.rng.uniform(1.4, 2.6))
+            item = self.decode_job(ring, bg2, a, g, sigma=self.rng.uniform(*sigma), name=name, **fields)
+            item.expected = self.predict_with(item, value)
+            if other is None:
+                return item
+            item.alternative = self.predict_with(item, other)
+            if (item.alternative["record"] != item.expected["record"]
+                    or item.alternative["output"] != item.expected["output"]):
+                return item
+        raise AssertionError(f"{name}: no job in {attempts} tries whose result depends on DEC_CTRL")
+
+
+@pyuvm.test()
+class DecCtrlFields(DecCtrlTest):
+    """DEC_CTRL resets to 0x3, keeps two bits under strobes, and jobs decode with the value in place."""
+
+    async def scenario(self):
+        env = self.env
+        master = env.registers.master
+
+        # Check the reset value and every field value
+        await self.check_ctrl("after reset")
+        for value in (0, 1, 2, 3, 0xFFFFFFFC, 0xFFFFFFFF):
+            await self.write_ctrl_expect(value, OKAY, f"idle, {value:#x}")
+        response = await master.write(REG_DEC_CTRL + 1, bytes([0xFC]))
+        assert int(response.resp) == OKAY, f"DEC_CTRL write of byte 1 answered {int(response.resp)}"
+        await self.check_ctrl("after a write of byte 1 alone")
+        response = await master.write(REG_DEC_CTRL, bytes([0x02]))
+        assert int(response.resp) == OKAY, f"DEC_CTRL write of byte 0 answered {int(response.resp)}"
+        self.corr = 0x2
+        await self.check_ctrl("after a write of byte 0 alone")
+
+        # Decode both graphs under three values, each job sensitive to its graph's bit
+        await env.configure_ring(DECODE_RING)
+        for value in (0x2, 0x1, 0x0):
+            if value != self.corr:
+                await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+                await self.wait_idle()
+                await self.write_ctrl_expect(value, OKAY, "ring stopped")
+                await env.enable_ring(DECODE_RING)
+            items = [self.ctrl_job(DECODE_RING, bg2, value, value ^ (1 << bg2), name=f"fields{value}-{bg2}",
+                                   offset=self.rng.randint(0, 4)) for bg2 in (0, 1)]
+            await self.run_and_wait(items)
+            self.logger.info("DEC_CTRL %#x: %d jobs bit-exact", value, len(items))
+
+
+@pyuvm.test()
+class DecCtrlWhileDecoding(DecCtrlTest):
+    """A DEC_CTRL write while both cores decode is refused and changes neither the value nor any result."""
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self):
+        env = self.env
+        old, new = 0x1, 0x2
+        await self.write_ctrl_expect(old, OKAY, "before the jobs")
+        await env.configure_ring(DECODE_RING)
+
+        # Long jobs of both graphs, predicted with the old value and sensitive to the new one
+        items = [self.ctrl_job(DECODE_RING, bg2, old, new, name=f"long{number}", sigma=(26.0, 34.0), et_en=1,
+                               max_iter=self.rng.randint(20, 31), offset=self.rng.randint(0, 4))
+                 for number, bg2 in enumerate((0, 1, 0, 1))]
+        await env.run_jobs(items)
+        await self.wait_for_reads(items[3])
+        await ClockCycles(self.clk, 200)
+        running = [item for item in items[:2] if not item.completed]
+        assert len(running) == 2, "the first jobs completed before the DEC_CTRL write"
+
+        # Write while the ring runs and the cores decode, with every strobe and with one lane
+        assert not await self.dec_idle(), "DEC_STATUS idle while jobs decode"
+        await self.write_ctrl_expect(new, SLVERR, "cores decoding")
+        response = await env.registers.master.write(REG_DEC_CTRL, bytes([new]))
+        if int(response.resp) != SLVERR:
+            env.scoreboard.fail(f"one-byte DEC_CTRL write while the cores decode answered {int(response.resp)}")
+        await self.check_ctrl("one-byte write while decoding")
+
+        # Stop the ring and write again while its jobs are in flight
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        status = await env.ring_status(DECODE_RING)
+        assert status & STATUS_IN_FLIGHT, "no job in flight after the ring stopped"
+        await self.write_ctrl_expect(new, SLVERR, "ring stopped, jobs in flight")
+        await env.settle(items)
+        self.logger.info("%d jobs bit-exact with DEC_CTRL %#x after the refused writes", len(items), old)
+
+        # Write once the last record is out and decode with the new value
+        await self.wait_idle()
+        await self.write_ctrl_expect(new, OKAY, "after the jobs")
+        await env.enable_ring(DECODE_RING)
+        after = [self.ctrl_job(DECODE_RING, bg2, new, old, name=f"new{bg2}") for bg2 in (0, 1)]
+        await self.run_and_wait(after)
+        self.logger.info("DEC_CTRL %#x: %d jobs bit-exact", new, len(after))
+
+
+@pyuvm.test()
+class DecCtrlRaceWithHead(DecCtrlTest):
+    """DEC_CTRL writes that meet a HEAD write or a CTRL enable, each job checked against the value in place."""
+
+    async def scenario(self):
+        env = self.env
+        master = env.registers.master
+        ring = await env.configure_ring(DECODE_RING)
+
+        # Post a job and write DEC_CTRL in the next access
+        new = self.corr ^ 0x3
+        item = self.ctrl_job(DECODE_RING, 1, self.corr, new, name="head-race")
+        start = self.watch.cycle
+        post = cocotb.start_soon(env.driver.post(item))
+        write = cocotb.start_soon(master.write(REG_DEC_CTRL, new.to_bytes(4, "little")))
+        await post
+        response = int((await write).resp)
+        head_cycle = self.watch.accept_cycle(ring_register(DECODE_RING, RING_HEAD), start)
+        ctrl_cycle = self.watch.accept_cycle(REG_DEC_CTRL, start)
+        self.logger.info("HEAD accepted at cycle %s, DEC_CTRL at %s, answered %d", head_cycle, ctrl_cycle, response)
+        assert head_cycle is not None and ctrl_cycle is not None
+
+        # Predict the job with the value that was in place when it was taken
+        if response == OKAY:
+            if ctrl_cycle > head_cycle:
+                env.scoreboard.fail(f"DEC_CTRL write {ctrl_cycle - head_cycle} cycles after HEAD was accepted")
+            self.corr = new
+            item.expected = item.alternative
+            item.expected["record"].update(ring=item.ring, desc_index=item.index)
+        elif response != SLVERR:
+            env.scoreboard.fail(f"DEC_CTRL write in the HEAD race answered {response}")
+        await self.check_ctrl("after the HEAD race")
+        await env.settle([item])
+        self.logger.info("HEAD race: job bit-exact with DEC_CTRL %#x", self.corr)
+
+        # Enable the ring and write DEC_CTRL in the next access
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        await self.wait_idle()
+        start = self.watch.cycle
+        enable = cocotb.start_soon(env.enable_ring(DECODE_RING))
+        write = cocotb.start_soon(master.write(REG_DEC_CTRL, (self.corr ^ 0x3).to_bytes(4, "little")))
+        await enable
+        response = int((await write).resp)
+        enable_cycle = self.watch.accept_cycle(ring_register(DECODE_RING, RING_CTRL), start)
+        ctrl_cycle = self.watch.accept_cycle(REG_DEC_CTRL, start)
+        assert enable_cycle is not None and ctrl_cycle is not None and enable_cycle < ctrl_cycle
+        if response != SLVERR:
+            env.scoreboard.fail(f"DEC_CTRL write {ctrl_cycle - enable_cycle} cycles after the CTRL enable answered "
+                                f"{response}")
+        await self.check_ctrl("after the CTRL race")
+
+        # Post to the stopped ring, then write DEC_CTRL and enable in the next access
+        await env.registers.write(ring_register(DECODE_RING, RING_CTRL), 0)
+        await self.wait_idle()
+        new = self.corr ^ 0x3
+        items = [self.ctrl_job(DECODE_RING, bg2, new, self.corr, name=f"enable-race{bg2}") for bg2 in (0, 1)]
+        for posted in items:
+            await env.driver.post(posted)
+        start = self.watch.cycle
+        write = cocotb.start_soon(master.write(REG_DEC_CTRL, new.to_bytes(4, "little")))
+        enable = cocotb.start_soon(env.enable_ring(DECODE_RING))
+        response = int((await write).resp)
+        await enable
+        ctrl_cycle = self.watch.accept_cycle(REG_DEC_CTRL, start)
+        enable_cycle = self.watch.accept_cycle(ring_register(DECODE_RING, RING_CTRL), start)
+        self.logger.info("DEC_CTRL accepted at cycle %s, CTRL enable at %s, answered %d", ctrl_cycle, enable_cycle,
+                         response)
+        assert ctrl_cycle is not None and enable_cycle is not None and ctrl_cycle < enable_cycle
+        assert response == OKAY, f"DEC_CTRL write ahead of the enable answered {response}"
+        self.corr = new
+        await self.check_ctrl("written ahead of the enable")
+        await env.settle(items)
+        tail = await env.registers.read(ring_register(DECODE_RING, RING_TAIL))
+        self.logger.info("enable race: jobs bit-exact with DEC_CTRL %#x, TAIL %d of ring %d", self.corr,
+                         tail & 0xFFFF, ring.number)
