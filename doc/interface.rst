@@ -150,15 +150,13 @@ A write to any of the twelve table words counts as a table write, whatever
 its strobes. DEC_STATUS bit 0 reads one exactly when a table or DEC_CTRL
 write in the cycle of the read would be accepted.
 
-DEC_CTRL switches the min1 correction of the check node on or off for each
-base graph (bit 0 BG1, bit 1 BG2, 1 for on). The decoder section describes
-the correction itself. DEC_CTRL resets to 0x3, so both graphs decode with the
-correction until you clear a bit. A DEC_CTRL
-write follows the rule of a table write. It is accepted only while the decode
-path holds no job, and at any other time it gets SLVERR and changes nothing,
-whatever its strobes. An accepted write changes the bits whose byte strobe is
-set, so a write with strobe bit 0 clear leaves DEC_CTRL as it was. Reads
-always return the value in place.
+DEC_CTRL switches the min1 correction of the check node (see Min1
+correction) for each base graph. A DEC_CTRL write follows the rule of a table
+write. It is accepted only while the decode path holds no job, and at any
+other time it gets SLVERR and changes nothing, whatever its strobes. An
+accepted write changes the bits whose byte strobe is set, so a write with
+strobe bit 0 clear leaves DEC_CTRL as it was. Reads always return the value
+in place.
 
 Every code block of a job therefore decodes with the tables and the DEC_CTRL
 value of the last writes accepted before the CTRL write that enabled its ring
@@ -169,8 +167,9 @@ Min1 correction
 ---------------
 
 The check node of a layer finds the two smallest magnitudes min1 and min2 of
-``min(|Q|, 31)`` over the layer's edges, with the gap min2 - min1. Every message of the layer
-takes the layer's offset o, except as follows with the correction on:
+``min(|Q|, 31)`` over the layer's edges, with the gap min2 - min1. Every
+message of the layer takes the layer's offset o, except as follows with the
+correction on:
 
 ===================  ====================================  =====================================
 min1 and min2        Messages that carry min1              Message of the edge that holds min1
@@ -187,12 +186,10 @@ raised and the result never depends on which of them the core calls min1.
 Every magnitude is ``max(min - offset, 0)``, and the next iteration removes
 exactly the message that was sent.
 
-DEC_CTRL bit 0 switches the correction for BG1 and bit 1 for BG2. Both are on
-after reset. DEC_CTRL is written under the rule of the offset tables (see Offset
-per layer), so every code block of a job decodes with one setting. With a bit
-cleared, that graph decodes with the layer offsets alone, and with DEC_CTRL
-at zero and both tables at zero the core is plain offset min-sum with the
-descriptor's offset.
+DEC_CTRL bit 0 switches the correction for BG1 and bit 1 for BG2, and both
+are on after reset (0x3). With a bit cleared, that graph decodes with the
+layer offsets alone, and with DEC_CTRL and both tables at zero the core is
+plain offset min-sum with the descriptor's offset.
 
 Derived parameters
 ------------------
