@@ -8,8 +8,12 @@ added the inline and restart cases (rows 10 to 12). A third reading covered
 the later changes to the plan: the response code of DMA errors, the inline
 command-queue abort and flush, the flush end, the registered ring pick and the
 lane-group control registers of the decoder core (rows 13 to 19). A fourth
-reading covered the offset per layer (rows 20 to 22), and a fifth the
-check-node magnitude (rows 23 to 26). Each row gives
+reading covered the offset per layer (rows 20 to 22), a fifth the
+check-node magnitude (rows 23 to 26), and a sixth the min1 correction as
+built and the BG2 layer order (rows 27 to 33). That reading saw only the
+requirements and the changed sections. Its points on the idle rule, the table
+registers and the posterior saturation are settled by other sections of the
+specification and needed no change. Each row gives
 the failing case, its severity, the fix made in the plan and the test or run
 that covers it.
 
@@ -246,3 +250,64 @@ that covers it.
      - No correction when min2 is 31. The correction gained 0.03 dB and still
        missed the target, so it was not built.
      - ``make fer`` study figure of the correction (``--correction``)
+   * - 27
+     - Every abs(Q) of a layer is 31 or more, offset 2. One sentence gave the
+       min1 messages 29 (min2 is 31, no correction) and another 28 (min2
+       equals min1, raise), and the edge that holds min1 had no exception at
+       31, so it could get 28 while the others got 29.
+     - high
+     - The specification gives the rule as a table whose first matching row
+       is taken, with a min2 of 31 first, so equal minima of 31 keep the
+       offset on every message.
+     - ``dec_core`` cases min1_correction (64 lanes) and min1_correction_full_size (384 lanes)
+   * - 28
+     - Two equal minima below 31 under the study's rule: the edge that the
+       core calls min1 (the first in its read order) keeps the offset and the
+       other is raised, so a model needs the read order of every layer.
+     - high
+     - With equal minima below 31 the message of the edge that holds min1 is
+       raised too, so the result never depends on which edge holds min1.
+     - ``dec_core`` cases min1_correction (64 lanes) and min1_correction_full_size (384 lanes), and ``test_model`` cases of ``corrected_offsets``
+   * - 29
+     - The gap of 0.293 dB with both changes was measured on the tuning
+       seeds with the study's rule, so it is biased low and does not describe
+       the built rule.
+     - high
+     - ``make fer`` runs the built rule on the evaluation seeds for all four
+       codes, and the known issues list any gap whose figure misses.
+     - ``make fer``
+   * - 30
+     - The plan said that the floating-point peer runs in the core's layer
+       order, while the requirements name py3gpp's decoder as the peer, which
+       runs in natural order.
+     - medium
+     - The target is against a layered sum-product model, which
+       ``make fer`` runs in the core's layer order. The gap to py3gpp's
+       decoder is reported beside it, so the effect of the order on that
+       gap is visible.
+     - ``make fer`` (both gaps per code)
+   * - 31
+     - After reset with no table written, a BG1 layer with min1 = min2 = 5
+       and offset 2 gives 2, not 3, so the sentence that an unwritten table
+       decodes exactly as a single offset no longer holds.
+     - medium
+     - The specification says that DEC_CTRL at zero with both tables at zero
+       is plain offset min-sum, and that the correction is on after reset.
+     - ``top`` DecCtrlFields and inline dec_ctrl_fields (decode under every DEC_CTRL value), ``test_model`` test_correction_off_is_offset_only
+   * - 32
+     - A mutant that swaps the two DEC_CTRL bits, or drops the limit of the
+       raised or lowered offset, passes with the reset value and offsets in
+       the middle of their range.
+     - low
+     - Tests run each graph with the correction on and off and mixed, with
+       job offsets 0 and 15, and tables that push a layer to the limits.
+     - TOP_CASES, ``dec_core`` cases min1_correction (64 lanes) and min1_correction_full_size (384 lanes), mutant M33
+   * - 33
+     - The BG2 order was given in prose as "... 5, 31, 19, 20, 21, ..., 41,
+       0, 1, 2, 3", which repeats rows 30 and 31 and leaves out 17 and 18.
+     - low
+     - The generated table in the specification's layer order is the only
+       definition, and the model reads its own generated copy, which it
+       checks to be a permutation of the rows.
+     - ``dec_core`` perf_bg2 (at most 231 cycles per iteration), every core
+       bench case (bit-exact with the model)
