@@ -53,6 +53,10 @@ def test_inline_offset():
     run_inline("inline_offset")
 
 
+def test_inline_corr():
+    run_inline("inline_corr")
+
+
 # Several code blocks need Zc of 208 or more, which only a full-width build decodes. That build costs
 # about 7 processor minutes for a run of seconds, so the test runs in make test-long.
 @pytest.mark.long

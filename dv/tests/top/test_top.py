@@ -51,6 +51,10 @@ def test_top_offset_lanes64():
     build("top64", 64, "top_offset_tests")
 
 
+def test_top_corr_lanes64():
+    build("top64", 64, "top_corr_tests")
+
+
 # Two flushes of 32,760 descriptors take close to a million cycles, so the wrap runs in make test-long only
 @pytest.mark.long
 def test_top_queue_wrap_lanes64():
