@@ -18,8 +18,8 @@ OKAY, SLVERR = 0, 2
 HARQ_BASE = 0x40000
 HARQ_SPACING = 0x4000
 
-BG1_SIZES = ((1000, 2400), (480, 1500), (1000, 3000), (720, 1800))
-BG2_SIZES = ((560, 1800), (200, 1200), (560, 2400), (320, 960))
+BG1_SIZES = ((1000, 1800), (480, 960), (720, 1200), (1000, 2400))
+BG2_SIZES = ((560, 960), (320, 560), (200, 400), (480, 800))
 
 
 def corrections(value):
@@ -120,7 +120,7 @@ class Correction:
         assert await self.dec_idle(), f"{when}: DEC_STATUS busy before the DEC_CTRL write"
         await self.write_ctrl(value, OKAY, when)
 
-    def sensitive_command(self, tag, bg2, sigma=(13.0, 21.0), amplitude=24.0, attempts=40, tb=None, harq=None,
+    def sensitive_command(self, tag, bg2, sigma=(16.0, 24.0), amplitude=24.0, attempts=40, tb=None, harq=None,
                           **fields):
         """A command and its soft bits whose output changes when the bit of its graph is flipped."""
         value = self.setting
