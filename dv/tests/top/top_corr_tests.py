@@ -120,6 +120,7 @@ class CorrectionTest(TopTest):
             if number == 1:
                 controls.update(harq_en=1, new_data=1)
             if number == 3:
+                # Combine onto a buffer of random earlier LLRs, which the predictor writes before the post
                 controls.update(harq_en=1, new_data=0, rv=2)
             controls.update(fields)
             items.append(self.corr_job(ring, bg2, value, f"{label}{number}", **controls))
@@ -169,7 +170,7 @@ class CorrectionSettings(CorrectionTest):
         await self.set_while_idle(CTRL_RESET, "descriptors posted to the stopped ring")
         await env.enable_ring(DECODE_RING)
         await env.settle(items)
-        self.logger.info("descriptors posted before the DEC_CTRL write decode with it once the ring is enabled")
+        self.compared("descriptors posted before the DEC_CTRL write, ring enabled after it", items)
 
         self.check_sensitive((0x0, 0x1, 0x2, 0x3))
         counts = sorted(self.sensitive.items())
@@ -190,7 +191,7 @@ class CorrectionWriteRefused(CorrectionTest):
         # Refuse a write with the ring running and empty
         await self.write_ctrl(0x1, SLVERR, "ring running, no job")
 
-        # Long jobs of both graphs, predicted with 0x2 and sensitive to either bit
+        # Post long jobs of both graphs, each sensitive to the bit of its graph
         items = []
         for number, bg2 in enumerate((0, 1, 1, 0)):
             items.append(self.corr_job(SECOND_RING, bg2, self.setting, f"long{number}", sigma=(18.0, 26.0), et_en=1,
@@ -209,8 +210,8 @@ class CorrectionWriteRefused(CorrectionTest):
         while await env.registers.read(ring_register(SECOND_RING, RING_TAIL)) & 0xFFFF != len(items):
             await ClockCycles(self.clk, 20)
         await env.registers.write(ring_register(SECOND_RING, RING_CTRL), 0)
-        if await env.ring_status(SECOND_RING) & STATUS_IN_FLIGHT:
-            await self.write_ctrl(0x3, SLVERR, "ring stopped, jobs in flight")
+        assert await env.ring_status(SECOND_RING) & STATUS_IN_FLIGHT, "no job in flight after the ring stopped"
+        await self.write_ctrl(0x3, SLVERR, "ring stopped, jobs in flight")
         await env.settle(items)
         self.compared(f"DEC_CTRL {self.setting:#x} after the refused writes", items)
 
