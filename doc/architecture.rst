@@ -1466,6 +1466,19 @@ Test                                                  What it checks
 ``top_offset_tests.TableRingTypeChange``              a ring retyped while it holds decode jobs keeps the path held
 ``inline_offset.*``                                   the same rules in the inline build, with the race against a
                                                       CMD_PUSH
+``top_offset_tests.DecCtrlFields``                    DEC_CTRL reset value, fields, strobes, and jobs equal to the
+                                                      model under each value
+``top_offset_tests.DecCtrlWhileDecoding``             a DEC_CTRL write while blocks decode gets SLVERR and changes
+                                                      neither the register nor any result
+``top_offset_tests.DecCtrlRaceWithHead``              DEC_CTRL writes right after and before a HEAD write and a CTRL
+                                                      enable, against the rule of the specification
+``top_corr_tests.CorrectionSettings``                 jobs of both graphs with HARQ under DEC_CTRL 0x3, 0x0, 0x1 and
+                                                      0x2, each setting with jobs whose result depends on it in each
+                                                      graph, and a write to a stopped ring's queue before enable
+``top_corr_tests.CorrectionWriteRefused``             DEC_CTRL writes refused with a ring running, a job queued,
+                                                      both cores busy and a stopped ring with jobs in flight
+``inline_corr.*`` and ``inline_offset.dec_ctrl_*``    the same in the inline build, with the race against a
+                                                      CMD_PUSH and DEC_CTRL back at 0x3 after a reset
 ``inline_queue_tests.flush_behind_tb``                CMD_CTRL flush swept across the take of a TB presented right
                                                       behind a whole TB and behind one that ended early
 ``inline_queue_tests.flush_busy_dispatcher``          CMD_CTRL flush while both cores decode and a TB waits presented

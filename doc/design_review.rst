@@ -301,7 +301,7 @@ that covers it.
      - low
      - Tests run each graph with the correction on and off and mixed, with
        job offsets 0 and 15, and tables that push a layer to the limits.
-     - TOP_CASES, ``dec_core`` cases min1_correction (64 lanes) and min1_correction_full_size (384 lanes), mutant M33
+     - ``top`` CorrectionSettings and inline correction_settings (every DEC_CTRL value, jobs that depend on it in each graph), ``dec_core`` cases min1_correction (64 lanes) and min1_correction_full_size (384 lanes), mutant M33
    * - 33
      - The BG2 order was given in prose as "... 5, 31, 19, 20, 21, ..., 41,
        0, 1, 2, 3", which repeats rows 30 and 31 and leaves out 17 and 18.
