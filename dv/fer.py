@@ -31,9 +31,6 @@ CODES = [
     {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "sum_product_db": 2.05},
 ]
 
-# ln(1 + exp(-d / 64)) * 64 for the corrected check node at 1/64 LLR steps
-CORRECTION_64 = np.round(np.log1p(np.exp(-np.arange(384) / 64)) * 64).astype(np.int64)
-
 # Recommended LLR shift and job offset per code, used with the adjustment table of the code's graph. BG2 rate 1/2
 # moved from shift 2 offset 1 to shift 1 offset 2 once the table was in place (--tune-table).
 SETTINGS = {
@@ -58,30 +55,10 @@ OFFSET_ADJUST = {
 
 
 def recommended(code):
-    """Recommended setting of a code: shift, job offset, its graph's table and the demapper scale."""
-    return dict(SETTINGS[code["name"]], adjust=OFFSET_ADJUST[code["bg"]], scale=None, demapper=DEMAPPER_SCALE)
-
-
-# Check-node and format changes compared by --variants, each at the listed offsets. An unquantized variant runs
-# at 1/64 LLR steps with no saturation, so its offset of 32 is 0.5. A correction table, indexed by min2 - min1,
-# adds to the offset of every message that carries min1 and approximates ln(1 + exp(-(min2 - min1))).
-UNBOUNDED = {"mag_max": 2 ** 30, "post_max": 2 ** 30}
-VARIANTS = {
-    "6-bit magnitude, step 1/8": {"shift": 0, "offsets": (4, 5), "variant": {"mag_max": 63}},
-    "half-step offset, 6-bit magnitude": {"shift": 1, "offsets": (4, 5),
-                                          "variant": {"fraction_bits": 1, "mag_max": 63}},
-    "6-bit magnitude, step 1/8, offset 3 in rows of degree 4 or less": {"shift": 0, "offsets": (4,),
-                                                                        "low_degree_offset": 3,
-                                                                        "variant": {"mag_max": 63}},
-    "corrected min1": {"shift": 1, "offsets": (2,), "correction": (1, 0, 0, 0, -1, -1, -1, -1, -1, -1, -1, -1)},
-    "unquantized offset min-sum": {"shift": 0, "offsets": (32, 36), "demapper": 64.0, "unquantized": True,
-                                   "variant": UNBOUNDED},
-    "unquantized, offset 24 in rows of degree 4 or less": {"shift": 0, "offsets": (32,), "demapper": 64.0,
-                                                           "unquantized": True, "low_degree_offset": 24,
-                                                           "variant": UNBOUNDED},
-    "unquantized, corrected min1": {"shift": 0, "offsets": (8, 16), "demapper": 64.0, "unquantized": True,
-                                    "variant": dict(UNBOUNDED, correction=CORRECTION_64)},
-}
+    """Recommended setting of a code: shift, job offset, its graph's table, the demapper scale and the min1
+    correction, which is on as the core has it after reset."""
+    return dict(SETTINGS[code["name"]], adjust=OFFSET_ADJUST[code["bg"]], scale=None, demapper=DEMAPPER_SCALE,
+                correction=True)
 
 # Candidate settings for the high-rate code of each graph in --tune-table
 TABLE_SHIFTS = (1, 2)
@@ -151,17 +128,14 @@ def layer_offsets(bg, offset, adjust):
     return [min(max(offset + value, 0), LAYER_OFFSET_MAX) for value in adjust]
 
 
-def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.MAG_MAX, post_max=decoder.POST_MAX,
-                 fraction_bits=0, correction=None, adjust=None, scale=None, order=None):
+def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, correction=True, adjust=None, scale=None,
+                 order=None):
     """Layered offset min-sum of decoder.decode_batch over frames in the last axis.
 
-    With the defaults this is the model's decoder, checked bit-exact by the short FER test. fraction_bits adds
-    fractional bits to the messages and posteriors (channel LLRs are scaled up to them), mag_max and post_max
-    are in the resulting units, and offset is then in units of the finer LSB. offset may also be a sequence
-    indexed by base-graph row. adjust is the graph's adjustment table and scale its three check-node scale
-    class codes, applied as the core does. correction, a table indexed by min2 - min1 and zero past its end,
-    is taken off the messages that carry min1 after the offset, and never when min2 is mag_max. order replaces
-    the model's layer order.
+    With the defaults this is the model's decoder, checked bit-exact by the short FER test. offset is the job's
+    offset, or a sequence indexed by base-graph row. adjust is the graph's adjustment table and scale its three
+    check-node scale class codes, applied as the core does. correction switches the min1 correction, and order
+    replaces the model's layer order.
     """
     if adjust is not None:
         offset = layer_offsets(bg, offset, adjust)
@@ -172,13 +146,12 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
     rows = graph.row_edges(bg, zc)
     index = graph.row_index(bg, zc)
     edge_count = sum(len(r[0]) for r in rows)
-    dtype = np.int16 if post_max < 2 ** 14 else np.int32
-    sign_shift = np.iinfo(dtype).bits - 1
-    if correction is not None:
-        correction = np.append(np.asarray(correction), 0).astype(dtype)
+    mag_max, post_max = decoder.MAG_MAX, decoder.POST_MAX
+    sign_shift = np.iinfo(np.int16).bits - 1
+    lower_low, lower_high = decoder.LOWER_GAPS
 
-    posterior_all = (channel.astype(dtype) << fraction_bits).T.copy()
-    messages_all = np.zeros((edge_count, zc, frames), dtype=dtype)
+    posterior_all = channel.T.copy()
+    messages_all = np.zeros((edge_count, zc, frames), dtype=np.int16)
     iterations = np.zeros(frames, dtype=np.int64)
     converged = np.zeros(frames, dtype=bool)
     live = np.arange(frames)
@@ -197,26 +170,34 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
             magnitude = np.abs(q)
             np.clip(magnitude, 0, mag_max, out=magnitude)
 
-            # Check node, with min1 and min2 scaled and then the offset taken off before they are handed out
+            # Find min1 and min2
             min1 = magnitude[0].copy()
             min2 = np.full_like(min1, mag_max + 1)
             for position in range(1, magnitude.shape[0]):
                 np.minimum(min2, np.maximum(min1, magnitude[position]), out=min2)
                 np.minimum(min1, magnitude[position], out=min1)
             is_min = magnitude == min1
-            if correction is not None:
-                is_min &= np.cumsum(is_min, axis=0, dtype=np.int8) == 1
+
+            # Raise or lower the offset of the min1 messages by the gap to min2
             layer_offset = int(offset[layer]) if np.ndim(offset) else offset
-            if correction is not None:
-                gap = np.where(min2 < mag_max, np.minimum(min2 - min1, len(correction) - 1), len(correction) - 1)
-                min1_offset = layer_offset + correction[gap]
+            if correction:
+                gap = min2 - min1
+                known = min2 < mag_max
+                tied = known & (gap == decoder.RAISE_GAP)
+                wide = known & (gap >= lower_low) & (gap <= lower_high)
+                raised = min(layer_offset + 1, LAYER_OFFSET_MAX)
+                lowered = max(layer_offset - 1, 0)
+                min1_offset = np.where(tied, raised, np.where(wide, lowered, layer_offset)).astype(np.int16)
+                min2_offset = np.where(tied, raised, layer_offset).astype(np.int16)
             else:
-                min1_offset = layer_offset
+                min1_offset = min2_offset = layer_offset
+
+            # Scale both minima and take their offsets off
             if scales[layer]:
                 min1 = decoder.scale_magnitude(min1, scales[layer])
                 min2 = decoder.scale_magnitude(min2, scales[layer])
             min1 = np.clip(min1 - min1_offset, 0, None)
-            min2 = np.clip(min2 - layer_offset, 0, None)
+            min2 = np.clip(min2 - min2_offset, 0, None)
             new_message = min1 + is_min * (min2 - min1)
 
             # Negate where the other signs are odd, as (x ^ -1) + 1
@@ -250,30 +231,22 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, mag_max=decoder.
     return posterior_all.T, iterations, converged
 
 
-def decode_model(code, llr, filler, shift, offset, demapper=DEMAPPER_SCALE, variant=None, unquantized=False,
-                 low_degree_offset=None, adjust=None, scale=None, correction=None, order=None, floor=False):
+def decode_model(code, llr, filler, shift, offset, demapper=DEMAPPER_SCALE, adjust=None, scale=None, correction=True,
+                 order=None, floor=False):
     """Hard decisions of the fixed-point decoder on 8-bit soft bits, as a core loads them.
 
     demapper is the soft-bit scale of the channel LLRs. adjust is an offset adjustment table for the code's
     graph (none gives one offset in every layer) and scale its check-node scale class codes (none gives 1).
-    correction and order are the study variants of fast_min_sum. unquantized feeds round(llr * demapper)
-    without saturation, for offset min-sum with fine, unbounded values. low_degree_offset replaces the offset
-    in rows of degree 4 or less. floor quantizes with the arithmetic shift that the core used before it
-    rounded half away from zero.
+    correction and order are those of fast_min_sum. floor quantizes with the arithmetic shift that the core
+    used before it rounded half away from zero.
     """
-    if low_degree_offset is not None:
-        degrees = np.array([len(edges) for edges, _, _ in graph.row_edges(code["bg"], ZC)])
-        offset = np.where(degrees <= 4, low_degree_offset, offset)
-    if unquantized:
-        channel = np.round(llr * demapper).astype(np.int32)
-        channel[:, filler] = round(FILLER_FLOAT_LLR * demapper)
-    elif floor:
+    if floor:
         channel = np.clip(soft_bits(llr, filler, demapper) >> shift, -decoder.CH_MAX, decoder.CH_MAX)
         channel[:, filler] = decoder.CH_MAX
     else:
         channel = decoder.quantize(soft_bits(llr, filler, demapper), filler[None, :], shift)
-    options = dict({"adjust": adjust, "scale": scale, "correction": correction, "order": order}, **(variant or {}))
-    posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, **options)
+    posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, correction=correction, adjust=adjust,
+                                   scale=scale, order=order)
     return (posterior < 0).astype(np.uint8)
 
 
@@ -380,8 +353,9 @@ def run_chunk(job):
     # Reuse a peer's errors from an earlier run, because they never depend on the setting
     if cache and decoder_name != "model":
         name = f"{code['name']} {decoder_name} {seed_set} {snr_db:.2f} {chunk} {frames}"
-        if decoder_name == "sum-product" and setting.get("order") is not None:
-            name += f" order {zlib.crc32(str(list(setting['order'])).encode()):08x}"
+        if decoder_name == "sum-product":
+            order = setting.get("order") or decoder.layer_order(code["bg"])
+            name += f" order {zlib.crc32(str(list(order)).encode()):08x}"
         path = Path(cache) / (name.replace("/", "_").replace(" ", "_").replace("=", "") + ".npy")
         if path.exists():
             return np.load(path)
@@ -496,8 +470,8 @@ def describe(setting):
     text = f"shift {setting['shift']}, offset {setting['offset']}, {table}, demapper scale {setting['demapper']:g}"
     if setting.get("scale") is not None:
         text += f", check-node scale codes {' '.join(str(code) for code in setting['scale'])}"
-    if setting.get("correction") is not None:
-        text += f", min1 correction {' '.join(str(value) for value in setting['correction'])}"
+    if not setting.get("correction", True):
+        text += ", no min1 correction"
     if setting.get("floor"):
         text += ", floor quantizer"
     if setting.get("order") is not None:
@@ -515,8 +489,8 @@ def chosen_setting(code, args):
         setting["scale"] = tuple(args.scale)
     if args.no_table:
         setting["adjust"] = None
-    if args.correction is not None:
-        setting["correction"] = tuple(args.correction)
+    if args.no_correction:
+        setting["correction"] = False
     if args.floor:
         setting["floor"] = True
     if args.order is not None:
@@ -730,23 +704,6 @@ def tune_table(args, log):
                 + ", ".join(f"shift {s} offset {o}: {e}" for e, s, o in results[:4]) + f" of {frames}")
 
 
-def compare_variants(args, log):
-    """FER of the model and of each variant at the tuning point of every code, on the same tuning frames."""
-    with Pool(args.workers) as pool:
-        for code in [code_by_name(name) for name in args.codes]:
-            snr_db = code["sum_product_db"] + args.tune_offset_db
-            chunks = args.tune_frames // CHUNK
-            candidates = [("model", SETTINGS[code["name"]])]
-            for name, variant in VARIANTS.items():
-                for offset in variant["offsets"]:
-                    setting = {key: value for key, value in variant.items() if key != "offsets"}
-                    candidates.append((f"{name}, offset {offset}", dict(setting, offset=offset)))
-            for name, setting in candidates:
-                jobs = [(code, "model", setting, "tune", snr_db, chunk, CHUNK) for chunk in range(chunks)]
-                errors = sum(len(e) for e in pool.map(run_chunk, jobs))
-                log(f"  variant {code['name']}: Es/N0 {snr_db:.2f} dB {name}: FER {errors}/{chunks * CHUNK}")
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--workers", type=int, default=2)
@@ -759,7 +716,6 @@ def main():
     parser.add_argument("--codes", nargs="+", default=[code["name"] for code in CODES], metavar="NAME",
                         help="codes to run, by name (\"BG1 R=1/3\")")
     parser.add_argument("--tune", action="store_true", help="rank candidate settings on the tuning seeds")
-    parser.add_argument("--variants", action="store_true", help="compare check-node and format variants")
     parser.add_argument("--tune-table", action="store_true", help="choose the offset adjustment table per graph")
     parser.add_argument("--tune-scale", action="store_true", help="--tune over every combination of class codes")
     parser.add_argument("--graphs", type=int, nargs="+", default=[1, 2], help="graphs for --tune-table")
@@ -777,8 +733,7 @@ def main():
     parser.add_argument("--scale", type=int, nargs=3, metavar="CODE",
                         help="check-node scale codes of the three row classes in place of the graph's")
     parser.add_argument("--no-table", action="store_true", help="one offset in every layer")
-    parser.add_argument("--correction", type=int, nargs="+", metavar="VALUE",
-                        help="min1 correction by min2 - min1 from 0, zero past the last value")
+    parser.add_argument("--no-correction", action="store_true", help="switch the min1 correction off")
     parser.add_argument("--order", help="layer order as comma-separated rows in place of the model's")
     parser.add_argument("--floor", action="store_true", help="quantize with an arithmetic shift, as before")
     parser.add_argument("--peer-model-order", action="store_true",
@@ -806,9 +761,6 @@ def main():
         return 0
     if args.tune_table:
         tune_table(args, log)
-        return 0
-    if args.variants:
-        compare_variants(args, log)
         return 0
     log(f"fer: {MAX_ITER} iterations, {args.errors} errors per bracket point, {args.step} dB steps, "
         f"{args.workers} workers")

@@ -33,31 +33,62 @@ def frame_errors(tbp, codewords, hard):
 
 
 @pytest.mark.parametrize("code", fer.CODES, ids=lambda code: code["name"])
-def test_fast_decoder_matches_model(code):
-    """The vectorized copy in fer.py is bit-exact with the model's decoder, with and without a scale and a table."""
+@pytest.mark.parametrize("correction", (True, False), ids=("correction", "no correction"))
+def test_fast_decoder_matches_model(code, correction):
+    """The vectorized copy in fer.py is bit-exact with the model's decoder, with the min1 correction on and off,
+    with and without a scale and a table, and in the model's layer order and the natural one."""
     tbp, _, llr, filler = frames_of(code, code["sum_product_db"] + 0.2, EXACT_FRAMES)
     bg = code["bg"]
     setting = fer.SETTINGS[code["name"]]
     table = fer.OFFSET_ADJUST[bg]
-    runs = ((setting["shift"], setting["offset"], True, EXACT_FRAMES, table, None),
-            (0, 5, False, EXACT_FRAMES // 2, None, None),
-            (1, 2, True, EXACT_FRAMES, table, (3, 1, 2)),
-            (2, 0, False, EXACT_FRAMES // 2, None, (1, 1, 1)),
-            (3, 1, True, EXACT_FRAMES // 2, table, (0, 3, 2)))
-    for shift, offset, et_en, frames, adjust, scale in runs:
+    natural = list(range(graph.ROWS[bg]))
+
+    # Offsets 0 and 15 with a table drive the corrected offset against both limits
+    runs = ((setting["shift"], setting["offset"], True, EXACT_FRAMES, table, None, None),
+            (0, 5, False, EXACT_FRAMES // 2, None, None, None),
+            (1, 2, True, EXACT_FRAMES, table, (3, 1, 2), None),
+            (2, 0, False, EXACT_FRAMES // 2, None, (1, 1, 1), None),
+            (3, 1, True, EXACT_FRAMES // 2, table, (0, 3, 2), None),
+            (1, 0, True, EXACT_FRAMES // 2, table, None, natural),
+            (0, 15, True, EXACT_FRAMES // 2, table, None, None))
+    for shift, offset, et_en, frames, adjust, scale, order in runs:
         channel = decoder.quantize(fer.soft_bits(llr[:frames], filler), filler[None, :], shift)
-        expected = decoder.decode_batch(channel, bg, fer.ZC, fer.MAX_ITER, offset, et_en=et_en, adjust=adjust,
-                                        scale=scale)
-        seen = fer.fast_min_sum(channel, bg, fer.ZC, fer.MAX_ITER, offset, et_en=et_en, adjust=adjust, scale=scale)
-        log.info("%s shift %d offset %d et_en %d table %s scale %s: %d frames, mean iterations %.2f, %d converged",
-                 code["name"], shift, offset, et_en, "on" if adjust else "off", scale, frames, expected[1].mean(),
-                 expected[2].sum())
+        expected = decoder.decode_batch(channel, bg, fer.ZC, fer.MAX_ITER, offset, et_en=et_en, order=order,
+                                        adjust=adjust, scale=scale, correction=correction)
+        seen = fer.fast_min_sum(channel, bg, fer.ZC, fer.MAX_ITER, offset, et_en=et_en, correction=correction,
+                                adjust=adjust, scale=scale, order=order)
+        log.info("%s correction %s shift %d offset %d et_en %d table %s scale %s order %s: %d frames, "
+                 "mean iterations %.2f, %d converged", code["name"], "on" if correction else "off", shift, offset,
+                 et_en, "on" if adjust else "off", scale, "natural" if order else "model", frames,
+                 expected[1].mean(), expected[2].sum())
         for name, want, got in zip(("posteriors", "iterations", "converged"), expected, seen):
-            assert np.array_equal(want, got), f"{code['name']} shift {shift} offset {offset} scale {scale}: {name} differ"
+            assert np.array_equal(want, got), (f"{code['name']} correction {correction} shift {shift} "
+                                               f"offset {offset} scale {scale}: {name} differ")
 
 
-def layer_reference(channel, bg, zc, max_iter, offset, adjust):
-    """Layered offset min-sum one frame and one layer at a time, each layer at sat(offset + adj[row], 0, 15)."""
+def test_default_is_the_core():
+    """The FER run decodes as the core does after reset, in the model's layer order with the min1 correction."""
+    for code in fer.CODES:
+        setting = fer.recommended(code)
+        assert setting["correction"] is True and setting.get("order") is None, code["name"]
+        assert setting["scale"] is None and not setting.get("floor"), code["name"]
+    log.info("recommended settings: correction on, model layer order, no scale, rounding quantizer")
+
+
+def corrected(offset, min1, min2):
+    """Offsets of the messages that carry min1 and min2 under the min1 correction, in one lane."""
+    if min2 >= decoder.MAG_MAX:
+        return offset, offset
+    if min2 == min1:
+        return min(offset + 1, 15), min(offset + 1, 15)
+    if 4 <= min2 - min1 <= 11:
+        return max(offset - 1, 0), offset
+    return offset, offset
+
+
+def layer_reference(channel, bg, zc, max_iter, offset, adjust, correction):
+    """Layered offset min-sum one frame and one layer at a time, each layer at sat(offset + adj[row], 0, 15), with
+    the offset of the min1 messages corrected lane by lane."""
     rows = graph.row_edges(bg, zc)
     index = graph.row_index(bg, zc)
     results = []
@@ -72,11 +103,18 @@ def layer_reference(channel, bg, zc, max_iter, offset, adjust):
                 read = posterior[variables]
                 q = np.clip(read - messages[row], -decoder.POST_MAX, decoder.POST_MAX)
                 magnitude = np.minimum(np.abs(q), decoder.MAG_MAX)
+                ranked = np.sort(magnitude, axis=0)
+                holder = np.argmin(magnitude, axis=0)
+                lane_offsets = np.full((2, zc), layer_offset)
+                if correction:
+                    lane_offsets = np.array([corrected(layer_offset, ranked[0, lane], ranked[1, lane])
+                                             for lane in range(zc)]).T
                 new_message = np.zeros_like(q)
                 for edge in range(len(variables)):
                     others = np.delete(magnitude, edge, axis=0).min(axis=0)
                     odd = (np.delete(q, edge, axis=0) < 0).sum(axis=0) % 2
-                    value = np.maximum(others - layer_offset, 0)
+                    edge_offset = np.where(holder == edge, lane_offsets[1], lane_offsets[0])
+                    value = np.maximum(others - edge_offset, 0)
                     new_message[edge] = np.where(odd, -value, value)
                 written = np.clip(q + new_message, -decoder.POST_MAX, decoder.POST_MAX)
                 messages[row] = new_message
@@ -90,8 +128,10 @@ def layer_reference(channel, bg, zc, max_iter, offset, adjust):
 
 
 @pytest.mark.parametrize("code", [fer.CODES[0], fer.CODES[2]], ids=lambda code: code["name"])
-def test_layer_offsets_follow_rule(code):
-    """With an adjustment table the vectorized decoder applies sat(offset + adj[row], 0, 15) in every layer."""
+@pytest.mark.parametrize("correction", (True, False), ids=("correction", "no correction"))
+def test_layer_offsets_follow_rule(code, correction):
+    """With an adjustment table the vectorized decoder applies sat(offset + adj[row], 0, 15) in every layer, and the
+    min1 correction within 0..15."""
     bg = code["bg"]
     tbp, _, llr, filler = frames_of(code, code["sum_product_db"] + 0.2, 6)
     rng = np.random.default_rng(5)
@@ -105,11 +145,11 @@ def test_layer_offsets_follow_rule(code):
     for shift, offset, adjust in cases:
         offsets = [min(max(offset + value, 0), 15) for value in adjust]
         channel = decoder.quantize(fer.soft_bits(llr, filler), filler[None, :], shift)
-        expected = layer_reference(channel, bg, fer.ZC, fer.MAX_ITER, offset, adjust)
-        seen = fer.fast_min_sum(channel, bg, fer.ZC, fer.MAX_ITER, offset, adjust=adjust)
-        log.info("%s shift %d offset %d, layer offsets %d to %d: mean iterations %.2f, %d of %d converged",
-                 code["name"], shift, offset, min(offsets), max(offsets), expected[1].mean(), expected[2].sum(),
-                 len(llr))
+        expected = layer_reference(channel, bg, fer.ZC, fer.MAX_ITER, offset, adjust, correction)
+        seen = fer.fast_min_sum(channel, bg, fer.ZC, fer.MAX_ITER, offset, correction=correction, adjust=adjust)
+        log.info("%s correction %s shift %d offset %d, layer offsets %d to %d: mean iterations %.2f, %d of %d "
+                 "converged", code["name"], "on" if correction else "off", shift, offset, min(offsets), max(offsets),
+                 expected[1].mean(), expected[2].sum(), len(llr))
         for name, want, got in zip(("posteriors", "iterations", "converged"), expected, seen):
             assert np.array_equal(want, got), f"{code['name']} shift {shift} offset {offset}: {name} differ"
 
