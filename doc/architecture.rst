@@ -1184,7 +1184,8 @@ early termination on:
 
 - the model's decoder on 8-bit soft bits, which carry the channel LLR times 8
   (the demapper scale), rounded and saturated to -127..127, and are then
-  quantized by the core's rule;
+  quantized by the core's rule, with the min1 correction on and the layer
+  order of the core, as the core decodes after reset;
 - layered sum-product in floating point, in the model's layer order and with
   the model's convergence rule, which is the peer that the target names;
 - py3gpp's decoder (layered min-sum with no offset), through a vectorized copy
@@ -1208,41 +1209,75 @@ interval are at most 0.3 dB. Settings are chosen on the tuning seeds, and
 ``make fer`` measures them on the evaluation seeds, which the tuning never
 used. The fixed-point decoder of the run is a vectorized copy of the model's,
 and the short FER test (``dv/tests/model/test_fer_short.py``) checks that the
-two are bit-exact, with and without an adjustment table and a check-node scale.
+two are bit-exact with the min1 correction on and off, with and without an
+adjustment table and a check-node scale. ``--no-correction`` switches the
+correction off and ``--order`` replaces the layer order, for comparison only.
 
 The recommended settings are shift 1 and job offset 2 for every code, with the
 adjustment tables of the specification (section "LLR shift and offset"), at a
-demapper scale of 8. The last run of ``python3 dv/fer.py --workers 3`` (the
-command of ``make fer`` with three workers instead of two) took 533 s and gave
-the figures below.
+demapper scale of 8 and with the min1 correction on. The correction and the
+BG2 layer order did not move the optimum. A screen of shifts 1 and 2 and job
+offsets 1 to 3 on 20,000 tuning frames near the model's crossing of each code
+(``--tune --codes`` with the code, ``--tune-frames 20000 --tune-shifts 1 2
+--tune-offsets 1 2 3`` and ``--tune-offset-db`` 0.25, 0.15, 0.27 and 0.24 from
+the first code to the last) gave the frame errors below, so the adjustment
+tables were not tuned again. Shift 2 with offsets 2 and 3 gave 11,688 errors
+or more on every code.
+
+=========  ==========  ==========  ==========  ==========  ==========  ==========================
+Code       Es/N0 (dB)  Shift 1,    Shift 1,    Shift 1,    Shift 2,    Shift 1, offset 2,
+                       offset 1    offset 2    offset 3    offset 1    ``--no-correction``
+=========  ==========  ==========  ==========  ==========  ==========  ==========================
+BG1 R=1/3  -0.41       1,113       173         2,618       2,463       211
+BG1 R=2/3  3.91        172         139         713         1,217       154
+BG2 R=1/5  -2.80       1,903       253         2,976       1,309       275
+BG2 R=1/2  2.15        279         84          286         149         90
+=========  ==========  ==========  ==========  ==========  ==========  ==========================
+
+The last run of ``python3 dv/fer.py --workers 4`` (the command of ``make fer``
+with four workers instead of two) took 1,031 s and gave the figures below.
 
 =========  =====================  ====================  =====================  =========================
 Code       Model Es/N0 (dB)       Sum-product (dB)      Gap (95 % interval)    Gap to py3gpp
 =========  =====================  ====================  =====================  =========================
-BG1 R=1/3  -0.405                 -0.644                0.239 (0.225, 0.255)   -1.371 (-1.393, -1.349)
-BG1 R=2/3  3.893                  3.757                 0.136 (0.119, 0.156)   -0.719 (-0.741, -0.690)
-BG2 R=1/5  -2.630                 -2.948                0.318 (0.296, 0.341)   -1.249 (-1.275, -1.220)
-BG2 R=1/2  2.174                  2.027                 0.147 (0.122, 0.177)   -0.648 (-0.681, -0.605)
+BG1 R=1/3  -0.411                 -0.644                0.233 (0.219, 0.249)   -1.376 (-1.398, -1.355)
+BG1 R=2/3  3.875                  3.757                 0.118 (0.101, 0.134)   -0.738 (-0.760, -0.711)
+BG2 R=1/5  -2.771                 -3.069                0.298 (0.277, 0.317)   -1.390 (-1.419, -1.362)
+BG2 R=1/2  2.045                  1.908                 0.137 (0.117, 0.164)   -0.777 (-0.807, -0.735)
 =========  =====================  ====================  =====================  =========================
 
-A negative gap to py3gpp means that the model is better. BG2 at rate 1/5
-misses the 0.3 dB target, so ``make fer`` fails.
+A negative gap to py3gpp means that the model is better. BG2 at rate 1/5 lies
+within 0.3 dB, but its interval does not, so ``make fer`` fails. The same code
+run again with ``--codes "BG2 R=1/5" --errors 400 --max-frames 100000`` gave
+0.302 dB (0.294, 0.311), with the model at -2.774 dB and sum-product at
+-3.076 dB. Before the correction and the order were built, the gaps were
+0.239, 0.136, 0.318 and 0.147 dB, and the model crossed at 2.174 dB on BG2
+rate 1/2. Every gap is now smaller, and that crossing is 0.129 dB earlier.
 
 Check-node magnitude study
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The check-node changes below were compared on BG2 rate 1/5, the code that
 misses, on the tuning seeds only. A screen counts frame errors at one point,
--2.65 dB (the sum-product crossing plus 0.3 dB), on 20,000 tuning frames, the
-same frames for every candidate, with the options ``--tune --codes "BG2 R=1/5"
---tune-frames 20000 --tune-offset-db 0.3`` and those in the table. The gap
-runs use ``--seeds tune --codes "BG2 R=1/5" --no-py3gpp --errors 200`` and the
-options in the table. At this point FER falls about 2.5 times per 0.1 dB, so a
-gap of 0.3 dB with its whole interval needs roughly 130 errors in the screen.
-Every candidate keeps shift 1, job offset 2 and the BG2 adjustment table
-unless the table says otherwise. Scale codes are given per row class (core
-rows, extension rows of degree 4 or less, the other rows), so (0,2,2) is a
-scale of 1 on the core rows and 7/8 on the extension rows.
+-2.65 dB (0.3 dB above the sum-product crossing in the previous layer order),
+on 20,000 tuning frames, the same frames for every candidate, with the options
+``--tune --codes "BG2 R=1/5" --tune-frames 20000 --tune-offset-db 0.42`` and
+those in the table. The gap runs use ``--seeds tune --codes "BG2 R=1/5"
+--no-py3gpp --errors 200`` and the options in the table. At this point FER
+falls about 2.5 times per 0.1 dB, so a gap of 0.3 dB with its whole interval
+needs roughly 130 errors in the screen. Every candidate keeps shift 1, job
+offset 2 and the BG2 adjustment table unless the table says otherwise. Scale
+codes are given per row class (core rows, extension rows of degree 4 or less,
+the other rows), so (0,2,2) is a scale of 1 on the core rows and 7/8 on the
+extension rows.
+
+The rows above the last three were run before the correction and the order
+were built. Unless a row says otherwise, they used the previous BG2 order 0, 1,
+2, 3, 4, 10, 19, 7, 8, 9, 5, 11, 12, 25, 14, 15, 24, 17, 13, 6, 20, 21, 22, 23,
+16, 18, 26, 27, ..., 41 and no correction. To repeat them, add
+``--no-correction`` and ``--order`` with that order, which gives the
+baseline's 234 screen errors again. The study's correction tables are no
+longer in the script, so the two rows of the study's rule cannot be repeated.
 
 ===================================================  ====================================  ===================  ===================================================
 Variant                                              Options                               Screen errors        Gap on tuning seeds (95 % interval)
@@ -1255,44 +1290,52 @@ Scale per graph, 15/16, 7/8 or 3/4                   ``--tune-scales 3,3,3 2,2,2
                                                      with the shifts and offsets above
 Scale per row class, all 64 codes, offset 2          ``--tune-scale --tune-offsets 2``     216 at best (0,2,2)  0.332 (0.318, 0.348) with ``--scale 0 2 2``
 Scale per row class, all 64 codes, offset 1          ``--tune-scale --tune-offsets 1``     376 at best (1,1,1)
-Min1 correction, best of 28 tables                   ``--correction 1 0 0 0 -1 -1 -1 -1``  156                  0.301 (0.288, 0.315)
-                                                     ``-1 -1 -1 -1``
+Min1 correction, best of 28 tables, study rule       table 1 0 0 0 -1 -1 -1 -1 -1 -1 -1    156                  0.301 (0.288, 0.315)
+                                                     -1
 Demapper scale 5, 6, 9, 10 or 12                     ``--tune-demappers``, shifts 0 and 1  264 or more
 BG2 table tuned again for the rounding quantizer     ``--tune-table --graphs 2``           223
                                                      ``--tune-from-table``
-Core rows last, 229 cycles per iteration             ``--order``                           67                   0.330 (0.315, 0.345)
-Core rows last with the min1 correction              ``--order`` and ``--correction``                           0.293 (0.277, 0.308)
+Core rows last, study rule for the correction        the study's table and the new order                        0.293 (0.277, 0.308)
+Min1 correction as built, previous order             ``--order`` with the previous order   217                  0.311 (0.298, 0.326)
+Core rows last as built, no correction               ``--no-correction``                   67                   0.330 (0.315, 0.345)
+Core rows last with the min1 correction, as built    none                                  62                   0.317 (0.303, 0.333)
 ===================================================  ====================================  ===================  ===================================================
 
 The rounding quantizer, which is in the core, gains 0.029 dB on this code and
 0.013 dB on BG1 rate 1/3 (0.271 with ``--floor``, 0.258 without) on the tuning
 seeds. On the evaluation seeds its gain on this code is only 0.006 dB (0.324 dB
-with the flooring quantizer in the previous ``make fer``). A scale, per graph
-or per row class, gains nothing that the gap runs can see. At shift 1, 7/8 and
+with the flooring quantizer in an earlier ``make fer``). A scale, per graph or
+per row class, gains nothing that the gap runs can see. At shift 1, 7/8 and
 15/16 leave every magnitude below 8 (2 in LLR units) unchanged, and 3/4 needs a
 smaller offset that costs more than the scale gains. The scale was therefore
 left out of the core, and the model keeps it (``scale=``) only for this study.
 
-The min1 correction is indexed by min2 - min1 and added to the offset of every
-message that carries min1, never when min2 is 31, and it is stored as applied.
-The best table raises the offset by one when min2 equals min1 and lowers it by
-one when min2 - min1 is 4 to 11. It gains 0.03 dB, which is not enough, and
-the core does not have it. Tables that follow ln(1 + exp(-(min2 - min1)))
+The min1 correction was chosen from 28 tables indexed by min2 - min1 and added
+to the offset of every message that carries min1, never when min2 is 31. The
+best table raises the offset by one when min2 equals min1 and lowers it by one
+when min2 - min1 is 4 to 11. Tables that follow ln(1 + exp(-(min2 - min1)))
 over a job offset of 0 give 5,916 errors or more, and raised tables over a job
 offset of 1 give 702 or more, because the message of the edge that holds min1,
-which is min2 less the job offset, needs the full offset.
+which is min2 less the job offset, needs the full offset. The core is built
+with the best table and two changes to the study's rule. The corrected offset
+is limited to 0..15, which never acts at the recommended settings, and when
+min2 equals min1 the message that carries min2 takes the raised offset too, so
+the result does not depend on which of the equal magnitudes is min1. The
+second change costs most of the gain on this code. The screen gives 217
+errors against the study rule's 156, and the gap with the new order is 0.317
+dB against 0.293 dB.
 
-A BG2 layer order with the core rows after the extension rows converges much
-faster in 8 iterations. The order
-6,13,4,7,8,9,10,30,12,11,14,15,16,5,31,19,20,21,22,...,41,0,1,2,3 fits in 229
-cycles per iteration by the schedule generator's pipeline model (the budget is
-231) and moves the model's crossing from -2.629 to -2.762 dB on the tuning
-seeds. Sum-product in the same order gains as much (-2.962 to -3.091 dB), so
-the gap stays at 0.330 dB. The order 4 to 41 followed by 0 to 3 (236 cycles)
-gives 0.324 dB (0.309, 0.341) against sum-product in the same order and 0.204
-dB (0.189, 0.220) against sum-product in the current order
-(``--peer-model-order``). The layer order of the core is not changed by this
-study.
+The core is also built with a BG2 layer order that places the core rows after
+the extension rows, 6, 13, 4, 7, 8, 9, 10, 30, 12, 11, 14, 15, 16, 5, 31, 19,
+20, ..., 29, 17, 18, 32, ..., 41, 0, 1, 2, 3. It fits in 229 cycles per
+iteration by the schedule generator's pipeline model (the budget is 231) and
+converges much faster in 8 iterations. Without the correction it moves the
+model's crossing from -2.629 to -2.762 dB on the tuning seeds. Sum-product in
+the same order gains as much (-2.962 to -3.091 dB), so the gap stays at 0.330
+dB. The order 4 to 41 followed by 0 to 3 (236 cycles) gave 0.324 dB (0.309,
+0.341) against sum-product in the same order and 0.204 dB (0.189, 0.220)
+against sum-product in the previous order, with the earlier script's
+``--peer-model-order``.
 
 Formal proofs
 -------------

@@ -27,8 +27,8 @@ DEMAPPER_SCALE = 8.0
 CODES = [
     {"name": "BG1 R=1/3", "bg": 1, "a": 1392, "e": 4224, "sum_product_db": -0.66},
     {"name": "BG1 R=2/3", "bg": 1, "a": 1392, "e": 2112, "sum_product_db": 3.76},
-    {"name": "BG2 R=1/5", "bg": 2, "a": 552, "e": 2840, "sum_product_db": -2.95},
-    {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "sum_product_db": 2.05},
+    {"name": "BG2 R=1/5", "bg": 2, "a": 552, "e": 2840, "sum_product_db": -3.07},
+    {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "sum_product_db": 1.91},
 ]
 
 # Recommended LLR shift and job offset per code, used with the adjustment table of the code's graph. BG2 rate 1/2
