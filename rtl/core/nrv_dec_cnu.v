@@ -167,8 +167,7 @@ module nrv_dec_cnu #(
   assign r5_parity_next = parity_next;
 
   // Correct the min1 offset by the gap to min2. The gap and both corrected minima are formed
-  // beside the compares, so the final select adds only a few gates. With min2 equal to min1 no
-  // message carries a distinct min2, so min2 takes the raised offset too.
+  // beside the compares, so the final select adds only a few gates.
   wire [MAG_W-1:0] gap_new_min1 = min1_reg - r5_mag_reg;
   wire [MAG_W-1:0] gap_new_min2 = r5_mag_reg - min1_reg;
   wire [MAG_W-1:0] gap_kept = min2_reg - min1_reg;
@@ -181,12 +180,11 @@ module nrv_dec_cnu #(
   wire [MAG_W-1:0] min1_down = below1 ? sub_floor(r5_mag_reg, r5_offset_down) :
       sub_floor(min1_reg, r5_offset_down);
   wire [MAG_W-1:0] min1_fin = raise ? min1_up : lower ? min1_down : min1_off_next;
-  wire [MAG_W-1:0] min2_fin = raise ? min1_up : min2_off_next;
 
   // Finalized states of the two layers waiting for or in their write phase
   reg  [FIN_W-1:0] fin0_reg;
   reg  [FIN_W-1:0] fin1_reg;
-  wire [FIN_W-1:0] fin_next = {sign_xor_next, index_next, min2_fin, min1_fin};
+  wire [FIN_W-1:0] fin_next = {sign_xor_next, index_next, min2_off_next, min1_fin};
 
   always @(posedge clk) begin
     if (r5_valid && r5_last && !r5_fin_sel) fin0_reg <= fin_next;
