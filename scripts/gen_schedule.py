@@ -269,9 +269,15 @@ def emit_rom(path, scheds):
 
 
 def emit_model(path, scheds):
-    lines = [f'"""Decoder layer order of each base graph. {HEADER}"""', "", "LAYER_ORDER = {"]
+    lines = [f'"""Decoder layer and read order of each base graph. {HEADER}"""', "", "LAYER_ORDER = {"]
     for bg in (1, 2):
         lines.append(f"    {bg}: {scheds[bg].layers},")
+    lines += ["}", "", "# Columns of every row in the order the core reads them", "READ_ORDER = {"]
+    for bg in (1, 2):
+        lines.append(f"    {bg}: {{")
+        for row in range(len(scheds[bg].rows)):
+            lines.append(f"        {row}: {scheds[bg].reads[row]},")
+        lines.append("    },")
     lines += ["}", ""]
     Path(path).write_text("\n".join(lines))
 
@@ -284,11 +290,14 @@ def emit_doc(path, scheds, figures):
         "The decoder core processes the rows of a base graph in the layer order",
         "below, which is held in the schedule table of the core",
         "(``rtl/core/nrv_sched_rom.v``). The layer order changes the decoded result,",
-        "so a model that you compare with the core must use the same order. The read",
-        "and write order of the columns inside each layer change only the timing and",
-        "are not listed. Each line of a table holds ten consecutive layers, and its",
-        "first column gives the step of the first of them. The table, the model's",
-        "copy of the order and this page are written by",
+        "so a model that you compare with the core must use the same order. Each",
+        "line of a layer table holds ten consecutive layers, and its first column",
+        "gives the step of the first of them. Inside a layer, the core reads the",
+        "columns in the read order listed after it. Among equal magnitudes, the",
+        "edge read first holds min1, which decides the message of that edge under",
+        "the min1 correction, so a model must break ties in the same order. The",
+        "write order changes only the timing and is not listed. The tables, the",
+        "model's copy of both orders and this page are written by",
         "``python3 scripts/gen_schedule.py``. BG2 processes its four core rows",
         "last, because it converges faster that way within a fixed number of",
         "iterations. BG1 keeps them first.",
@@ -308,6 +317,12 @@ def emit_doc(path, scheds, figures):
             chunk = layers[start:start + 10]
             lines.append(f"{start:<{width}d}  " + "  ".join(f"{r:<4d}" for r in chunk))
         lines += ["========  " + "  ".join(["=" * 4] * 10), ""]
+        orders = [" ".join(str(c) for c in scheds[bg].reads[row]) for row in range(len(scheds[bg].rows))]
+        span = max(len(text) for text in orders)
+        rule = "=====  " + "=" * span
+        lines += [f"Read order of the columns of each row of BG{bg}:", "", rule, "Row    Columns in read order", rule]
+        lines += [f"{row:<5d}  {text}" for row, text in enumerate(orders)]
+        lines += [rule, ""]
     Path(path).write_text("\n".join(lines))
 
 

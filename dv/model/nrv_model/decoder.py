@@ -23,21 +23,41 @@ LOWER_GAPS = (4, 11)
 LAYER_ORDER_FILE = Path(__file__).resolve().parents[1] / "nrv_layer_order.py"
 
 
-def _load_layer_order():
+def _load_orders():
     spec = importlib.util.spec_from_file_location("nrv_layer_order", LAYER_ORDER_FILE)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     order = {int(bg): list(rows) for bg, rows in module.LAYER_ORDER.items()}
     for bg, rows in order.items():
         assert sorted(rows) == list(range(ROWS[bg])), f"layer order of BG{bg} is not a permutation"
-    return order
+    reads = {}
+    for bg, rows in module.READ_ORDER.items():
+        table = _table_columns(int(bg))
+        reads[int(bg)] = {}
+        for row, cols in rows.items():
+            assert sorted(cols) == table[row], f"read order of BG{bg} row {row} is not a permutation of its columns"
+            reads[int(bg)][int(row)] = np.array([table[row].index(c) for c in cols])
+    return order, reads
 
 
-LAYER_ORDER = _load_layer_order()
+def _table_columns(bg):
+    """Columns of every row in column order."""
+    rows = [[] for _ in range(ROWS[bg])]
+    for row, col, _ in edges(bg):
+        rows[row].append(col)
+    return rows
+
+
+LAYER_ORDER, READ_POSITIONS = _load_orders()
 
 
 def layer_order(bg):
     return LAYER_ORDER[bg]
+
+
+def read_positions(bg, row):
+    """Positions in column order of the row's edges, in the order the core reads them."""
+    return READ_POSITIONS[bg][row]
 
 
 def layer_offsets(bg, offset, adjust=None):
@@ -135,11 +155,10 @@ def quantize(llr, filler, shift):
 
 
 def corrected_offsets(min1, min2, offset):
-    """Offsets of the min1 and min2 messages of a layer under the min1 correction.
+    """Offset of the messages that carry min1 under the min1 correction.
 
-    The min1 offset is raised by one where min2 equals min1 and lowered by one where min2 - min1 is 4 to 11,
-    within 0..15, and kept where min2 is MAG_MAX. Where min2 equals min1 the min2 message takes the raised
-    offset too, so the result never depends on which of the equal magnitudes is called min1.
+    The offset is raised by one where min2 equals min1 and lowered by one where min2 - min1 is 4 to 11,
+    within 0..15, and kept where min2 is MAG_MAX. The message that carries min2 keeps the layer offset.
     """
     gap = min2 - min1
     full = min2 >= MAG_MAX
@@ -147,9 +166,7 @@ def corrected_offsets(min1, min2, offset):
     lower = ~full & (gap >= LOWER_GAPS[0]) & (gap <= LOWER_GAPS[1])
     up = min(offset + 1, OFFSET_MAX)
     down = max(offset - 1, 0)
-    min1_offset = np.where(raise_, up, np.where(lower, down, offset))
-    min2_offset = np.where(raise_, up, offset)
-    return min1_offset, min2_offset
+    return np.where(raise_, up, np.where(lower, down, offset))
 
 
 def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None, adjust=None, scale=None,
@@ -209,7 +226,9 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
             sign = q < 0
 
             # Check node
-            position = np.argmin(magnitude, axis=1)
+            # Take the first of equal magnitudes in the core's read order as min1
+            reads = read_positions(bg, layer)
+            position = reads[np.argmin(magnitude[:, reads, :], axis=1)]
             min1 = np.take_along_axis(magnitude, position[:, None, :], axis=1)
             masked = magnitude.copy()
             np.put_along_axis(masked, position[:, None, :], MAG_MAX + 1, axis=1)
@@ -220,8 +239,7 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
             is_min = np.arange(len(edges_of_row))[None, :, None] == position[:, None, :]
             chosen = scale_magnitude(np.where(is_min, min2, min1), scales[layer])
             if correction:
-                min1_offset, min2_offset = corrected_offsets(min1, min2, offsets[layer])
-                layer_offset = np.where(is_min, min2_offset, min1_offset)
+                layer_offset = np.where(is_min, offsets[layer], corrected_offsets(min1, min2, offsets[layer]))
             else:
                 layer_offset = offsets[layer]
             new_magnitude = np.maximum(chosen - layer_offset, 0)
