@@ -1172,9 +1172,9 @@ the overlapped pipeline equal to processing the layers one after the other.
    block's (``NRV_CBP_OFFSET``) and ``adj[r]`` is entry ``r`` of the table of
    the block's base graph. With the min1 correction of the block's graph on
    and min2 below 31, the edges with ``m' = min1`` use ``min(o + 1, 15)`` when
-   min2 equals min1 and ``max(o - 1, 0)`` when min2 - min1 is 4 to 11, and the
-   edge that holds min1 uses ``min(o + 1, 15)`` when min2 equals min1. A min2 of
-   31, two equal minima of 31 included, and every other gap leave ``o``.
+   min2 equals min1 and ``max(o - 1, 0)`` when min2 - min1 is 4 to 11, while the
+   edge that holds min1 keeps ``o``. A min2 of 31, two equal minima of 31
+   included, and every other gap leave ``o``.
 6. The hard decision of a posterior is one when it is negative.
 7. During an iteration every layer forms, per lane below Zc, the XOR of the
    hard decisions of the posteriors it reads, and every write compares the sign
@@ -1185,12 +1185,14 @@ the overlapped pipeline equal to processing the layers one after the other.
    iterations and reports the flag of the last one.
 9. The output is the hard decision of the first K' positions.
 
-Ties between equal magnitudes need no rule, because equal min1 and min2 give
-every edge the same magnitude, with the correction on as well. The study of
-the correction raised only the min1 messages in that case. The core raises
-the min2 message too, because otherwise the edge that the core calls min1
-among equal magnitudes (the first in its read order) would change the result,
-and a model would need the read order of every layer.
+Among equal magnitudes the edge read first in the layer holds min1, because
+the serial check node replaces min1 only on a smaller magnitude. Without the
+correction the choice does not matter, because equal min1 and min2 give every
+edge the same magnitude. With it, the edge that holds min1 keeps the layer
+offset and the others take the raised one, so the model breaks ties in the
+read order that the schedule generator writes beside the layer order. Raising
+the min2 message too would make ties independent of the read order, but it
+cost about 0.02 dB on BG2 rate 1/5 (section "Frame error rate").
 
 Frame error rate
 ----------------

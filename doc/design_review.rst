@@ -263,11 +263,14 @@ that covers it.
    * - 28
      - Two equal minima below 31 under the study's rule: the edge that the
        core calls min1 (the first in its read order) keeps the offset and the
-       other is raised, so a model needs the read order of every layer.
+       other is raised, so the result depends on which edge holds min1.
      - high
-     - With equal minima below 31 the message of the edge that holds min1 is
-       raised too, so the result never depends on which edge holds min1.
-     - ``dec_core`` cases min1_correction (64 lanes) and min1_correction_full_size (384 lanes), and ``test_model`` cases of ``corrected_offsets``
+     - The specification names the edge read first as min1 and lists the
+       read order of every layer with the layer order. Raising both
+       messages instead was built and measured, and cost about 0.02 dB on
+       BG2 rate 1/5, so the study's rule stays.
+     - ``dec_core`` cases min1_correction (64 lanes) and min1_correction_full_size (384 lanes), ``test_model`` cases of ``corrected_offsets`` and the
+       edge-by-edge reference in read order
    * - 29
      - The gap of 0.293 dB with both changes was measured on the tuning
        seeds with the study's rule, so it is biased low and does not describe

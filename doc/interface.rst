@@ -175,16 +175,17 @@ correction on:
 min1 and min2        Messages that carry min1              Message of the edge that holds min1
 ===================  ====================================  =====================================
 min2 is 31           o                                     o
-min2 equals min1     ``min(o + 1, 15)``                    ``min(o + 1, 15)``
+min2 equals min1     ``min(o + 1, 15)``                    o
 gap of 4 to 11       ``max(o - 1, 0)``                     o
 any other gap        o                                     o
 ===================  ====================================  =====================================
 
-The first row that applies is taken, so two equal minima of 31 keep o. With
-two equal minima below 31 no edge holds a distinct min2, so every message is
-raised and the result never depends on which of them the core calls min1.
-Every magnitude is ``max(min - offset, 0)``, and the next iteration removes
-exactly the message that was sent.
+The first row that applies is taken, so two equal minima of 31 keep o. Among
+equal magnitudes, the edge that the core reads first in the layer holds min1,
+and its message carries min2. The document "Layer order" lists the read
+order of every layer, and a model must break ties in the same order to match
+the core. Every magnitude is ``max(min - offset, 0)``,
+and the next iteration removes exactly the message that was sent.
 
 DEC_CTRL bit 0 switches the correction for BG1 and bit 1 for BG2, and both
 are on after reset (0x3). With a bit cleared, that graph decodes with the
