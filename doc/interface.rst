@@ -168,24 +168,25 @@ Min1 correction
 
 The check node of a layer finds the two smallest magnitudes min1 and min2 of
 ``min(|Q|, 31)`` over the layer's edges, with the gap min2 - min1. Every
-message of the layer takes the layer's offset o, except as follows with the
-correction on:
+message of the layer takes the layer's offset o, except that with the
+correction on the messages that carry min1 take the offset below. The message
+of the edge that holds min1 carries min2 and always takes o.
 
-===================  ====================================  =====================================
-min1 and min2        Messages that carry min1              Message of the edge that holds min1
-===================  ====================================  =====================================
-min2 is 31           o                                     o
-min2 equals min1     ``min(o + 1, 15)``                    o
-gap of 4 to 11       ``max(o - 1, 0)``                     o
-any other gap        o                                     o
-===================  ====================================  =====================================
+===================  ====================================
+min1 and min2        Offset of the messages that carry min1
+===================  ====================================
+min2 is 31           o
+min2 equals min1     ``min(o + 1, 15)``
+gap of 4 to 11       ``max(o - 1, 0)``
+any other gap        o
+===================  ====================================
 
 The first row that applies is taken, so two equal minima of 31 keep o. Among
-equal magnitudes, the edge that the core reads first in the layer holds min1,
-and its message carries min2. The document "Layer order" lists the read
-order of every layer, and a model must break ties in the same order to match
-the core. Every magnitude is ``max(min - offset, 0)``,
-and the next iteration removes exactly the message that was sent.
+equal magnitudes, the edge that the core reads first in the layer holds min1.
+The document "Layer order" lists the read order of every layer, and a model
+must break ties in the same order to match the core. Every magnitude is
+``max(min - offset, 0)``, and the next iteration removes exactly the message
+that was sent.
 
 DEC_CTRL bit 0 switches the correction for BG1 and bit 1 for BG2, and both
 are on after reset (0x3). With a bit cleared, that graph decodes with the
