@@ -172,14 +172,14 @@ message of the layer takes the layer's offset o, except that with the
 correction on the messages that carry min1 take the offset below. The message
 of the edge that holds min1 carries min2 and always takes o.
 
-===================  ====================================
+===================  ======================================
 min1 and min2        Offset of the messages that carry min1
-===================  ====================================
+===================  ======================================
 min2 is 31           o
 min2 equals min1     ``min(o + 1, 15)``
 gap of 4 to 11       ``max(o - 1, 0)``
 any other gap        o
-===================  ====================================
+===================  ======================================
 
 The first row that applies is taken, so two equal minima of 31 keep o. Among
 equal magnitudes, the edge that the core reads first in the layer holds min1.
