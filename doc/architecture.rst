@@ -968,7 +968,7 @@ figures below at Zc 384 with 8 iterations and early termination off.
 Graph    Cycles per iteration  Edge utilization    Cycles per code block
 =======  ====================  ==================  ==========================
 BG1      336                   94.0 %              2,696
-BG2      226                   87.2 %              1,816
+BG2      229                   86.0 %              1,836
 =======  ====================  ==================  ==========================
 
 ==================  ===========  ============================================

@@ -90,7 +90,7 @@ that covers it.
      - medium
      - The Q buffer has 64 entries, freed as their writes are formed, and the
        core keeps three check-node states in flight.
-     - ``dec_core_perf`` cases perf_bg1 (rows 0 to 3 take 76 cycles for 76 edges) and perf_bg2 (226 cycles, 87.2 %)
+     - ``dec_core_perf`` cases perf_bg1 (rows 0 to 3 take 76 cycles for 76 edges) and perf_bg2 (229 cycles, 86.0 %, with the core rows last)
    * - 10
      - Inline: soft bits that arrive a few cycles before their command are
        dropped as unmatched, and the command then fails on the next TB. With

@@ -44,8 +44,9 @@ The status of each unit is listed under Results, and every gap is in
   and CRC24B, fillers, limited-buffer rate matching, every redundancy version
   and Qm of 1, 2, 4, 6 and 8.
 - Decoder cores with 6-bit channel LLRs, 9-bit posteriors, a programmable
-  shift and offset, an offset adjustment per base-graph row, early
-  termination and an iteration pool per TB.
+  shift and offset, an offset adjustment per base-graph row, a min1
+  correction that can be switched off per base graph, early termination and
+  an iteration pool per TB.
 - HARQ combining with saturating 8-bit buffers held in memory.
 
 ## Documents
@@ -116,7 +117,7 @@ those of the requirements.
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
 | Core, BG1 Zc 384, cycles per iteration | 336 (94.0 % check-node use) | at most 371 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg1 |
-| Core, BG2 Zc 384, cycles per iteration | 226 (87.2 %) | at most 231 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg2 |
+| Core, BG2 Zc 384, cycles per iteration | 229 (86.0 %), core rows last | at most 231 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg2 |
 | Core, BG1 Zc 384, 8 iterations, back to back | 2,696 cycles per 8,448-bit block, 1.41 Gb/s at 450 MHz | at most 3,800 cycles, 1.0 Gb/s | `dec_core` test_dec_core_lanes384, perf_bg1 |
 | Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations, 20-cycle memory | 6.25 bits per cycle over the last 16 of 18 back-to-back jobs (2.81 Gb/s at 450 MHz), 5.85 over the run | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, Throughput |
 | The same with DDR-like memory (reads 100 to 200 cycles, ready 80 %) | 4.73 bits per cycle over the last 16 jobs (2.13 Gb/s), 4.17 over the run | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, ThroughputDdr |
