@@ -960,8 +960,8 @@ drains and finishes with the aborted flag. A held code block that has not
 started goes straight to DRAIN. A maximum of zero iterations runs one
 iteration.
 
-The core performance test (``test_dec_core_perf_384`` in
-``dv/tests/dec_core_perf``, cases ``perf_bg1`` and ``perf_bg2``) measured the
+The core performance cases (``perf_bg1`` and ``perf_bg2`` of
+``dv/tests/dec_core_perf``, run by ``dec_core`` test_dec_core_lanes384) measured the
 figures below at Zc 384 with 8 iterations and early termination off.
 
 =======  ====================  ==================  ==========================
