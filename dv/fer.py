@@ -170,13 +170,16 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, correction=True,
             magnitude = np.abs(q)
             np.clip(magnitude, 0, mag_max, out=magnitude)
 
-            # Find min1 and min2
-            min1 = magnitude[0].copy()
+            # Find min1 and min2, min1 held by the first of equal magnitudes in the core's read order
+            reads = decoder.read_positions(bg, layer)
+            min1 = magnitude[reads[0]].copy()
             min2 = np.full_like(min1, mag_max + 1)
-            for position in range(1, magnitude.shape[0]):
+            holder = np.full(min1.shape, reads[0], dtype=np.int16)
+            for position in reads[1:]:
                 np.minimum(min2, np.maximum(min1, magnitude[position]), out=min2)
+                np.copyto(holder, position, where=magnitude[position] < min1)
                 np.minimum(min1, magnitude[position], out=min1)
-            is_min = magnitude == min1
+            is_min = np.arange(magnitude.shape[0], dtype=np.int16)[:, None, None] == holder
 
             # Raise or lower the offset of the min1 messages by the gap to min2
             layer_offset = int(offset[layer]) if np.ndim(offset) else offset
@@ -188,16 +191,15 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, correction=True,
                 raised = min(layer_offset + 1, LAYER_OFFSET_MAX)
                 lowered = max(layer_offset - 1, 0)
                 min1_offset = np.where(tied, raised, np.where(wide, lowered, layer_offset)).astype(np.int16)
-                min2_offset = np.where(tied, raised, layer_offset).astype(np.int16)
             else:
-                min1_offset = min2_offset = layer_offset
+                min1_offset = layer_offset
 
-            # Scale both minima and take their offsets off
+            # Scale both minima and take their offsets off, the min2 message at the layer offset
             if scales[layer]:
                 min1 = decoder.scale_magnitude(min1, scales[layer])
                 min2 = decoder.scale_magnitude(min2, scales[layer])
             min1 = np.clip(min1 - min1_offset, 0, None)
-            min2 = np.clip(min2 - min2_offset, 0, None)
+            min2 = np.clip(min2 - layer_offset, 0, None)
             new_message = min1 + is_min * (min2 - min1)
 
             # Negate where the other signs are odd, as (x ^ -1) + 1

@@ -76,19 +76,20 @@ def test_default_is_the_core():
 
 
 def corrected(offset, min1, min2):
-    """Offsets of the messages that carry min1 and min2 under the min1 correction, in one lane."""
+    """Offset of the messages that carry min1 under the min1 correction, in one lane."""
     if min2 >= decoder.MAG_MAX:
-        return offset, offset
+        return offset
     if min2 == min1:
-        return min(offset + 1, 15), min(offset + 1, 15)
+        return min(offset + 1, 15)
     if 4 <= min2 - min1 <= 11:
-        return max(offset - 1, 0), offset
-    return offset, offset
+        return max(offset - 1, 0)
+    return offset
 
 
 def layer_reference(channel, bg, zc, max_iter, offset, adjust, correction):
     """Layered offset min-sum one frame and one layer at a time, each layer at sat(offset + adj[row], 0, 15), with
-    the offset of the min1 messages corrected lane by lane."""
+    the offset of the min1 messages corrected lane by lane. The first of equal magnitudes in the core's read order
+    holds min1, and its own message (min2) keeps the layer offset."""
     rows = graph.row_edges(bg, zc)
     index = graph.row_index(bg, zc)
     results = []
@@ -104,16 +105,18 @@ def layer_reference(channel, bg, zc, max_iter, offset, adjust, correction):
                 q = np.clip(read - messages[row], -decoder.POST_MAX, decoder.POST_MAX)
                 magnitude = np.minimum(np.abs(q), decoder.MAG_MAX)
                 ranked = np.sort(magnitude, axis=0)
-                holder = np.argmin(magnitude, axis=0)
-                lane_offsets = np.full((2, zc), layer_offset)
+                reads = decoder.read_positions(bg, row)
+                holder = np.array([next(p for p in reads if magnitude[p, lane] == ranked[0, lane])
+                                   for lane in range(zc)])
+                min1_offsets = np.full(zc, layer_offset)
                 if correction:
-                    lane_offsets = np.array([corrected(layer_offset, ranked[0, lane], ranked[1, lane])
-                                             for lane in range(zc)]).T
+                    min1_offsets = np.array([corrected(layer_offset, ranked[0, lane], ranked[1, lane])
+                                             for lane in range(zc)])
                 new_message = np.zeros_like(q)
                 for edge in range(len(variables)):
                     others = np.delete(magnitude, edge, axis=0).min(axis=0)
                     odd = (np.delete(q, edge, axis=0) < 0).sum(axis=0) % 2
-                    edge_offset = np.where(holder == edge, lane_offsets[1], lane_offsets[0])
+                    edge_offset = np.where(holder == edge, layer_offset, min1_offsets)
                     value = np.maximum(others - edge_offset, 0)
                     new_message[edge] = np.where(odd, -value, value)
                 written = np.clip(q + new_message, -decoder.POST_MAX, decoder.POST_MAX)
