@@ -323,22 +323,23 @@ def test_limited_wrap():
     log.info("wrap: rv3 start %d wraps at Ncb %d", tbp["K0"], tbp["NCB"])
 
 
-def scalar_offsets(min1, min2, offset, correction):
-    """Offsets of the messages that carry min1 and of the one that carries min2, by the gap between them."""
+def scalar_min1_offset(min1, min2, offset, correction):
+    """Offset of the messages that carry min1, by the gap to min2."""
     if not correction or min2 == 31:
-        return offset, offset
+        return offset
     gap = min2 - min1
     if gap == 0:
-        return min(offset + 1, 15), min(offset + 1, 15)
+        return min(offset + 1, 15)
     if 4 <= gap <= 11:
-        return max(offset - 1, 0), offset
-    return offset, offset
+        return max(offset - 1, 0)
+    return offset
 
 
-def scalar_decode(channel, bg, zc, max_iter, offset, et_en, adjust=None, correction=False, last_tie=False):
+def scalar_decode(channel, bg, zc, max_iter, offset, et_en, adjust=None, correction=False, ties="read"):
     """The decoding algorithm edge by edge and lane by lane.
 
-    last_tie takes the last of equal smallest magnitudes as min1 instead of the first.
+    The first of equal smallest magnitudes in the core's read order holds min1 (ties="read"), or the first in
+    column order (ties="column").
     """
     post = [int(v) for v in channel]
     rows = graph.row_edges(bg, zc)
@@ -363,19 +364,19 @@ def scalar_decode(channel, bg, zc, max_iter, offset, et_en, adjust=None, correct
                 q = [max(-255, min(255, post[v] - msgs.get((n, lane), 0))) for n, v in zip(numbers, variables)]
                 mags = [min(abs(x), 31) for x in q]
                 signs = [x < 0 for x in q]
-                if last_tie:
-                    first = len(mags) - 1 - mags[::-1].index(min(mags))
+                if ties == "read":
+                    first = next(int(p) for p in decoder.read_positions(bg, layer) if mags[p] == min(mags))
                 else:
                     first = mags.index(min(mags))
                 min1 = mags[first]
                 min2 = min(mags[:first] + mags[first + 1:])
-                min1_offset, min2_offset = scalar_offsets(min1, min2, row_offset, correction)
+                min1_offset = scalar_min1_offset(min1, min2, row_offset, correction)
                 total = sum(signs) % 2
                 parity = sum(post[v] < 0 for v in variables) % 2
                 clean &= parity == 0
                 for slot, (n, v) in enumerate(zip(numbers, variables)):
                     if slot == first:
-                        size = max(min2 - min2_offset, 0)
+                        size = max(min2 - row_offset, 0)
                     else:
                         size = max(min1 - min1_offset, 0)
                     r = -size if total ^ signs[slot] else size
@@ -392,6 +393,7 @@ def scalar_decode(channel, bg, zc, max_iter, offset, et_en, adjust=None, correct
 @pytest.mark.parametrize("bg,zc,et_en", [(1, 2, True), (2, 3, False), (2, 5, True), (1, 4, False)])
 def test_decoder_matches_scalar(bg, zc, et_en):
     rng = np.random.default_rng(80 + zc)
+    column_differs = 0
     for trial in range(3):
         bits = random_tb(rng, graph.SYSTEMATIC[bg] * zc)
         cw = encode.encode(bits, bg, zc)
@@ -399,17 +401,22 @@ def test_decoder_matches_scalar(bg, zc, et_en):
         channel[:2 * zc] = 0
         offset = int(rng.integers(0, 4))
 
-        # Compare with the correction on, taking the other equal magnitude as min1 in odd trials
+        # Compare with the correction on, ties broken in read order
         post, iters, conv = decoder.decode_batch(channel[None, :], bg, zc, 5, offset, et_en)
-        ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 5, offset, et_en, correction=True,
-                                                      last_tie=trial % 2 == 1)
+        ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 5, offset, et_en, correction=True)
         assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
 
-        # Compare with the correction off against the offset-only form
+        # Count the blocks that ties in column order would decode differently
+        column_post, _, _ = scalar_decode(channel, bg, zc, 5, offset, et_en, correction=True, ties="column")
+        column_differs += not np.array_equal(post[0], column_post)
+
+        # Compare with the correction off, where the tie order cannot matter
         post, iters, conv = decoder.decode_batch(channel[None, :], bg, zc, 5, offset, et_en, correction=False)
-        ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 5, offset, et_en)
+        ref_post, ref_iters, ref_conv = scalar_decode(channel, bg, zc, 5, offset, et_en, ties="column")
         assert np.array_equal(post[0], ref_post) and iters[0] == ref_iters and conv[0] == ref_conv
-    log.info("decoder BG%d Zc=%d: vectorised and scalar forms agree with the correction on and off", bg, zc)
+    assert column_differs, "ties in column order decoded every block as the read order does"
+    log.info("decoder BG%d Zc=%d: vectorised and scalar forms agree with the correction on and off, %d of 3 blocks "
+             "differ with ties in column order", bg, zc, column_differs)
 
 
 def random_table(rng, bg, low=-8, high=7):
@@ -468,13 +475,13 @@ def test_corrected_offsets_table():
             for min1, min2, below in pairs:
                 mark = "." if below is None else CORRECTION_BY_GAP[below]
                 if mark == "+":
-                    want = (RAISED[offset], RAISED[offset])
+                    want = RAISED[offset]
                 elif mark == "-":
-                    want = (LOWERED[offset], offset)
+                    want = LOWERED[offset]
                 else:
-                    want = (offset, offset)
+                    want = offset
                 got = decoder.corrected_offsets(np.int64(min1), np.int64(min2), offset)
-                assert (int(got[0]), int(got[1])) == want, f"min1 {min1} min2 {min2} offset {offset}"
+                assert int(got) == want, f"min1 {min1} min2 {min2} offset {offset}"
                 cases.append((min1, min2, offset))
                 expected.append(want)
 
@@ -483,8 +490,8 @@ def test_corrected_offsets_table():
     expected = np.array(expected)
     for offset in RAISED:
         chosen = cases[:, 2] == offset
-        min1_offset, min2_offset = decoder.corrected_offsets(cases[chosen, 0], cases[chosen, 1], offset)
-        assert np.array_equal(min1_offset, expected[chosen, 0]) and np.array_equal(min2_offset, expected[chosen, 1])
+        got = decoder.corrected_offsets(cases[chosen, 0], cases[chosen, 1], offset)
+        assert np.array_equal(got, expected[chosen])
     log.info("min1 correction: %d cases of gap, min2 and offset match the typed table", len(cases))
 
 
