@@ -1231,6 +1231,10 @@ and the short FER test (``dv/tests/model/test_fer_short.py``) checks that the
 two are bit-exact with the min1 correction on and off, with and without an
 adjustment table and a check-node scale. ``--no-correction`` switches the
 correction off and ``--order`` replaces the layer order, for comparison only.
+``--workers`` sets the number of decoding processes (``make fer`` uses two),
+and ``--peer-cache`` names a folder that keeps the frame errors of both peers
+between runs. The peers never depend on the fixed-point settings, so a run
+with the cache of an earlier one decodes only the model.
 
 The recommended settings are shift 1 and job offset 2 for every code, with the
 adjustment tables of the specification (section "LLR shift and offset"), at a
@@ -1241,37 +1245,44 @@ offsets 1 to 3 on 20,000 tuning frames near the model's crossing of each code
 --tune-offsets 1 2 3`` and ``--tune-offset-db`` 0.25, 0.15, 0.27 and 0.24 from
 the first code to the last) gave the frame errors below, so the adjustment
 tables were not tuned again. Shift 2 with offsets 2 and 3 gave 11,688 errors
-or more on every code.
+or more on every code. This screen was run with the rejected tie rule of the
+correction (section "Check-node magnitude study"). With the built rule, only
+BG2 rate 1/5 was screened again, at shift 1 (``--tune-shifts 1 --tune-offsets
+1 2 3 --tune-offset-db 0.27``), and offset 2 stays best. The tie rule has no
+effect with the correction off, so the last column holds for both rules.
 
-=========  ==========  ==========  ==========  ==========  ==========  ==========================
-Code       Es/N0 (dB)  Shift 1,    Shift 1,    Shift 1,    Shift 2,    Shift 1, offset 2,
-                       offset 1    offset 2    offset 3    offset 1    ``--no-correction``
-=========  ==========  ==========  ==========  ==========  ==========  ==========================
-BG1 R=1/3  -0.41       1,113       173         2,618       2,463       211
-BG1 R=2/3  3.91        172         139         713         1,217       154
-BG2 R=1/5  -2.80       1,903       253         2,976       1,309       275
-BG2 R=1/2  2.15        279         84          286         149         90
-=========  ==========  ==========  ==========  ==========  ==========  ==========================
+=====================  ==========  ==========  ==========  ==========  ==========  ==========================
+Code                   Es/N0 (dB)  Shift 1,    Shift 1,    Shift 1,    Shift 2,    Shift 1, offset 2,
+                                   offset 1    offset 2    offset 3    offset 1    ``--no-correction``
+=====================  ==========  ==========  ==========  ==========  ==========  ==========================
+BG1 R=1/3              -0.41       1,113       173         2,618       2,463       211
+BG1 R=2/3              3.91        172         139         713         1,217       154
+BG2 R=1/5              -2.80       1,903       253         2,976       1,309       275
+BG2 R=1/5, built rule  -2.80       2,082       233         2,501       not run     275
+BG2 R=1/2              2.15        279         84          286         149         90
+=====================  ==========  ==========  ==========  ==========  ==========  ==========================
 
-The last run of ``python3 dv/fer.py --workers 4`` (the command of ``make fer``
-with four workers instead of two) took 1,031 s and gave the figures below.
+The last run of ``python3 dv/fer.py --workers 4 --peer-cache`` with a folder
+(the command of ``make fer`` with four workers, and with the peers' errors
+taken from an earlier run) took 218 s and gave the figures below.
 
 =========  =====================  ====================  =====================  =========================
 Code       Model Es/N0 (dB)       Sum-product (dB)      Gap (95 % interval)    Gap to py3gpp
 =========  =====================  ====================  =====================  =========================
-BG1 R=1/3  -0.411                 -0.644                0.233 (0.219, 0.249)   -1.376 (-1.398, -1.355)
-BG1 R=2/3  3.875                  3.757                 0.118 (0.101, 0.134)   -0.738 (-0.760, -0.711)
-BG2 R=1/5  -2.771                 -3.069                0.298 (0.277, 0.317)   -1.390 (-1.419, -1.362)
-BG2 R=1/2  2.045                  1.908                 0.137 (0.117, 0.164)   -0.777 (-0.807, -0.735)
+BG1 R=1/3  -0.422                 -0.644                0.222 (0.209, 0.236)   -1.387 (-1.407, -1.367)
+BG1 R=2/3  3.874                  3.757                 0.117 (0.101, 0.135)   -0.738 (-0.759, -0.712)
+BG2 R=1/5  -2.784                 -3.069                0.284 (0.261, 0.304)   -1.403 (-1.432, -1.376)
+BG2 R=1/2  2.041                  1.908                 0.132 (0.112, 0.158)   -0.781 (-0.813, -0.739)
 =========  =====================  ====================  =====================  =========================
 
 A negative gap to py3gpp means that the model is better. BG2 at rate 1/5 lies
 within 0.3 dB, but its interval does not, so ``make fer`` fails. The same code
 run again with ``--codes "BG2 R=1/5" --errors 400 --max-frames 100000`` gave
-0.302 dB (0.294, 0.311), with the model at -2.774 dB and sum-product at
--3.076 dB. Before the correction and the order were built, the gaps were
-0.239, 0.136, 0.318 and 0.147 dB, and the model crossed at 2.174 dB on BG2
-rate 1/2. Every gap is now smaller, and that crossing is 0.129 dB earlier.
+0.295 dB (0.286, 0.304), with the model at -2.781 dB and sum-product at
+-3.076 dB, so the upper end of the interval still lies 0.004 dB past the
+limit. Before the correction and the order were built, the gaps were 0.239,
+0.136, 0.318 and 0.147 dB, and the model crossed at 2.174 dB on BG2 rate 1/2.
+Every gap is now smaller, and that crossing is 0.133 dB earlier.
 
 Check-node magnitude study
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1290,16 +1301,17 @@ codes are given per row class (core rows, extension rows of degree 4 or less,
 the other rows), so (0,2,2) is a scale of 1 on the core rows and 7/8 on the
 extension rows.
 
-The rows above the last three were run before the correction and the order
+The rows above the last four were run before the correction and the order
 were built. Unless a row says otherwise, they used the previous BG2 order 0, 1,
 2, 3, 4, 10, 19, 7, 8, 9, 5, 11, 12, 25, 14, 15, 24, 17, 13, 6, 20, 21, 22, 23,
 16, 18, 26, 27, ..., 41 and no correction. To repeat them, add
 ``--no-correction`` and ``--order`` with that order, which gives the
 baseline's 234 screen errors again. The study's correction tables are no
-longer in the script, so the two rows of the study's rule cannot be repeated.
+longer in the script, and the rule that raised the min2 message too was
+replaced, so the rows of these two rules cannot be repeated.
 
 ===================================================  ====================================  ===================  ===================================================
-Variant                                              Options                               Screen errors        Gap on tuning seeds (95 % interval)
+Variant                                              Options                               Screen errors        Gap (95 % interval), tuning seeds unless marked
 ===================================================  ====================================  ===================  ===================================================
 Channel quantizer flooring with ``x >>> shift``      ``--floor``                                                0.362 (0.345, 0.381)
 Channel quantizer rounding half away from zero       none                                  234                  0.333 (0.319, 0.349)
@@ -1315,9 +1327,14 @@ Demapper scale 5, 6, 9, 10 or 12                     ``--tune-demappers``, shift
 BG2 table tuned again for the rounding quantizer     ``--tune-table --graphs 2``           223
                                                      ``--tune-from-table``
 Core rows last, study rule for the correction        the study's table and the new order                        0.293 (0.277, 0.308)
-Min1 correction as built, previous order             ``--order`` with the previous order   217                  0.311 (0.298, 0.326)
+Min1 and min2 raised at equal minima, previous       ``--order`` with the previous order   217                  0.311 (0.298, 0.326)
+order                                                in the previous script
 Core rows last as built, no correction               ``--no-correction``                   67                   0.330 (0.315, 0.345)
-Core rows last with the min1 correction, as built    none                                  62                   0.317 (0.303, 0.333)
+Core rows last, min1 and min2 raised at equal        none, in the previous script          62                   0.317 (0.303, 0.333), evaluation seeds 0.298
+minima                                                                                                          (0.277, 0.317) and 0.302 (0.294, 0.311) with
+                                                                                                                ``--errors 400``
+Core rows last with the min1 correction, as built    none                                                       evaluation seeds 0.284 (0.261, 0.304) and 0.295
+                                                                                                                (0.286, 0.304) with ``--errors 400``
 ===================================================  ====================================  ===================  ===================================================
 
 The rounding quantizer, which is in the core, gains 0.029 dB on this code and
@@ -1336,13 +1353,20 @@ when min2 - min1 is 4 to 11. Tables that follow ln(1 + exp(-(min2 - min1)))
 over a job offset of 0 give 5,916 errors or more, and raised tables over a job
 offset of 1 give 702 or more, because the message of the edge that holds min1,
 which is min2 less the job offset, needs the full offset. The core is built
-with the best table and two changes to the study's rule. The corrected offset
-is limited to 0..15, which never acts at the recommended settings, and when
-min2 equals min1 the message that carries min2 takes the raised offset too, so
-the result does not depend on which of the equal magnitudes is min1. The
-second change costs most of the gain on this code. The screen gives 217
-errors against the study rule's 156, and the gap with the new order is 0.317
-dB against 0.293 dB.
+with the best table and the study's rule, with two differences. The corrected
+offset is limited to 0..15, which never acts at the recommended settings, and
+among equal magnitudes the edge that the core reads first in the layer holds
+min1, where the study took the first in column order. The message that
+carries min2 keeps the layer offset, also when min2 equals min1, so the result
+depends on that choice and the model follows the read order of every layer,
+which the schedule generator writes with the layer order.
+
+A rule that raised the min2 message too at equal minima, so that the result
+did not depend on which edge holds min1, was built first and rejected. It cost
+most of the gain on this code. The screen gave 217 errors against the study
+rule's 156, and the gap with the new order was 0.317 dB against 0.293 dB. At
+-2.80 dB on the tuning seeds the built rule gives 233 screen errors, the
+rejected rule 253 and no correction 275.
 
 The core is also built with a BG2 layer order that places the core rows after
 the extension rows, 6, 13, 4, 7, 8, 9, 10, 30, 12, 11, 14, 15, 16, 5, 31, 19,
