@@ -247,9 +247,11 @@ that covers it.
        limit to 31, min2 - min1 = 0, and the largest correction is applied
        to a check whose true gap is 50.
      - low
-     - No correction when min2 is 31. The correction gained 0.03 dB and still
-       missed the target, so it was not built.
-     - ``make fer`` study figure of the correction (``--correction``)
+     - No correction when min2 is 31. The correction is built with this
+       rule, together with the BG2 layer order with the core rows last
+       (rows 27 to 33).
+     - ``dec_core`` case min1_correction (min2 at 31 with a gap that would
+       otherwise correct), ``make fer``
    * - 27
      - Every abs(Q) of a layer is 31 or more, offset 2. One sentence gave the
        min1 messages 29 (min2 is 31, no correction) and another 28 (min2

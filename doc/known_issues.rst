@@ -13,21 +13,20 @@ data corruption or hang.
    * - Issue
      - Reason
    * - Frame error rate against sum-product
-     - ``make fer`` puts the fixed-point model 0.318 dB (95 % interval 0.296
-       to 0.341) behind a floating-point layered sum-product decoder at FER
+     - ``make fer`` puts the fixed-point model 0.284 dB (95 % interval 0.261
+       to 0.304) behind a floating-point layered sum-product decoder at FER
        1e-2 on BG2 rate 1/5 with the recommended shift, offset and adjustment
-       table, over the 0.3 dB target, so ``make fer`` fails. The other three
-       codes meet it, BG1 rate 1/3 at 0.239 dB (0.225 to 0.255). The rounding
-       channel quantizer gained 0.029 dB on this code on the tuning seeds and
-       0.006 dB on the evaluation seeds (0.324 dB before). A check-node scale
-       per base graph or per row class gained nothing, and a correction of
-       min1 indexed by min2 - min1 gained about 0.03 dB more (0.301 dB, 0.288
-       to 0.315, on the tuning seeds), which is still short and is not in the
-       core. A BG2 layer order with the core rows last gains 0.13 dB on the
-       model within the cycle budget, but sum-product in the same order gains
-       as much. The study is in the microarchitecture, section "Frame error
-       rate". This is the best figure after two attempts with the check-node
-       magnitude.
+       table, and 0.295 dB (0.286 to 0.304) when that code is run again with
+       400 frame errors. The upper end of the interval lies 0.004 dB past the
+       0.3 dB target, so ``make fer`` fails. The other three codes meet it,
+       BG1 rate 1/3 at 0.222 dB (0.209 to 0.236). The min1 correction and the
+       BG2 layer order with the core rows last brought this code from 0.318 dB
+       (0.296 to 0.341). Raising the min2 message as well on equal minima was
+       built first and measured 0.302 dB (0.294 to 0.311) with 400 errors, so
+       the core keeps the study's rule. The figures and the study are in the
+       microarchitecture, section "Frame error rate". This is the best figure
+       after two attempts at the check node (a scale, then the correction
+       with the layer order).
    * - Decoder core timing, full size
      - ``make synth`` gives the 384-lane core +478.7 ps of setup slack at the
        slow corner before placement, with no register driving more than 15
