@@ -1,5 +1,6 @@
 """Inline commands, soft bits and expected outputs"""
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from nrv_model import job, params
 from tb.top_jobs import parity_problems
@@ -29,6 +30,18 @@ def command(tag, A, G, **fields):
 
 def command_word(desc):
     return job.pack_descriptor(desc)
+
+
+async def stream_until_decoding(env, commands):
+    """Push every command after the first, stream every TB and wait until the first two decode."""
+    for desc, _, _ in commands[1:]:
+        await env.push(command_word(desc))
+    for desc, soft, _ in commands:
+        env.source.send(desc["tag"], soft)
+    first_beats = sum(-(-desc["G"] // 64) for desc, _, _ in commands[:2])
+    while env.source.sent_beats < first_beats:
+        await RisingEdge(env.clk)
+    await env.cycles(200)
 
 
 def derive(desc):

@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from nrv_model import job
 from tb.clock import start_watchdog
 from tb.inline_env import InlineEnv
-from tb.inline_stim import CHECKED_FIELDS, LANES, ST_OK, command, command_word, transmit
+from tb.inline_stim import CHECKED_FIELDS, LANES, ST_OK, command, command_word, stream_until_decoding, transmit
 
 REG_DEC_STATUS = 0x018
 REG_DEC_CTRL = 0x01C
@@ -235,14 +235,7 @@ async def correction_write_refused(dut):
     await corr.write_ctrl(0x1, SLVERR, "command queued")
 
     # Stream every TB and write while both cores decode
-    for desc, _, _ in commands[1:]:
-        await env.push(command_word(desc))
-    for desc, soft, _ in commands:
-        env.source.send(desc["tag"], soft)
-    first_beats = sum(-(-desc["G"] // 64) for desc, _, _ in commands[:2])
-    while env.source.sent_beats < first_beats:
-        await RisingEdge(env.clk)
-    await env.cycles(200)
+    await stream_until_decoding(env, commands)
     ended = len(env.sink.done)
     assert ended < 2, "the first commands ended before the DEC_CTRL write"
     assert not await corr.dec_idle(), "DEC_STATUS idle while commands decode"

@@ -11,7 +11,7 @@ from nrv_model.graph import ROWS
 from tb.clock import start_watchdog
 from tb.inline_env import REG_CMD_PUSH, REG_CMD_STATUS, REG_CMD_WORD, InlineEnv
 from tb.inline_stim import (CHECKED_FIELDS, LANES, ST_OK, command, command_word, either, expect_empty, expect_failed,
-                            transmit)
+                            stream_until_decoding, transmit)
 
 REG_DEC_STATUS = 0x018
 REG_CMD_CTRL = 0x448
@@ -234,14 +234,7 @@ async def table_write_while_decoding(dut):
     await access.check_tables(old, "command queued")
 
     # Stream every TB and write while both cores decode
-    for desc, _, _ in commands[1:]:
-        await env.push(command_word(desc))
-    for desc, soft, _ in commands:
-        env.source.send(desc["tag"], soft)
-    first_beats = sum(-(-desc["G"] // 64) for desc, _, _ in commands[:2])
-    while env.source.sent_beats < first_beats:
-        await RisingEdge(env.clk)
-    await env.cycles(200)
+    await stream_until_decoding(env, commands)
     assert len(env.sink.done) < 2, "the first commands ended before the table write"
     assert not await access.dec_idle(), "DEC_STATUS idle while commands decode"
     await write_expect(access, new, SLVERR, "cores decoding", log)
@@ -517,14 +510,7 @@ async def dec_ctrl_while_decoding(dut):
     value = await ctrl_expect(access, value, new, SLVERR, "command queued", log)
 
     # Stream every TB and write while both cores decode
-    for desc, _, _ in commands[1:]:
-        await env.push(command_word(desc))
-    for desc, soft, _ in commands:
-        env.source.send(desc["tag"], soft)
-    first_beats = sum(-(-desc["G"] // 64) for desc, _, _ in commands[:2])
-    while env.source.sent_beats < first_beats:
-        await RisingEdge(env.clk)
-    await env.cycles(200)
+    await stream_until_decoding(env, commands)
     assert len(env.sink.done) < 2, "the first commands ended before the DEC_CTRL write"
     value = await ctrl_expect(access, value, new, SLVERR, "cores decoding", log)
     value = await ctrl_expect(access, value, new, SLVERR, "cores decoding, no strobes", log, strobe=0)
