@@ -1337,6 +1337,9 @@ minima                                                                          
                                                                                                                 ``--errors 400``
 Core rows last with the min1 correction, as built    none                                                       evaluation seeds 0.284 (0.261, 0.304) and 0.295
                                                                                                                 (0.286, 0.304) with ``--errors 400``
+BG2 table tuned again with the correction, row 6     ``--tune-table --graphs 2``           138 of 12,000        evaluation seeds 0.305 (0.296, 0.315) with
+at +2, not kept                                      ``--tune-from-table --tune-classes``  (144 before)         ``--errors 400``, and BG2 rate 1/2 0.144
+                                                     ``rows --tune-frames 12000``                               (0.124, 0.171)
 ===================================================  ====================================  ===================  ===================================================
 
 The rounding quantizer, which is in the core, gains 0.029 dB on this code and
