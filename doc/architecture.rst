@@ -1284,7 +1284,9 @@ run again with ``--codes "BG2 R=1/5" --errors 400 --max-frames 100000`` gave
 -3.076 dB, so the upper end of the interval still lies 0.004 dB past the
 limit. Before the correction and the order were built, the gaps were 0.239,
 0.136, 0.318 and 0.147 dB, and the model crossed at 2.174 dB on BG2 rate 1/2.
-Every gap is now smaller, and that crossing is 0.133 dB earlier.
+Every gap is now smaller, and that crossing is 0.133 dB earlier. A BG2 table
+tuned again with the correction on moved one entry (row 6 to +2) and was
+worse on the evaluation seeds (study table below), so the tables stay.
 
 Check-node magnitude study
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
