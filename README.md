@@ -130,7 +130,8 @@ those of the requirements.
 | Coverage of `make test` | 99.7 % of lines, 99.2 % of branches, 44 of 49 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
-| Decoder core at 384 lanes before placement, slow corner | +478.7 ps slack, total negative slack 0, 328,382 cells and 198 macros, at most 15 macros on any register, no slew or capacitance violation | 2,222 ps | `make synth UNITS="nrv_dec_cnu nrv_dec_core" GLUE=` |
+| Decoder core at 384 lanes before placement, slow corner, min1 correction built | +545.3 ps slack, total negative slack 0, 328,426 cells and 198 macros, no slew or capacitance violation; its check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget | 2,222 ps | `make synth UNITS="nrv_dec_cnu nrv_dec_core" GLUE=` |
+| Layer scheduler `nrv_layer_sched` on its own at 384 lanes, before placement, slow corner | +517.8 ps slack, 27,159 cells, no slew or capacitance violation | 2,222 ps | `make synth UNITS=nrv_layer_sched GLUE=` |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros | 2,222 ps | `make synth` flow with `LANES=64` |
 | Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0, from the previous version's `make synth`; of the units changed since, `nrv_inline_out` gives +507.1 ps | 2,222 ps | `make synth` (`nrv_inline_out` with `make synth UNITS=nrv_inline_out GLUE=`) |
 | CI on two cores | 42.5 minutes for `make ci`: lint 237 s, test 1,680 s (89 passed), coverage 4 s, elab 129 s, mutants 498 s, with the proofs (1,023 s) beside them, the other cores lightly loaded | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
