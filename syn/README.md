@@ -302,55 +302,55 @@ buffer. The layer scheduler is placed at a density of 0.38 instead of 0.50,
 to spread its ROM and scoreboard logic.
 
 The runs below are the unit runs of `make pnr` with these settings, on the
-RTL of this version, two or three threads each and up to three at a time,
-on a machine shared with test builds. Memory is the peak of the flow's
-largest step, and run time is the sum of its steps.
+RTL of this version, three or four threads each and up to three at a time, on
+a machine shared with synthesis, test and frame-error-rate runs. Memory is
+the peak of the flow's largest step, and run time is the sum of its steps.
 
-| Unit at 16 lanes | Cells | Hold buffers after CTS | Detailed routing | Peak memory | Run time |
+| Unit at 16 lanes | Cells after layout | Hold buffers after CTS | Detailed routing | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_output` | 11,929 (after layout) | 1 | routed, 0 violations, 11,894 of 11,894 nets, 46,067 um | 8.4 GB | 73 min |
-| `nrv_dec_input` | 16,096 (2 macros, after layout) | 37 | routed, 0 violations, 16,793 of 16,793 nets, 84,084 um | 5.6 GB | 73 min |
-| `nrv_dec_datapath` | 19,553 (10 macros, after layout) | 748 | routed, 0 violations after five passes (4,535 after the first), 20,193 of 20,193 nets, 154,988 um | 9.6 GB | 84 min |
-| `nrv_layer_sched` | 27,181 | 60 | stopped at 80 % of the first pass with 7,739 violations, to keep memory for the other runs | 8.8 GB | 60 min |
+| `nrv_dec_input` | 17,028 (2 macros) | 897 | 0 in the seventh pass (4,974, 591, 363, 13, 1 and 1 before), 17,725 of 17,725 nets, 84,671 um | 5.9 GB | 95 min |
+| `nrv_layer_sched` | 26,664 | 95 | 0 in the seventh pass (11,324, 2,444, 2,196, 45, 3 and 3 before), 26,906 of 26,906 nets, 230,594 um | 11.1 GB | 133 min |
+| `nrv_dec_datapath` | 22,481 (10 macros) | 1,178 | 0 in the fifth pass (5,427, 649, 387 and 5 before), 23,130 of 23,130 nets, 173,039 um | 10.5 GB | 79 min |
+| `nrv_dec_output` | 11,929 | 1 | 0 in the sixth pass (2,645, 210, 93, 9 and 9 before), 11,894 of 11,894 nets, 46,067 um | 8.3 GB | 36 min |
 
 | Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- |
+| `nrv_dec_input` | +446.8 ps | +97.4 ps | +1,001.8 ps | +20.2 ps |
+| `nrv_layer_sched` | +285.2 ps | +42.3 ps | +712.4 ps | +8.3 ps |
+| `nrv_dec_datapath` | +654.5 ps | +46.7 ps | +1,265.8 ps | +11.8 ps |
 | `nrv_dec_output` | +858.0 ps | +51.6 ps | +1,232.7 ps | +13.1 ps |
-| `nrv_dec_input` | +448.5 ps | +54.6 ps | +999.5 ps | -8.7 ps (total -176.5 ps) |
-| `nrv_dec_datapath` | +699.9 ps | +43.3 ps | +1,260.2 ps | +9.8 ps |
 
-The input unit misses hold at the fast corner on the write data pins of its
-input-buffer macros, as in the previous layout (-20.9 ps then). At the slow
-corner the same pins have +54.6 ps. The flow repairs hold after CTS and after
-global routing and not after detailed routing, and a larger margin for every
-endpoint would bring back the buffer count above.
+The input unit missed hold at the fast corner by 8.7 ps on the write data
+pins of its input-buffer macros with the 10 ps margin, because routing added
+delay there that the estimate after CTS does not see. `config.mk` therefore
+repairs hold in that unit alone with a margin of 40 ps. The unit then meets
+hold at both corners, at the cost of 897 hold buffers after CTS and 115 more
+after global routing (37 before), and no other unit changes.
 
-The detailed router of the scheduler still meets thousands of violations at
-the lower density (2,504 at 30 % of its first pass at 0.50, 7,739 at 80 % at
-0.38), with no overflow in global routing (284,800 um). The next step is to
-split it, with the ROMs on their own. `make pnr` has therefore not passed.
-The timing report of the core assembled from the routed units and
-`make gate` on routed netlists wait for the scheduler. The
-glue netlist that `make pnr` writes for the core report holds the four unit
-instances and no logic.
+The scheduler, which earlier runs had stopped in the first detailed pass
+with thousands of violations, routed at a placement density of 0.38 once the
+router could finish its passes. Global routing had no overflow, and the unit
+was not split.
 
-With `GATE_NETLISTS` set to the routed netlists (`6_final.v`) of the
-input, datapath and output units and the synthesized netlist of the
-scheduler, `make gate` passes both tests from X (`blocks`: six blocks
-bit-exact in 4,854 cycles, 139 s for both builds).
+`make -C syn pnr-report` over the four runs (the checks that `make pnr` runs
+after its unit runs) times the core assembled from its glue and the routed
+units against the ports of the core:
 
-With `GATE_NETLISTS` set to the four unit netlists synthesized at 16 lanes
-from the same configuration (`1_2_yosys.v`, the flow's synthesis step alone),
-`make gate` passes both tests on the netlist build with every macro word and
-flip-flop starting at X (`blocks` checks six blocks bit-exact in 4,854 cycles)
-and on the 16-lane RTL.
+| Core at 16 lanes | WC setup | WC hold | BC setup | BC hold |
+| --- | --- | --- | --- | --- |
+| `nrv_dec_core`, 78,102 cells and 12 macros | +459.1 ps | +42.3 ps | +1,013.0 ps | -16.5 ps (total -84.8 ps) |
 
-The channel quantizer, which rounds half away from zero, was synthesized after
-the layout runs above. The flow's synthesis step gives the 16-lane input unit
-16,166 cells and 2,311 um2 (13,750 cells and 2,071 um2 with the former
-arithmetic shift from the same flow), and `make -C syn pnr-report
-STAGE=synth` times its worst quantizer path, from `s_load_params` to the beat
-register, at +834.3 ps of setup slack. At 384 lanes
-(`make -C syn $PWD/build/syn/synth/nrv_dec_input_384_synth.rpt`) the unit has
-56,031 cells, its worst path +781.2 ps (to `s_load_ready`) and its worst
-quantizer path +786.0 ps.
+The assembled core misses hold at the fast corner on 17 endpoints, the
+address, enable and write-enable pins of the datapath's Q-buffer, minimum
+and posterior macros, whose controls come from scheduler registers through
+two buffers. The clock reaches those registers at 104.4 ps and the macros at
+135.8 ps, because each unit has its own clock tree, and the unit runs time
+their inputs without the other unit's clock latency. The summary therefore
+fails, and `make pnr` has not passed. Each unit on its own meets setup and
+hold at both corners.
+
+`make gate` on the four routed netlists (`6_final.v` of this version) passes
+both tests with every macro word and flip-flop starting at X (`blocks`: six
+blocks bit-exact in 4,835 cycles, with the min1 correction on), and on the
+16-lane RTL, in 153 s.
+
