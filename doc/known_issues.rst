@@ -39,47 +39,44 @@ data corruption or hang.
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
    * - Layout
-     - ``make pnr`` has not passed, so the tree is not a release. It lays out
-       the four units of the 16-lane core on their own, because the whole
-       core (68,155 cells) ran out of memory in detailed routing. After the
-       hold uncertainty was cut to the skew margin (20 ps, without jitter),
-       ``nrv_dec_output`` and ``nrv_dec_input`` routed with 0 violations and
-       every net routed, and the output unit meets setup and hold at both
-       corners. The input unit misses hold at the fast corner by 8.7 ps
-       (total -176.5 ps) on the write data pins of its input-buffer macros,
-       which the flow's hold repair after CTS and global routing leaves
-       (-20.9 ps in the previous layout). ``nrv_dec_datapath`` routed with 0
-       violations and meets setup and hold at both corners (BC hold +9.8 ps,
-       9.6 GB peak). ``nrv_layer_sched`` (27,181
-       cells) still had 7,739 violations at 80 % of its first pass at a
-       placement density of 0.38 (8.8 GB) and was stopped; it must be split
-       further, for example with its ROMs on their own. The timing report of
-       the assembled core and ``make gate`` on routed netlists wait for it. These are the best figures after two attempts unit by unit.
+     - ``make pnr`` has not passed, so the tree is not a release. Its four
+       unit runs at 16 lanes all routed on this version with 0 violations
+       and every net routed, and each unit meets setup and hold at both
+       corners (the input unit with a hold margin of 40 ps of its own). The
+       core assembled from them meets setup at both corners and hold at the
+       slow corner, but misses hold at the fast corner by 16.5 ps (total
+       -84.8 ps, 17 endpoints) from scheduler registers to the address and
+       enable pins of the datapath's Q-buffer, minimum and posterior macros.
+       The clock reaches those registers at 104.4 ps and the macros at
+       135.8 ps, because each unit has its own clock tree and each unit run
+       times its inputs without the other unit's clock latency. A minimum
+       input delay on those datapath inputs that covers the difference, or a
+       common latency target for the unit trees, and new layout runs are
+       needed. ``make gate`` passes on the four routed netlists from X.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may
-       use up to 70 % of the period on each side. ``make pnr`` therefore also
-       times the core assembled from its routed units against the core's own
-       ports, but that report has not yet run on routed data. ``make synth``
+       use up to 70 % of the period on each side. The core assembled from
+       the routed units has +459.1 ps of setup slack at the slow corner and
+       +1,013.0 ps at the fast one, so no such path is long, and the hold
+       miss above is the only boundary problem it found. ``make synth``
        times every unit boundary end to end in the level above it.
    * - Hold buffers in the datapath
-     - After clock-tree synthesis the 16-lane datapath needs 748 hold
-       buffers (2,057 with 50 ps of hold uncertainty), against 37 in the input
-       unit and 1 in the output unit. The macro clock pins sit about 94 ps
-       earlier on the clock tree than the flip-flops (270 ps against 364 ps in
-       the earlier run), which is the likely cause. No clock-tree setting was
-       tried.
+     - After clock-tree synthesis the 16-lane datapath needs 1,178 hold
+       buffers (748 on the previous RTL), the input unit 897 with its 40 ps
+       margin, the scheduler 95 and the output unit 1. The macro clock pins
+       sit later or earlier on each unit's clock tree than its flip-flops,
+       which is the likely cause. No clock-tree setting was tried.
    * - Netlist checks
      - ``make gate`` builds the core from its own RTL glue with every unit
-       replaced by its routed netlist, and fails because the scheduler has no
-       routed netlist. With the routed netlists of the other three units and
-       the synthesized one of the scheduler (``GATE_NETLISTS``), and with the
-       four synthesized netlists, both gate tests pass with every macro word
-       and flip-flop starting at X. On netlists the bench's parity check of
-       internal posterior writes is off, and blocks are checked against the
-       model through their hard decisions and status. At 16 lanes the
-       hard-decision buffer is built from flip-flops, so no netlist check
-       reads its full-size macro from X.
+       replaced by its routed netlist, and passes on the four routed
+       netlists of this version with every macro word and flip-flop starting
+       at X. On netlists the bench's parity check of internal posterior
+       writes is off, and blocks are checked against the model through their
+       hard decisions and status. At 16 lanes the hard-decision buffer is
+       built from flip-flops, so no netlist check reads its full-size macro
+       from X. The netlists are simulated with zero delay, so the hold miss
+       of the assembled core does not show there.
    * - Scoreboard proof depth
      - ``formal/scoreboard_issue.sby`` proves the read-issue scoreboard
        unbounded by k-induction, with the write pipeline cut away and its
