@@ -64,9 +64,10 @@ data corruption or hang.
    * - Hold buffers in the datapath
      - After clock-tree synthesis the 16-lane datapath needs 1,178 hold
        buffers (748 on the previous RTL), the input unit 897 with its 40 ps
-       margin, the scheduler 95 and the output unit 1. The macro clock pins
-       sit later or earlier on each unit's clock tree than its flip-flops,
-       which is the likely cause. No clock-tree setting was tried.
+       margin, the scheduler 95 and the output unit 1. In the earlier datapath
+       run the macro clock pins sat about 94 ps earlier on the clock tree
+       than the flip-flops, which is the likely cause. No clock-tree setting
+       was tried.
    * - Netlist checks
      - ``make gate`` builds the core from its own RTL glue with every unit
        replaced by its routed netlist, and passes on the four routed

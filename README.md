@@ -140,9 +140,10 @@ those of the requirements.
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
 each under 27,000 cells) from the same configuration and constraints as the
 full design, because the whole 16-lane core (about 68,000 cells) ran out of
-memory in detailed routing. The output, input and datapath units are routed
-with no violation, the input unit misses hold at the fast corner by 8.7 ps,
-and the scheduler has not finished detailed routing, so
+memory in detailed routing. On this version all four units are routed with
+no violation and meet setup and hold at both corners, and `make gate` passes
+on their netlists from X. The core assembled from them misses hold at the
+fast corner by 16.5 ps between the scheduler and the datapath's macros, so
 `make pnr` has not passed and this tree is not a release. `make synth`
 synthesizes each unit at 384 lanes and then the glue levels with the units
 as timing models, because a flat run of a whole top does not finish in
