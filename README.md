@@ -134,6 +134,9 @@ those of the requirements.
 | Layer scheduler `nrv_layer_sched` on its own at 384 lanes, before placement, slow corner | +517.8 ps slack, 27,159 cells, no slew or capacitance violation | 2,222 ps | `make synth UNITS=nrv_layer_sched GLUE=` |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros | 2,222 ps | `make synth` flow with `LANES=64` |
 | Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0, from the previous version's `make synth`; of the units changed since, `nrv_inline_out` gives +507.1 ps | 2,222 ps | `make synth` (`nrv_inline_out` with `make synth UNITS=nrv_inline_out GLUE=`) |
+| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +8.3 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
+| Decoder core at 16 lanes assembled from its routed units | WC setup +459.1 ps, WC hold +42.3 ps, BC setup +1,013.0 ps, BC hold -16.5 ps (17 endpoints), so `make pnr` fails | 2,222 ps, hold met | `make -C syn pnr-report` |
+| Core tests on the four routed netlists from X | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
 | CI on two cores | 42.5 minutes for `make ci`: lint 237 s, test 1,680 s (89 passed), coverage 4 s, elab 129 s, mutants 498 s, with the proofs (1,023 s) beside them, the other cores lightly loaded | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
