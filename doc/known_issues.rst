@@ -105,15 +105,16 @@ data corruption or hang.
        384-lane ``top`` case AbortWhileDecoding.
    * - CI time
      - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
-       empty ``HOME`` and compiler cache) ran ``make ci`` in 42.5 minutes
-       (2,550 s: lint 237 s, test 1,680 s, coverage 4 s, elab 129 s, mutants
-       498 s, with the proofs taking 1,023 s beside them), within the hour
-       set for a two-core machine but over the half-hour aim. The other cores
-       were then lightly loaded. The previous version's 70 minutes were
-       measured while other jobs filled the other cores, and the difference
-       is mostly in the builds, so the figure depends on what else the
-       machine runs. No step was shortened for it. The ring index wrap test
-       and the inline multi-block cases run only in ``make test-long``.
+       empty ``HOME`` and compiler cache) ran ``make ci`` in 54.7 minutes
+       (3,282 s: lint 270 s, test 2,190 s, coverage 5 s, elab 215 s, mutants
+       600 s, with the proofs taking 1,091 s beside them), within the hour
+       set for a two-core machine but over the half-hour aim. Two or three
+       layout runs, synthesis and frame-error-rate runs filled the other six
+       cores at the time. The previous version's 42.5 minutes were measured
+       with the other cores lightly loaded, and this version adds eleven
+       tests, so the figure depends on what else the machine runs. No step
+       was shortened for it. The ring index wrap test and the inline
+       multi-block cases run only in ``make test-long``.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

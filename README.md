@@ -87,9 +87,9 @@ test named in its row of `dv/mutants/mutants.tsv`.
 
 The CI figure under Results comes from `bash .ci/run` in a clean clone with an
 empty `HOME` and compiler cache, pinned with `taskset` to two cores while
-one layout run, a netlist simulation and other test builds used some of the
-other cores. The previous version's figure (70 minutes) was taken with the
-other cores full, so the time depends on the load beside it. The packages
+layout, synthesis and frame-error-rate runs kept the other six cores busy.
+The previous version's figure (42.5 minutes) was taken with the other cores
+lightly loaded, so the time depends on the load beside it. The packages
 were already
 installed on that machine, so a fresh one adds the time of `apt-get` and
 `pip`.
@@ -137,7 +137,7 @@ those of the requirements.
 | Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +8.3 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
 | Decoder core at 16 lanes assembled from its routed units | WC setup +459.1 ps, WC hold +42.3 ps, BC setup +1,013.0 ps, BC hold -16.5 ps (17 endpoints), so `make pnr` fails | 2,222 ps, hold met | `make -C syn pnr-report` |
 | Core tests on the four routed netlists from X | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
-| CI on two cores | 42.5 minutes for `make ci`: lint 237 s, test 1,680 s (89 passed), coverage 4 s, elab 129 s, mutants 498 s, with the proofs (1,023 s) beside them, the other cores lightly loaded | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores | 54.7 minutes for `make ci`: lint 270 s, test 2,190 s (100 passed), coverage 5 s, elab 215 s, mutants 600 s (29 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,091 s) beside them, while two or three layout runs, synthesis and FER runs used the other six cores | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
