@@ -256,14 +256,28 @@ if {$stage == "core"} {
   link_design $top
   read_sdc $::env(NRV_SDC)
   set_propagated_clock [all_clocks]
+  set clock_pieces {}
   foreach unit_results $results {
     set module [regsub {_\d+$} [file tail [file dirname $unit_results]] {}]
     set instances [get_cells -filter "ref_name == $module" *]
     if {[llength $instances] != 1} {
       fail "expected one instance of $module in $top, found [llength $instances]"
     }
-    read_spef -path [get_full_name [lindex $instances 0]] $unit_results/6_final.spef
+    set instance [get_full_name [lindex $instances 0]]
+    read_spef -path $instance $unit_results/6_final.spef
+    lappend clock_pieces $instance=$unit_results/6_final.spef
   }
+
+  # Join the units' clock port nets into the core's clock net at its port.
+  # Read with a path, a net that reaches a unit port loses its wire, and the
+  # clock would reach every unit about 20 ps early by a different amount.
+  set clock_spef [file rootname $report]_clock.spef
+  if {[catch {exec python3 [file dirname [info script]]/clock_spef.py $clock_spef $top clk \
+        {*}$clock_pieces} message]} {
+    fail "clock net not joined: $message"
+  }
+  puts $message
+  read_spef $clock_spef
 } elseif {$stage == "final"} {
   read_verilog $results/6_final.v
   link_design $top
