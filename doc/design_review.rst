@@ -13,7 +13,10 @@ check-node magnitude (rows 23 to 26), and a sixth the min1 correction as
 built and the BG2 layer order (rows 27 to 33). That reading saw only the
 requirements and the changed sections. Its points on the idle rule, the table
 registers and the posterior saturation are settled by other sections of the
-specification and needed no change. Each row gives
+specification and needed no change. A seventh reading covered the layout
+constraints of the decoder core units and the timing report of the core
+assembled from them (rows 34 to 38), from the requirements, the constraint
+file and the routed units. Each row gives
 the failing case, its severity, the fix made in the plan and the test or run
 that covers it.
 
@@ -316,3 +319,47 @@ that covers it.
        checks to be a permutation of the rows.
      - ``dec_core`` perf_bg2 (at most 231 cycles per iteration), every core
        bench case (bit-exact with the model)
+   * - 34
+     - The core report read each unit's parasitics under its instance path,
+       which drops the wire between a unit's clock port and its first
+       buffer. The scheduler's clock then arrived 19.5 ps early and the
+       datapath's 22.8 ps to 27.9 ps early, so a Q-buffer hold path showed
+       -16.5 ps instead of -19.8 ps.
+     - high
+     - The core report joins the four units' clock nets below the core's
+       clock port (``syn/clock_spef.py``) and reads that net last.
+     - ``make -C syn pnr-report`` (core report, root buffer delays equal to
+       the unit runs)
+   * - 35
+     - Inputs that reach registers only keep the fixed 555.5 ps minimum
+       delay, so scheduler-to-datapath register paths with about 40 ps of
+       clock skew get no buffer in the unit run and sit near zero hold
+       slack in the core (+8.5 ps before the clock join).
+     - high
+     - Not changed. The assembled core meets hold there by +0.5 ps with the
+       20 ps hold uncertainty, and the thin margin is a known issue.
+     - ``make -C syn pnr-report`` (core BC hold)
+   * - 36
+     - The reference pin was the first clock pin of a macro in the tool's
+       own pin order, which is the write clock in OpenROAD and the read
+       clock in OpenSTA reading the routed netlist.
+     - medium
+     - The constraint file picks the write clock by name, which is the pin
+       the layout runs used.
+     - unit reports of ``make pnr`` (read from each run's written
+       constraints)
+   * - 37
+     - The rule assumes a launch at the macro's clock with no clock-to-output
+       delay and also holds registers that share an input with a macro, so
+       it adds 33 ps to 65 ps more hold delay than the core needs.
+     - low
+     - Accepted, because the extra delay is far inside the setup slack of
+       those paths. Listed with the hold buffer counts in the known issues.
+     - ``make pnr`` unit runs (WC setup +662.6 ps in the datapath)
+   * - 38
+     - The maximum delay of a macro input is also taken from the macro's
+       clock, which the constraint text did not explain.
+     - low
+     - The constraint file and the synthesis notes say that OpenSTA keeps
+       one reference pin per port.
+     - ``make synth`` (ideal clock, unchanged budget before placement)

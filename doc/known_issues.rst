@@ -38,36 +38,39 @@ data corruption or hang.
        example the write-back and Q-buffer read controls) are merged by
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
-   * - Layout
-     - ``make pnr`` has not passed, so the tree is not a release. Its four
-       unit runs at 16 lanes all routed on this version with 0 violations
-       and every net routed, and each unit meets setup and hold at both
-       corners (the input unit with a hold margin of 40 ps of its own). The
-       core assembled from them meets setup at both corners and hold at the
-       slow corner, but misses hold at the fast corner by 16.5 ps (total
-       -84.8 ps, 17 endpoints) from scheduler registers to the address and
-       enable pins of the datapath's Q-buffer, minimum and posterior macros.
-       The clock reaches those registers at 104.4 ps and the macros at
-       135.8 ps, because each unit has its own clock tree and each unit run
-       times its inputs without the other unit's clock latency. A minimum
-       input delay on those datapath inputs that covers the difference, or a
-       common latency target for the unit trees, and new layout runs are
-       needed. ``make gate`` passes on the four routed netlists from X.
+   * - Hold margin between core units
+     - ``make pnr`` passes, but the assembled core meets hold at the fast
+       corner by only +0.5 ps to +6 ps on the paths from scheduler
+       registers to the lane-group control registers of the datapath
+       (``r2_pos``, ``r5_pos``, ``w_pos``, ``r5_offset_up``), because the
+       datapath's clock tree is about 40 ps later than the scheduler's there
+       and those inputs reach registers only, so the unit run times them
+       with the fixed minimum input delay. The 20 ps of hold uncertainty is
+       the only allowance for skew between the units' clock pins, whose
+       wiring the core report takes as zero. The data nets between units
+       lose the wire between the unit port and its first cell in that report
+       (pessimistic for hold). The rule that references the macro inputs to
+       the macro clock is one remedy, and a common latency target for the
+       unit clock trees would be another.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may
        use up to 70 % of the period on each side. The core assembled from
-       the routed units has +459.1 ps of setup slack at the slow corner and
-       +1,013.0 ps at the fast one, so no such path is long, and the hold
-       miss above is the only boundary problem it found. ``make synth``
+       the routed units has +444.8 ps of setup slack at the slow corner and
+       +1,000.7 ps at the fast one, so no such path is long. ``make synth``
        times every unit boundary end to end in the level above it.
    * - Hold buffers in the datapath
-     - After clock-tree synthesis the 16-lane datapath needs 1,178 hold
-       buffers (748 on the previous RTL), the input unit 897 with its 40 ps
-       margin, the scheduler 95 and the output unit 1. In the earlier datapath
+     - After clock-tree synthesis the 16-lane datapath needs 1,413 hold
+       buffers (1,178 before its macro inputs were referenced to the macro
+       clock), the input unit 953 with its 40 ps margin, the scheduler 95
+       and the output unit 1. In the earlier datapath
        run the macro clock pins sat about 94 ps earlier on the clock tree
        than the flip-flops, which is the likely cause. No clock-tree setting
-       was tried.
+       was tried. The macro-input rule assumes that the driving register
+       launches as the macro's clock arrives, with no clock-to-output delay,
+       which is 33 ps to 65 ps earlier than the routed units launch in the
+       assembled core, and it also holds the registers that share an input
+       with a macro, so it adds more delay than the core needs.
    * - Netlist checks
      - ``make gate`` builds the core from its own RTL glue with every unit
        replaced by its routed netlist, and passes on the four routed
@@ -76,8 +79,7 @@ data corruption or hang.
        writes is off, and blocks are checked against the model through their
        hard decisions and status. At 16 lanes the hard-decision buffer is
        built from flip-flops, so no netlist check reads its full-size macro
-       from X. The netlists are simulated with zero delay, so the hold miss
-       of the assembled core does not show there.
+       from X. The netlists are simulated with zero delay.
    * - Scoreboard proof depth
      - ``formal/scoreboard_issue.sby`` proves the read-issue scoreboard
        unbounded by k-induction, with the write pipeline cut away and its

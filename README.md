@@ -134,8 +134,8 @@ those of the requirements.
 | Layer scheduler `nrv_layer_sched` on its own at 384 lanes, before placement, slow corner | +517.8 ps slack, 27,159 cells, no slew or capacitance violation | 2,222 ps | `make synth UNITS=nrv_layer_sched GLUE=` |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros | 2,222 ps | `make synth` flow with `LANES=64` |
 | Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0, from the previous version's `make synth`; of the units changed since, `nrv_inline_out` gives +507.1 ps | 2,222 ps | `make synth` (`nrv_inline_out` with `make synth UNITS=nrv_inline_out GLUE=`) |
-| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +8.3 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
-| Decoder core at 16 lanes assembled from its routed units | WC setup +459.1 ps, WC hold +42.3 ps, BC setup +1,013.0 ps, BC hold -16.5 ps (17 endpoints), so `make pnr` fails | 2,222 ps, hold met | `make -C syn pnr-report` |
+| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
+| Decoder core at 16 lanes assembled from its routed units | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists from X | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | 3 passed in 2,320 s on two cores beside other runs | pass | `make test-long` |
 | CI on two cores | 54.7 minutes for `make ci`: lint 270 s, test 2,190 s (100 passed), coverage 5 s, elab 215 s, mutants 600 s (29 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,091 s) beside them, while two or three layout runs, synthesis and FER runs used the other six cores | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |

@@ -106,7 +106,8 @@ Without that clear, the unknown sign reaches the convergence flag
 | --- | --- |
 | Clock `clk` | 2222 ps (450 MHz) |
 | Clock uncertainty | 50 ps for setup, 20 ps for hold |
-| Input delay, maximum and minimum | 666.6 ps (30 % of the period) and 555.5 ps (25 %) |
+| Input delay, maximum and minimum | 666.6 ps (30 % of the period) and 555.5 ps (25 %) from the clock edge |
+| Input delay of an input that reaches a RAM macro without passing a register | 666.6 ps and 0 ps from the macro's write clock pin |
 | Output delay, maximum and minimum | 666.6 ps and 20 ps |
 | Corners | WC (SS, 100 C) for setup, WC and BC (FF, 25 C) after layout |
 
@@ -119,6 +120,23 @@ The minimum input delay stands for a driving register whose clock arrives
 through a tree as deep as the one inside the block (485 ps to 540 ps at the
 slow corner for the 16-lane core). With a smaller value, every input path
 would need about 500 ps of hold buffers after CTS.
+
+A RAM macro holds its pins for 50 ps after its clock, and the macros of a
+unit can sit later on its clock tree than the registers of the unit that
+drives them. At the fast corner the clock arrives early everywhere, so the
+fixed 555.5 ps covered these paths in the unit runs while the core assembled
+from the routed units missed hold on them by up to 19.8 ps (scheduler registers to
+the Q-buffer, minimum and posterior macro controls of the datapath). An input
+that reaches a macro pin without passing a register is therefore timed from
+the arrival of the clock at that macro (`-reference_pin`), which follows the
+tree at every corner, so the unit repairs its hold against the macro's own
+clock. OpenSTA keeps one reference pin per port, so the maximum delay is
+taken from the same pin, and registers that the same input reaches are held
+to the same rule. An input that reaches several macros is referenced to the
+first in name order, and a two-port macro to its write clock, which shares
+one net with its read clock. At 16 lanes the rule covers 58 inputs of the
+datapath and 8 of the input unit. The scheduler, the output unit and the
+core have no such input.
 
 Before placement, paths from `rst_n` are not timed. The reset net has no
 buffer tree until placement, and its fanout delay would hide the data
@@ -302,30 +320,34 @@ buffer. The layer scheduler is placed at a density of 0.38 instead of 0.50,
 to spread its ROM and scoreboard logic.
 
 The runs below are the unit runs of `make pnr` with these settings, on the
-RTL of this version, three or four threads each and up to three at a time, on
-a machine shared with synthesis, test and frame-error-rate runs. Memory is
-the peak of the flow's largest step, and run time is the sum of its steps.
+RTL of this version. The scheduler and output unit ran with three or four
+threads, up to three runs at a time, on a machine shared with synthesis,
+test and frame-error-rate runs. The input unit and the datapath ran again
+after the macro-input rule above, side by side with four threads each on an
+otherwise idle machine. Their constraints are the only ones that rule
+changes, and the other two units' inputs keep the fixed delays. Memory is the
+peak of the flow's largest step, and run time is the sum of its steps.
 
 | Unit at 16 lanes | Cells after layout | Hold buffers after CTS | Detailed routing | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | 17,028 (2 macros) | 897 | 0 in the seventh pass (4,974, 591, 363, 13, 1 and 1 before), 17,725 of 17,725 nets, 84,671 um | 5.9 GB | 95 min |
+| `nrv_dec_input` | 17,087 (2 macros) | 953 | 0 in the sixth pass (5,155, 563, 316, 15 and 1 before), 17,784 of 17,784 nets, 84,931 um | 6.5 GB | 42 min |
 | `nrv_layer_sched` | 26,664 | 95 | 0 in the seventh pass (11,324, 2,444, 2,196, 45, 3 and 3 before), 26,906 of 26,906 nets, 230,594 um | 11.1 GB | 133 min |
-| `nrv_dec_datapath` | 22,481 (10 macros) | 1,178 | 0 in the fifth pass (5,427, 649, 387 and 5 before), 23,130 of 23,130 nets, 173,039 um | 10.5 GB | 79 min |
+| `nrv_dec_datapath` | 22,747 (10 macros) | 1,413 | 0 in the fifth pass (5,524, 628, 350 and 1 before), 23,396 of 23,396 nets, 173,720 um | 11.2 GB | 60 min |
 | `nrv_dec_output` | 11,929 | 1 | 0 in the sixth pass (2,645, 210, 93, 9 and 9 before), 11,894 of 11,894 nets, 46,067 um | 8.3 GB | 36 min |
 
 | Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | +446.8 ps | +97.4 ps | +1,001.8 ps | +20.2 ps |
+| `nrv_dec_input` | +444.6 ps | +96.8 ps | +1,000.5 ps | +21.2 ps |
 | `nrv_layer_sched` | +285.2 ps | +42.3 ps | +712.4 ps | +8.3 ps |
-| `nrv_dec_datapath` | +654.5 ps | +46.7 ps | +1,265.8 ps | +11.8 ps |
+| `nrv_dec_datapath` | +662.6 ps | +46.4 ps | +1,270.4 ps | +1.1 ps |
 | `nrv_dec_output` | +858.0 ps | +51.6 ps | +1,232.7 ps | +13.1 ps |
 
 The input unit missed hold at the fast corner by 8.7 ps on the write data
 pins of its input-buffer macros with the 10 ps margin, because routing added
 delay there that the estimate after CTS does not see. `config.mk` therefore
-repairs hold in that unit alone with a margin of 40 ps. The unit then meets
-hold at both corners, at the cost of 897 hold buffers after CTS and 115 more
-after global routing (37 before), and no other unit changes.
+repairs hold in that unit alone with a margin of 40 ps, and no other unit
+changes. The macro-input rule added 235 hold buffers after CTS in the
+datapath (1,178 before) and 56 in the input unit (897 before).
 
 The scheduler, which earlier runs had stopped in the first detailed pass
 with thousands of violations, routed at a placement density of 0.38 once the
@@ -338,19 +360,27 @@ units against the ports of the core:
 
 | Core at 16 lanes | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_core`, 78,102 cells and 12 macros | +459.1 ps | +42.3 ps | +1,013.0 ps | -16.5 ps (total -84.8 ps) |
+| `nrv_dec_core`, 78,427 cells and 12 macros | +444.8 ps | +42.3 ps | +1,000.7 ps | +0.5 ps |
 
-The assembled core misses hold at the fast corner on 17 endpoints, the
-address, enable and write-enable pins of the datapath's Q-buffer, minimum
-and posterior macros, whose controls come from scheduler registers through
-two buffers. The clock reaches those registers at 104.4 ps and the macros at
-135.8 ps, because each unit has its own clock tree, and the unit runs time
-their inputs without the other unit's clock latency. The summary therefore
-fails, and `make pnr` has not passed. Each unit on its own meets setup and
-hold at both corners.
+Each unit's parasitics are read under its instance path. A net that reaches
+a unit port then loses the wire between the port and the unit's first cell,
+so the clock would reach each unit 20 ps to 28 ps early, by a different
+amount per unit. `clock_spef.py` therefore joins the clock nets of the four
+units below the core's clock port into one net, and the report reads it
+last. The core's own clock wiring is taken as zero, so the 20 ps of hold
+uncertainty is the only allowance for skew between the units' clock pins.
+The data nets between units still lose their port wires, which makes their
+data arrive early. That is pessimistic for hold, and for setup the lost wire
+is small against the 444.8 ps of slack.
+
+The closest hold paths of the assembled core run from scheduler registers
+(clock at about 128 ps) to the lane-group control registers of the datapath
+(`r2_pos`, `r5_pos`, `w_pos`, `r5_offset_up`, clock at about 168 ps) through
+two buffers, with +0.5 ps to +6 ps at the fast corner. Those datapath inputs
+reach registers only, so the unit run times them with the fixed 555.5 ps and
+adds no buffer there.
 
 `make gate` on the four routed netlists (`6_final.v` of this version) passes
 both tests with every macro word and flip-flop starting at X (`blocks`: six
 blocks bit-exact in 4,835 cycles, with the min1 correction on), and on the
-16-lane RTL, in 153 s.
-
+16-lane RTL, in 174 s.
