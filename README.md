@@ -130,10 +130,10 @@ those of the requirements.
 | Coverage of `make test` | 99.7 % of lines, 99.2 % of branches, 44 of 49 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
-| Decoder core at 384 lanes before placement, slow corner, min1 correction built | +545.3 ps slack, total negative slack 0, 328,426 cells and 198 macros, no slew or capacitance violation; its check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget | 2,222 ps | `make synth UNITS="nrv_dec_cnu nrv_dec_core" GLUE=` |
+| Decoder core at 384 lanes before placement, slow corner | +545.3 ps slack, total negative slack 0, 328,426 cells and 198 macros, no slew or capacitance violation; its check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget | 2,222 ps | `make synth` |
+| Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,026.4 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` |
 | Layer scheduler `nrv_layer_sched` on its own at 384 lanes, before placement, slow corner | +517.8 ps slack, 27,159 cells, no slew or capacitance violation | 2,222 ps | `make synth UNITS=nrv_layer_sched GLUE=` |
-| Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros | 2,222 ps | `make synth` flow with `LANES=64` |
-| Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,022.7 ps (`nrv_regfile` of the inline build), total negative slack 0, from the previous version's `make synth`; of the units changed since, `nrv_inline_out` gives +507.1 ps | 2,222 ps | `make synth` (`nrv_inline_out` with `make synth UNITS=nrv_inline_out GLUE=`) |
+| Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros, on an earlier version's RTL (before the min1 correction) | 2,222 ps | `make synth` flow with `LANES=64` |
 | Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
 | Decoder core at 16 lanes assembled from its routed units | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists from X | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
@@ -145,12 +145,11 @@ those of the requirements.
 each under 27,000 cells) from the same configuration and constraints as the
 full design, because the whole 16-lane core (about 68,000 cells) ran out of
 memory in detailed routing. On this version all four units are routed with
-no violation and meet setup and hold at both corners, and `make gate` passes
-on their netlists from X. The core assembled from them misses hold at the
-fast corner by 16.5 ps between the scheduler and the datapath's macros, so
-`make pnr` has not passed and this tree is not a release. `make synth`
-synthesizes each unit at 384 lanes and then the glue levels with the units
-as timing models, because a flat run of a whole top does not finish in
-reasonable time. The frame-error-rate gap on BG2 rate 1/5, the layout and the
-other open points are listed in [doc/known_issues.rst](doc/known_issues.rst).
+no violation and meet setup and hold at both corners, the core assembled from
+them meets setup and hold at both corners, and `make gate` passes on their
+netlists from X. `make synth` synthesizes each unit at 384 lanes and then
+the glue levels with the units as timing models, because a flat run of a
+whole top does not finish in reasonable time. The frame-error-rate gap on
+BG2 rate 1/5, the thin hold margin between the core units and the other open
+points are listed in [doc/known_issues.rst](doc/known_issues.rst).
 See [syn/README.md](syn/README.md) for the synthesis and layout figures.

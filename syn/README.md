@@ -218,22 +218,15 @@ The tables below give the figures of the last runs. Slack is in ps at the WC
 corner before placement, and the worst path is the one with the least setup
 slack.
 
-The runs below were made with `make synth` from this version of the tree.
-Each row is one run, and its report is `build/syn/synth/<run>_384_synth.rpt`.
-The total negative slack of every run is 0, and no endpoint of any run is
-untimed. The units other than the decoder core, its lane, rate recovery
-(`nrv_rx_front`), the job queue and the command FIFO were last synthesized
-before the RAM wrappers gained port copies. They use one copy, which leaves their logic as it was, and the job
-queue and the command FIFO gave the same figures before and after that
-change. The decoder core and its lane were synthesized again after the
-rounding channel quantizer and the sign mask of unwritten layers
-(`make synth UNITS="nrv_dec_cnu nrv_dec_core" GLUE=`). The levels above the
-core were not run again since.
+The runs below were made with one `make synth` of this version of the tree
+(30.6 minutes with four runs at a time on six cores). Each row is one run,
+and its report is `build/syn/synth/<run>_384_synth.rpt`. The total negative
+slack of every run is 0, and no endpoint of any run is untimed.
 
 | Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_cnu` (one lane) | 848 | 0 | 115 | 202 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
-| `nrv_dec_core` (lanes as 384 instances of the lane run) | 328,382 | 198 | 122,200 | 479 | `u_input.lane_pos_reg` to output `s_load_ready`, 20 levels |
+| `nrv_dec_cnu` (one lane) | 1,040 | 0 | 137 | 158 | input `w_fin_sel` to output `w_changed`, 16 levels, against the 840 ps unit budget |
+| `nrv_dec_core` (lanes as 384 instances of the lane run) | 328,426 | 198 | 122,253 | 545 | `u_input.lane_pos_reg` to output `s_load_ready`, 20 levels |
 | `nrv_rx_front` | 162,362 | 48 | 34,267 | 315 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 26 levels |
 | `nrv_dispatch` | 28,035 | 0 | 3,751 | 380 | `abort_ring` to `pool_job_valid`, 13 levels |
 | `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
@@ -241,8 +234,8 @@ core were not run again since.
 | `nrv_enc_path` | 142,110 | 14 | 21,307 | 395 | `abort_ring` to `u_encoder.in_buf_reg`, 29 levels |
 | `nrv_dma` | 239,934 | 72 | 46,078 | 622 | `rd_req_len` to a read command FIFO entry, 15 levels |
 | `nrv_job_queue` | 42,212 | 8 | 7,405 | 200 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 19 levels |
-| `nrv_regfile` | 14,950 | 0 | 1,878 | 948 | `stat_job_valid` to `stat_errors_reg`, 9 levels |
-| `nrv_regfile_inline` | 18,871 | 0 | 2,376 | 1,023 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
+| `nrv_regfile` | 14,569 | 0 | 1,847 | 989 | `s_axil_araddr` to `s_axil_rdata`, 11 levels |
+| `nrv_regfile_inline` | 19,003 | 0 | 2,387 | 1,026 | `stat_job_valid` to `stat_errors_reg`, 8 levels |
 | `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 815 | `push` to `drop`, 2 levels |
 | `nrv_inline_in` | 2,025 | 0 | 197 | 323 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
 | `nrv_inline_out` | 5,220 | 0 | 723 | 507 | `s_cpl_record` to `m_axis_tuser`, 9 levels |
@@ -251,15 +244,13 @@ The levels above the units were timed with the synthesized model of every
 unit below them, and no port budget model. A path that crosses a level is
 therefore timed from the launching register inside one unit to the
 capturing register inside another. In the table, a level count of 0 means
-that the path passes no cell of the level itself. The `nrv_ldpc_inline_top`
-row was timed with the model of `nrv_inline_out` from before its write
-request ready came to depend on `s_cpl_valid`, and was not run again since.
+that the path passes no cell of the level itself.
 
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_path` | 70 | 6 | 324 | core 0 (`s_load_ready`) through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready` |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 341 | `u_dec_path` (`m_harq_rd_ready`, 1,167 ps after the clock) into `u_dma` (`rd_ready`, 664 ps setup), 0 levels |
-| `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` (`m_cpl_valid`) into `u_job_queue` (`s_enc_cpl_valid`, 1,306 ps setup), 0 levels |
+| `nrv_dec_path` | 70 | 6 | 305 | core 0 through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready`, 3 levels |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 323 | `u_dec_path` (`m_harq_rd_ready`) into `u_dma` (`rd_ready`), 0 levels |
+| `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` (`m_cpl_valid`) into `u_job_queue` (`s_enc_cpl_valid`), 0 levels |
 | `nrv_ldpc_inline_top` | 7 | 4 | 348 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
 The worst path of the shell starts at the core register `lane_pos_reg` and
@@ -267,8 +258,8 @@ passes the core's `s_load_ready`, the dispatcher and rate recovery before it
 reaches the DMA engine. The shell holds the port gating register and its
 gates, and `nrv_dec_path` holds the job counter behind its `idle` output.
 
-Two decoder cores (each 326,541 cells and 384 lanes of 848) and the other
-units add up to about 1.95 million cells and 0.45 mm2 of cell and macro area
+Two decoder cores (each 328,426 cells and 384 lanes of 1,040) and the other
+units add up to about 2.10 million cells and 0.47 mm2 of cell and macro area
 in the lookaside build.
 
 Every lane-wide control of the decoder core leaves a register copy per group
@@ -276,9 +267,9 @@ of 16 lanes, and the parity and changed-sign reductions are registered per
 group. The enable, write enable and address of the posterior, Q-buffer,
 minimum-memory, input-buffer and sign macros come from registered copies,
 each driving its own group of macros. The check-node lane on its own shows
-202 ps, because its changed-sign output is a combinational path that meets
+158 ps, because its changed-sign output is a combinational path that meets
 the 840 ps budget between unit ports. Inside the core that path is timed
-end to end, and the worst endpoint at a register of the core has 950 ps of
+end to end, and the worst register endpoint of the core has 806.8 ps of
 slack.
 
 No cell of the core exceeds a slew or capacitance limit before placement.
