@@ -211,7 +211,8 @@ that is ``R_LBRM = 2/3``. The start of each redundancy version is
 ``E_r = NL Qm ceil(Q / C)`` otherwise.
 
 The HARQ buffer of code block r holds Ncb bytes, one combined LLR per
-circular-buffer position, at ``harq_addr + r * ceil(Ncb/64) * 64``. The
+circular-buffer position, at ``harq_addr + r * ceil(Ncb/64) * 64``. The bytes
+that follow a buffer up to the next multiple of 64 are never written. The
 block writes values from -127 to 127 only. A fetched byte of -128, which
 software or a previous owner of the memory may leave there, is read as -127,
 as a soft bit is.
@@ -514,19 +515,28 @@ Memory ordering
 
 * A completion record is written only after every write of its job has its B
   response, and CPL_HEAD and IRQ_STATUS change only after the record's own B
-  response.
+  response. This holds whatever the status, so no write of a failed or aborted
+  job lands after its record.
 * A HARQ fetch is issued only after every earlier HARQ write-back of the same
   decode path has its B response. Two jobs that use one HARQ buffer therefore
   combine in the order in which the decode path took them, which for one ring
   is descriptor order.
-* A read or write that returns SLVERR or DECERR marks its job failed. Its
-  remaining work is dropped, bursts already issued still complete, and the job
-  completes with the DMA error status, the phase and the response (resp) of
-  one failed transfer. A decode job reports a failed soft-bit read ahead of
+* The bursts of one transfer are issued in ascending address order. The HARQ
+  fetch and the HARQ write-back of a code block are one transfer each, over
+  that code block's buffer. The decode path combines one code block at a time,
+  in code-block order within a job and in the order in which it took the jobs.
+  Its fetches and its write-backs each follow that order, and the bursts of two
+  code blocks never interleave. A write-back burst is issued only after the
+  fetch of its code block has returned the bytes it writes. The order among
+  bursts of different transfers in flight together, for example a write-back,
+  a soft-bit read and a record write, is free.
+* A read or write that returns SLVERR or DECERR marks its job failed, and the
+  job completes with the DMA error status, the phase and the response (resp)
+  of one failed transfer. A decode job reports a failed soft-bit read ahead of
   any other, then the first failed HARQ transfer (code blocks in order, the
   fetch of a code block ahead of its write-back), then the output write. An
   encode job reports a failed TB read ahead of the output write. The next job
-  on the ring runs normally.
+  on the ring runs normally. What a failed job still writes is given below.
 * In the inline build, the TLAST beat of a command on ``m_axis_dec``, with its
   status, is presented only after every HARQ write-back of that command has
   its B response. This holds for every command, including an aborted or
@@ -538,6 +548,39 @@ Memory ordering
 * Bursts are at most 16 beats long, and no burst crosses a 4 KB boundary.
   At most 16 read bursts and 16 write bursts are outstanding. Reads are issued only when their data can
   be accepted, so RREADY is held high by every client.
+
+A decode job starts its code blocks in code-block order, and some time after
+a failure it starts no more. Every code block it has started runs to its end:
+its HARQ fetch and its whole write-back where the job has them, also after a
+failed fetch, and its decoding. For some m from 0 to C, code blocks 0 to m - 1
+therefore run, and code blocks m to C - 1 move no data. The value of m is free
+within these bounds:
+
+* after a failed HARQ fetch or write-back of code block r, m is above r;
+* when the job reports a failed output write (phase 6), m is C, because that
+  write follows the last code block;
+* after a failed soft-bit read, m can take any value from 0 to C.
+
+Memory then holds the following when the record is written or, in the inline
+build, when the TLAST beat is presented.
+
+=============================================  =====================================
+Bytes                                          Content after the failed decode job
+=============================================  =====================================
+HARQ buffer of a code block below m, when      the combined LLRs, as after a job
+neither its own HARQ transfers nor the job's   that completes ok
+soft-bit read returned an error
+HARQ buffer of any other code block below m    undefined
+HARQ buffers of code blocks m to C - 1         unchanged
+Decoded TB (lookaside, A/8 bytes at out_addr)  undefined
+Every other byte, apart from the record        unchanged
+=============================================  =====================================
+
+The record does not give m, so you must treat every HARQ buffer of a failed
+decode job as undefined and start those HARQ processes again with new_data
+set. The exception is a failed output write (phase 6), after which every HARQ
+buffer holds the combined LLRs. After a failed encode job its ``ceil(G/8)``
+output bytes are undefined, and it writes no other byte apart from its record.
 
 Where requests meet
 -------------------
