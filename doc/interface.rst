@@ -553,8 +553,9 @@ A decode job starts its code blocks in code-block order, and some time after
 a failure it starts no more. Every code block it has started runs to its end:
 its HARQ fetch and its whole write-back where the job has them, also after a
 failed fetch, and its decoding. For some m from 0 to C, code blocks 0 to m - 1
-therefore run, and code blocks m to C - 1 move no data. The value of m is free
-within these bounds:
+therefore run, and code blocks m to C - 1 are neither fetched, written back
+nor decoded. The soft-bit read covers the whole TB whatever m is. The value of
+m is free within these bounds:
 
 * after a failed HARQ fetch or write-back of code block r, m is above r;
 * when the job reports a failed output write (phase 6), m is C, because that
