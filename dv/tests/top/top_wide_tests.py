@@ -1,5 +1,6 @@
 """Lookaside top tests at the full lane count"""
 import sys
+from collections import Counter
 from pathlib import Path
 
 sys.path[:0] = [str(Path(__file__).resolve().parents[2]), str(Path(__file__).resolve().parents[2] / "model")]
@@ -8,8 +9,11 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
 
+from nrv_model import params as model_params
+from tb.axi_mem import BEAT, DECERR, SLVERR
 from tb.top_env import CTRL_ABORT, RING_CTRL, STATE_STOPPED, ring_register
-from tb.top_jobs import ST_ABORTED, noisy_llrs, py3gpp_encode
+from tb.top_jobs import (MAY_FAIL, PH_HARQ_RD, PH_OUT_WR, ST_ABORTED, ST_RD_ERR, ST_WR_ERR, decode_descriptor,
+                         noisy_llrs, py3gpp_encode)
 from top_base import TopTest
 from top_cover_tests import MAX_BURSTS, WRITE_CLIENTS, CoverTest
 
@@ -199,3 +203,163 @@ class AbortOnBothCores(TopTest):
         good = self.decode_job(DECODE_RING, BG1, 9192, 14000, name="after-abort")
         await self.run_and_wait([good])
         self.logger.info("abort on both cores completed in order, next job ok")
+
+
+@pyuvm.test()
+class FailedMultiBlockHarq(TopTest):
+    """A DECERR on the HARQ fetch of code block 1 of six, then a SLVERR on the decoded-TB write of a two-block job.
+
+    Code blocks 0 to m - 1, block 1 included, must be fetched, written back whole and decoded, and the later ones
+    left alone, with m above 1, and m equal to C after the output error. The soft bits of the whole TB are read,
+    HARQ bursts run in ascending address order, each fetch follows the write responses before it, no byte after a
+    buffer is written, and every write has its B response before the record. The buffers start at zero, so the
+    blocks decode, and end with the model's sum, still zero, or, on block 1, anything.
+    """
+
+    seed = 8
+
+    async def scenario(self):
+        env = self.env
+        await env.configure_ring(DECODE_RING)
+        self.bursts = []
+        env.memory.model.write_listeners.append(lambda burst, cycle: self.bursts.append(burst))
+
+        # Limited buffers of 16,037 and 10,021 bytes leave unused bytes after every buffer
+        items = []
+        for name, a, g, tbs_lbrm in (("fetch-error", 19992, 32016, 64148), ("output-error", 5000, 8000, 13362)):
+            limited = dict(lbrm_en=1, tbs_lbrm=tbs_lbrm)
+            items.append(self.decode_job(DECODE_RING, BG2, a, g, harq_en=1, new_data=0, name=name, allowed=MAY_FAIL,
+                                         harq_addr=self.zero_buffers(BG2, a, g, **limited), **limited))
+        fetch_failed, output_failed = items
+        for item, count, ncb in ((fetch_failed, 6, 16037), (output_failed, 2, 10021)):
+            tbp = item.tbp
+            assert (tbp["ERR"], tbp["C"], tbp["NCB"]) == (0, count, ncb), f"{item}: derived {tbp}"
+        base = fetch_failed.desc["harq_addr"] + model_params.harq_stride(fetch_failed.tbp["NCB"])
+        env.memory.model.add_error(base, base + fetch_failed.tbp["NCB"], DECERR, writes=False, count=1,
+                                   owner=fetch_failed)
+        out = output_failed.desc["out_addr"]
+        env.memory.model.add_error(out, out + output_failed.out_length, SLVERR, reads=False, count=1,
+                                   owner=output_failed)
+        await self.run_and_wait([fetch_failed, output_failed])
+
+        self.expect_status(fetch_failed, ST_RD_ERR, PH_HARQ_RD, DECERR)
+        self.expect_status(output_failed, ST_WR_ERR, PH_OUT_WR, SLVERR)
+        started = self.check_job(fetch_failed, failed_block=1)
+        if started <= 1:
+            env.scoreboard.fail(f"{fetch_failed}: {started} code blocks ran after the fetch of block 1 failed")
+        if self.check_job(output_failed) != output_failed.tbp["C"]:
+            env.scoreboard.fail(f"{output_failed}: not every code block ran before the failed output write")
+
+        # The second job fetches only after the first one's last write-back response
+        first_reads, _ = self.harq_bursts(output_failed)
+        _, last_writes = self.harq_bursts(fetch_failed)
+        if first_reads and last_writes and first_reads[0][0] <= max(burst["b_cycle"] for burst in last_writes):
+            env.scoreboard.fail(f"{output_failed}: HARQ fetch before the last write response of {fetch_failed}")
+        await env.scoreboard.check_counters()
+
+    def zero_buffers(self, bg2, a, g, **fields):
+        """HARQ buffers of zeros for a job of this size, so that its code blocks decode as with new data."""
+        tbp = model_params.derive(decode_descriptor(0, bg2, a, g, **fields), self.lanes, 1)
+        stride = model_params.harq_stride(tbp["NCB"])
+        base = self.env.memory.allocate(tbp["C"] * stride)
+        for r in range(tbp["C"]):
+            self.env.memory.memory.write(base + r * stride, bytes(tbp["NCB"]))
+            self.env.predictor.buffers[base + r * stride] = bytes(tbp["NCB"])
+        return base
+
+    def expect_status(self, item, status, phase, resp):
+        seen = tuple(item.result[name] for name in ("status", "phase", "resp"))
+        if seen != (status, phase, resp):
+            self.env.scoreboard.fail(f"{item}: status, phase and resp {seen}, expected {(status, phase, resp)}")
+
+    def harq_bursts(self, item):
+        """HARQ read bursts as (cycle, address, beats) and write bursts of a job, in address-handshake order."""
+        low = item.desc["harq_addr"]
+        high = low + item.tbp["C"] * model_params.harq_stride(item.tbp["NCB"])
+        reads = [(cycle, addr, beats) for cycle, addr, beats, _ in self.env.memory.model.read_log
+                 if addr < high and low < addr + BEAT * beats]
+        writes = sorted((burst for burst in self.bursts if burst["addr"] < high and low < burst["addr"] + BEAT *
+                         burst["beats"]), key=lambda burst: burst["aw_cycle"])
+        return reads, writes
+
+    def check_job(self, item, failed_block=None):
+        """Check the HARQ traffic, the buffers and the record order of a failed job; return how many blocks ran."""
+        env = self.env
+        fail = env.scoreboard.fail
+        memory = env.memory.memory
+        ncb = item.tbp["NCB"]
+        stride = model_params.harq_stride(ncb)
+        count = item.tbp["C"]
+        bases = [item.desc["harq_addr"] + r * stride for r in range(count)]
+        reads, writes = self.harq_bursts(item)
+
+        # Ascending addresses on both channels
+        orders = (("fetch", [addr for _, addr, _ in reads]), ("write-back", [burst["addr"] for burst in writes]))
+        for name, addresses in orders:
+            if any(later <= earlier for earlier, later in zip(addresses, addresses[1:])):
+                fail(f"{item}: HARQ {name} bursts not in ascending address order: {[hex(a) for a in addresses]}")
+
+        # Bytes written by strobe, and beats fetched
+        written = Counter()
+        for burst in writes:
+            for beat, (_, strobe) in enumerate(burst["data"]):
+                start = burst["addr"] + BEAT * beat
+                written.update(start + lane for lane in range(BEAT) if strobe >> lane & 1)
+        fetched = Counter(addr + BEAT * beat for _, addr, beats in reads for beat in range(beats))
+        inside = set()
+        ran = []
+        for r, base in enumerate(bases):
+            span = range(base, base + ncb)
+            inside.update(span)
+            wrote = [written[address] for address in span]
+            beats = [fetched[address] for address in range(base, base + ncb, BEAT)]
+            if set(wrote) == {1} and set(beats) == {1}:
+                ran.append(r)
+            elif set(wrote) != {0} or set(beats) != {0}:
+                fail(f"{item}: code block {r} fetched {sum(beats)} of {len(beats)} beats and wrote {sum(wrote)} of "
+                     f"{ncb} bytes, each once or none")
+        outside = sorted(address for address in written if address not in inside)
+        if outside:
+            fail(f"{item}: {len(outside)} bytes written outside the HARQ buffers, first at {outside[0]:#x}")
+        started = len(ran)
+        if ran != list(range(started)):
+            fail(f"{item}: the code blocks that ran, {ran}, are not 0 to m - 1")
+        if item.decoded != tuple(range(started)):
+            fail(f"{item}: record reports code blocks {item.decoded} decoded, {started} ran")
+
+        # Soft bits of the whole TB, whatever ran
+        low, high = item.desc["in_addr"], item.desc["in_addr"] + len(item.data)
+        soft = Counter(addr + BEAT * beat for _, addr, beats, _ in env.memory.model.read_log
+                       if addr < high and low < addr + BEAT * beats for beat in range(beats))
+        if sorted(soft.items()) != [(address, 1) for address in range(low // BEAT * BEAT, high, BEAT)]:
+            fail(f"{item}: the soft-bit read did not cover the TB once")
+
+        # Each fetch after the write-back responses of the block before it
+        for r in ran[1:]:
+            first_read = min(cycle for cycle, addr, _ in reads if bases[r] <= addr < bases[r] + stride)
+            previous = range(bases[r - 1], bases[r - 1] + stride)
+            last_b = max(burst["b_cycle"] for burst in writes if burst["addr"] in previous)
+            if first_read <= last_b:
+                fail(f"{item}: fetch of code block {r} at cycle {first_read}, write response of {r - 1} at {last_b}")
+
+        # Buffers: the model's sums, zeros where no block ran, anything on the failed block
+        for r, base in enumerate(bases):
+            held = memory.read(base, ncb)
+            if r in ran and r != failed_block and held != item.expected["harq"][r]:
+                fail(f"{item}: HARQ buffer {r} differs from the model's sum")
+            elif r not in ran and held != bytes(ncb):
+                fail(f"{item}: HARQ buffer {r} changed although its code block never ran")
+
+        # Every write of the job before the record is addressed
+        slot = env.rings[item.ring].cpl_address(item.index)
+        record = [burst for burst in self.bursts if burst["addr"] == slot]
+        low, high = item.desc["out_addr"], item.desc["out_addr"] + item.out_length
+        output = [burst for burst in self.bursts
+                  if burst["addr"] < high and low < burst["addr"] + BEAT * burst["beats"]]
+        last_b = max((burst["b_cycle"] for burst in writes + output), default=-1)
+        if len(record) != 1 or record[0]["aw_cycle"] <= last_b:
+            fail(f"{item}: record addressed at cycle {record[0]['aw_cycle'] if record else None}, last write "
+                 f"response of the job at {last_b}")
+        self.logger.info("%s: %d of %d code blocks ran, %d fetch and %d write-back bursts in ascending order, "
+                         "buffers and record order checked", item, started, count, len(reads), len(writes))
+        return started
