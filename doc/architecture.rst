@@ -1529,6 +1529,12 @@ Test                                                  What it checks
 ``top_wide_tests.ClientWrites``                       the write responses of the HARQ write-back, decoded-TB and
                                                       coded-bit clients held in turn at 384 lanes, 16 bursts in
                                                       flight for each
+``top_wide_tests.FailedMultiBlockHarq``               a six-block TB with a DECERR on the HARQ fetch of block 1 and
+                                                      a two-block TB with a SLVERR on its decoded-TB write: bursts
+                                                      in ascending order, code blocks fetched and written back in
+                                                      order, the blocks that ran a prefix of the TB, their buffers
+                                                      equal to the model or unchanged, no byte written past a
+                                                      buffer, and the record after the last B response
 ``top_offset_tests.TablesWhileIdle``                  tables written while idle, read back with unused bits zero,
                                                       then jobs of both graphs equal to the model with them
 ``top_offset_tests.TableWriteWhileDecoding``          a table write while blocks decode on both cores gets SLVERR and
