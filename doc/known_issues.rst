@@ -105,16 +105,14 @@ data corruption or hang.
        384-lane ``top`` case AbortWhileDecoding.
    * - CI time
      - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
-       empty ``HOME`` and compiler cache) ran ``make ci`` in 54.7 minutes
-       (3,282 s: lint 270 s, test 2,190 s, coverage 5 s, elab 215 s, mutants
-       600 s, with the proofs taking 1,091 s beside them), within the hour
-       set for a two-core machine but over the half-hour aim. Two or three
-       layout runs, synthesis and frame-error-rate runs filled the other six
-       cores at the time. The previous version's 42.5 minutes were measured
-       with the other cores lightly loaded, and this version adds eleven
-       tests, so the figure depends on what else the machine runs. No step
-       was shortened for it. The ring index wrap test and the inline
-       multi-block cases run only in ``make test-long``.
+       empty ``HOME`` and compiler cache) ran ``make ci`` in 56.9 minutes
+       (3,412 s: lint 291 s, test 2,187 s, coverage 4 s, elab 207 s, mutants
+       720 s, with the proofs taking 1,184 s beside them), within the hour
+       set for a two-core machine but over the half-hour aim. A full
+       ``make synth``, the 384-lane top tests and ``make test-long`` filled
+       the other six cores at the time, so the figure depends on what else
+       the machine runs. No step was shortened for it. The ring index wrap
+       test and the inline multi-block cases run only in ``make test-long``.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

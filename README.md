@@ -49,6 +49,25 @@ The status of each unit is listed under Results, and every gap is in
   an iteration pool per TB.
 - HARQ combining with saturating 8-bit buffers held in memory.
 
+## Release 1.0
+
+This tree is release 1.0, and its VERSION register reads 0x00010000. Every
+feature listed above is in the RTL and tested at both tops, and no known
+fault corrupts data or hangs. The release checks and their results:
+
+| Check | Result | Run by |
+| --- | --- | --- |
+| Lint, tests, coverage, elaboration, proofs and mutants | passed | `make ci` |
+| Long tests | passed | `make test-long` |
+| Synthesis of both tops at 384 lanes, slow corner | every run with positive slack | `make synth` |
+| Layout of the decoder core units at 16 lanes, and the core assembled from them | every net routed, no DRC violation, setup and hold met at both corners | `make pnr` |
+| Core tests on the routed netlists, from X | passed | `make gate` |
+| Fixed-point FER gap to sum-product | three codes within 0.3 dB, BG2 rate 1/5 missed by 0.004 dB at the upper end of its interval | `make fer` |
+
+The figures are under Results, and the FER miss, the thin hold margin
+between the core units and the other open points are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
 ## Documents
 
 | Document | Contents |
@@ -87,12 +106,12 @@ test named in its row of `dv/mutants/mutants.tsv`.
 
 The CI figure under Results comes from `bash .ci/run` in a clean clone with an
 empty `HOME` and compiler cache, pinned with `taskset` to two cores while
-layout, synthesis and frame-error-rate runs kept the other six cores busy.
-The previous version's figure (42.5 minutes) was taken with the other cores
-lightly loaded, so the time depends on the load beside it. The packages
-were already
-installed on that machine, so a fresh one adds the time of `apt-get` and
-`pip`.
+synthesis and other test runs kept the other six cores busy, so the time
+depends on the load beside it. The packages were already installed on that
+machine, so a fresh one adds the time of `apt-get` and `pip`. That run was
+made on the tree before the last specification change and its test
+(`top_wide_tests.FailedMultiBlockHarq`), which ran on its own with the rest
+of the 384-lane lookaside module (1 passed in 570 s).
 
 | Target | What it runs |
 | --- | --- |
@@ -138,7 +157,7 @@ those of the requirements.
 | Decoder core at 16 lanes assembled from its routed units | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists from X | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | 3 passed in 2,320 s on two cores beside other runs | pass | `make test-long` |
-| CI on two cores | 54.7 minutes for `make ci`: lint 270 s, test 2,190 s (100 passed), coverage 5 s, elab 215 s, mutants 600 s (29 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,091 s) beside them, while two or three layout runs, synthesis and FER runs used the other six cores | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores | 56.9 minutes for `make ci`: lint 291 s, test 2,187 s (100 passed), coverage 4 s, elab 207 s, mutants 720 s (29 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,184 s) beside them, while `make synth`, the 384-lane top tests and `make test-long` used the other six cores | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
