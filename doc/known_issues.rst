@@ -47,9 +47,11 @@ data corruption or hang.
        the only allowance for skew between the units' clock pins, whose
        wiring the core report takes as zero. The data nets between units
        lose the wire between the unit port and its first cell in that report
-       (pessimistic for hold). The rule that references the macro inputs to
-       the macro clock is one remedy, and a common latency target for the
-       unit clock trees would be another.
+       (pessimistic for hold). Referencing those inputs to a clock sink of
+       the receiving unit, as the macro inputs are, or one latency target
+       for the unit clock trees would widen the margin. Neither was tried,
+       because either changes the constraints of every unit and needs new
+       layout runs of all four.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may
