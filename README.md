@@ -156,7 +156,7 @@ those of the requirements.
 | Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
 | Decoder core at 16 lanes assembled from its routed units | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists from X | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
-| Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | 3 passed in 2,320 s on two cores beside other runs | pass | `make test-long` |
+| Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | 3 passed in 1,083 s on four cores beside the pinned CI run | pass | `make test-long` |
 | CI on two cores | 56.9 minutes for `make ci`: lint 291 s, test 2,187 s (100 passed), coverage 4 s, elab 207 s, mutants 720 s (29 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,184 s) beside them, while `make synth`, the 384-lane top tests and `make test-long` used the other six cores | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
