@@ -52,7 +52,7 @@ The status of each unit is listed under Results, and every gap is in
 ## Release 1.0
 
 This tree is release 1.0, and its VERSION register reads 0x00010000. Every
-feature listed above is in the RTL and tested at both tops, and no known
+feature listed above is in the RTL and tested at the top level, and no known
 fault corrupts data or hangs. The release checks and their results:
 
 | Check | Result | Run by |
