@@ -1,370 +1,290 @@
-// Decoder block and iteration control
+// Decoder stream control and the code blocks of both halves
 
 `include "nrv_defs.vh"
 
 module nrv_sched_block (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    // Load side, for abort of a block not yet started
-    input  wire                   s_load_valid,
-    input  wire                   s_load_ready,
-    input  wire [`NRV_RING_W-1:0] s_load_ring,
-    // Input buffer
-    input  wire                   ib_valid,
-    // The input stage alone uses the LLR shift field
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `NRV_CBP_W-1:0] ib_params,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire                   ib_release,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    // Load port
+    input  wire                     s_load_valid,
+    input  wire                     s_load_ready,
+    input  wire                     s_load_half,
+    input  wire                     s_load_last,
+    input  wire [  `NRV_RING_W-1:0] s_load_ring,
+    // Input buffers
+    input  wire [              1:0] ib_valid,
+    input  wire [ 2*`NRV_CBP_W-1:0] ib_params,
+    output wire [              1:0] ib_release,
     // Abort and iteration pool
-    input  wire                   abort_valid,
-    input  wire [`NRV_RING_W-1:0] abort_ring,
-    output wire                   pool_req_valid,
-    input  wire                   pool_req_ready,
-    output wire [ `NRV_TAG_W-1:0] pool_req_tag,
-    input  wire                   pool_grant_valid,
-    input  wire                   pool_grant,
-    output wire                   done_valid,
-    output wire [ `NRV_TAG_W-1:0] done_tag,
-    output wire [`NRV_ITER_W-1:0] done_iters,
-    output wire                   done_converged,
+    input  wire                     abort_valid,
+    input  wire [  `NRV_RING_W-1:0] abort_ring,
+    output wire [              1:0] pool_req_valid,
+    input  wire [              1:0] pool_req_ready,
+    output wire [ 2*`NRV_TAG_W-1:0] pool_req_tag,
+    output wire [2*`NRV_ITER_W-1:0] pool_req_iters,
+    input  wire [              1:0] pool_grant_valid,
+    input  wire [              1:0] pool_grant,
+    output wire [              1:0] done_valid,
+    output wire [ 2*`NRV_TAG_W-1:0] done_tag,
+    output wire [2*`NRV_ITER_W-1:0] done_iters,
+    output wire [              1:0] done_converged,
     // Output stage
-    input  wire [            1:0] slot_free,
-    input  wire [            1:0] hd_busy,
-    output wire                   hd_commit_valid,
-    output wire                   hd_commit_slot,
-    output wire [ `NRV_CBR_W-1:0] hd_commit_result,
-    output wire [           13:0] hd_commit_kprime,
-    output wire [  `NRV_ZC_W-1:0] hd_commit_zc,
+    input  wire [              3:0] slot_free,
+    input  wire [              3:0] hd_busy,
+    output wire [              1:0] hd_free,
+    output wire [              1:0] hd_commit_valid,
+    output wire [              1:0] hd_commit_slot,
+    output wire [ 2*`NRV_CBR_W-1:0] hd_commit_result,
+    output wire [         2*14-1:0] hd_commit_kprime,
+    output wire [  2*`NRV_ZC_W-1:0] hd_commit_zc,
+    output wire                     sched_idle,
     // Read issue
-    input  wire                   r0_valid,
-    input  wire                   r0_fire,
-    input  wire                   r0_first,
-    input  wire                   r0_iter_first,
-    input  wire                   r0_iter_last,
-    input  wire [`NRV_ITER_W-1:0] eff_iter,
-    input  wire [`NRV_ITER_W-1:0] rd_iter,
-    input  wire                   ib_last_read,
-    input  wire                   read_empty,
-    output wire                   run,
-    output wire                   pf_start,
-    output wire                   pf_stop,
-    output wire                   block_start,
-    output wire                   start_slot,
-    output wire                   finish,
-    output wire                   cur_slot,
-    output wire                   cur_bg2,
-    output wire [  `NRV_ZC_W-1:0] cur_zc,
-    output wire [            2:0] cur_ils,
-    output wire                   cur_abort,
-    output wire [`NRV_ITER_W-1:0] allowed,
-    output wire [`NRV_ITER_W-1:0] decided,
-    output wire [            7:0] slot_offsets,
-    output wire [            1:0] slot_bg2,
-    // Convergence terms
-    input  wire                   parity_valid,
-    input  wire                   parity_slot,
-    input  wire                   parity_iter,
-    input  wire                   parity_any,
-    input  wire                   changed_valid,
-    input  wire                   changed_slot,
-    input  wire                   changed_iter,
-    input  wire                   dec_valid,
-    input  wire                   dec_slot,
-    input  wire [`NRV_ITER_W-1:0] dec_iter,
-    input  wire                   write_empty
+    input  wire                     pass_fire,
+    input  wire                     pass_active,
+    input  wire [              1:0] pass_en,
+    input  wire [              1:0] pass_slot,
+    input  wire                     mid_layer,
+    input  wire [              1:0] tag_busy,
+    input  wire [              3:0] slot_quiet,
+    output wire                     stream_run,
+    output wire                     stream_tag,
+    output wire                     cur_bg2,
+    output wire [    `NRV_ZC_W-1:0] cur_zc,
+    output wire [              2:0] cur_ils,
+    output wire                     pf_start,
+    output wire                     pf_stop,
+    output wire                     stop_req,
+    output wire                     prop_go,
+    output wire [              1:0] prop_en,
+    output wire [              1:0] prop_join,
+    output wire [              1:0] prop_slot,
+    output wire [2*`NRV_ITER_W-1:0] prop_iter,
+    output wire [              1:0] prop_tent,
+    output wire [              1:0] block_start,
+    output wire [              1:0] start_slot,
+    output wire [              3:0] slot_run,
+    output wire [             15:0] slot_offsets,
+    output wire [4*`NRV_ITER_W-1:0] slot_decided,
+    // Convergence terms and decisions
+    input  wire [              1:0] parity_valid,
+    input  wire [              1:0] parity_slot,
+    input  wire [              1:0] parity_iter,
+    input  wire [              1:0] parity_any,
+    input  wire [              1:0] changed_valid,
+    input  wire [              1:0] changed_slot,
+    input  wire [              1:0] changed_iter,
+    input  wire                     dec_valid,
+    input  wire [              1:0] dec_en,
+    input  wire [              1:0] dec_slot,
+    input  wire [2*`NRV_ITER_W-1:0] dec_iter,
+    input  wire [              1:0] ib_last_read,
+    input  wire [              1:0] ib_last_slot,
+    input  wire                     write_idle
 );
 
   localparam ITER_W = `NRV_ITER_W;
   localparam ZC_W = `NRV_ZC_W;
+  localparam CBP_W = `NRV_CBP_W;
   localparam TAG_W = `NRV_TAG_W;
+  localparam CBR_W = `NRV_CBR_W;
 
-  localparam ST_IDLE = 3'd0;
-  localparam ST_RUN = 3'd1;
-  localparam ST_WAIT = 3'd2;
-  localparam ST_POOL_REQ = 3'd3;
-  localparam ST_POOL_WAIT = 3'd4;
-  localparam ST_DRAIN = 3'd5;
+  wire [         1:0] pending;
+  wire [         1:0] join_ok;
+  wire [         1:0] held_bg2;
+  wire [  2*ZC_W-1:0] held_zc;
+  wire [         5:0] held_ils;
+  wire [         1:0] live;
+  wire [         1:0] eligible;
+  wire [         1:0] tentative;
+  wire [         1:0] cur_slot;
+  wire [         1:0] next_slot;
+  wire [2*ITER_W-1:0] rd_iter;
+  wire [         1:0] idle;
 
-  // Block parameters of the input buffer
-  wire ib_bg2 = ib_params[`NRV_CBP_BG2];
-  wire [ZC_W-1:0] ib_zc = ib_params[`NRV_CBP_ZC];
-  wire [TAG_W-1:0] ib_tag = ib_params[`NRV_CBP_TAG];
-  wire [ITER_W-1:0] ib_max_iter = ib_params[`NRV_CBP_MAX_ITER];
+  reg                 older_reg;
+  reg                 stream_run_reg;
+  reg                 stream_tag_reg;
+  reg                 stream_bg2_reg;
+  reg  [    ZC_W-1:0] stream_zc_reg;
+  reg  [         2:0] stream_ils_reg;
+  reg                 stop_req_reg;
+  reg                 prop_go_reg;
+  reg  [         1:0] prop_en_reg;
+  reg  [         1:0] prop_join_reg;
+  reg  [         1:0] prop_slot_reg;
+  reg  [2*ITER_W-1:0] prop_iter_reg;
+  reg  [         1:0] prop_tent_reg;
 
-  // Read-side block state
-  reg [2:0] state_reg;
-  reg cur_slot_reg;
-  reg next_slot_reg;
-  reg cur_bg2_reg;
-  reg [ZC_W-1:0] cur_zc_reg;
-  reg [2:0] cur_ils_reg;
-  reg [ITER_W-1:0] cur_cap_reg;
-  reg cur_et_reg;
-  reg cur_pool_reg;
-  reg [TAG_W-1:0] cur_tag_reg;
-  reg cur_abort_reg;
-  reg [ITER_W-1:0] allowed_reg;
-  reg ib_held_reg;
-  reg ib_release_reg;
-  reg ib_block_reg;
-  reg [`NRV_RING_W-1:0] ib_ring_reg;
-  reg ib_abort_reg;
-
-  // Slot contexts
-  reg [1:0] ctx_active_reg;
-  reg [1:0] ctx_commit_reg;
-  reg oldest_reg;
-  reg [TAG_W-1:0] ctx_tag_reg[0:1];
-  reg [13:0] ctx_kprime_reg[0:1];
-  reg [ZC_W-1:0] ctx_zc_reg[0:1];
-  reg [3:0] ctx_offset_reg[0:1];
-  reg [1:0] ctx_bg2_reg;
-  reg [ITER_W-1:0] ctx_final_reg[0:1];
-  reg [ITER_W-1:0] ctx_decided_reg[0:1];
-  reg [ITER_W-1:0] ctx_iters_reg[0:1];
-  reg [1:0] ctx_conv_reg;
-  reg [1:0] ctx_aborted_reg;
-  reg [1:0] parity_bad_reg[0:1];
-  reg [1:0] changed_reg[0:1];
-
-  wire abort_stop = cur_abort_reg && r0_first;
-  wire overlap_end = r0_fire && r0_iter_last && (eff_iter == allowed_reg) && !cur_et_reg &&
-      !cur_pool_reg;
-
-  // Convergence decision of one iteration
-  wire dec_conv = !parity_bad_reg[dec_slot][dec_iter[0]] && !changed_reg[dec_slot][dec_iter[0]];
-  wire dec_cur = dec_valid && (dec_slot == cur_slot_reg) && (state_reg != ST_IDLE);
-  wire dec_final = dec_valid && (ctx_final_reg[dec_slot] != 5'd0) &&
-      (dec_iter == ctx_final_reg[dec_slot]);
-
-  // Finish of the current block
-  wire run_stop_conv = dec_cur && (state_reg == ST_RUN) && cur_et_reg && dec_conv && !cur_abort_reg;
-  wire wait_decide = dec_cur && (state_reg == ST_WAIT) && (dec_iter == allowed_reg);
-  wire wait_pool = wait_decide && !cur_abort_reg && !dec_conv && cur_pool_reg &&
-      (dec_iter < cur_cap_reg);
-  wire wait_finish = wait_decide && !wait_pool;
-  wire grant_now = ((state_reg == ST_POOL_REQ) && pool_req_ready && pool_grant_valid) ||
-      ((state_reg == ST_POOL_WAIT) && pool_grant_valid);
-  wire grant_more = grant_now && pool_grant && !cur_abort_reg;
-  wire grant_finish = grant_now && !grant_more;
-  wire pipe_empty = read_empty && write_empty;
-  wire drain_finish = (state_reg == ST_DRAIN) && pipe_empty;
-  wire block_finish = run_stop_conv || wait_finish || grant_finish || drain_finish;
-  wire finish_conv = (run_stop_conv || wait_finish) && dec_conv && !cur_abort_reg;
-  wire finish_abort = cur_abort_reg;
-  wire [ITER_W-1:0] finish_iters = (run_stop_conv || wait_finish) ? dec_iter :
-      ctx_decided_reg[cur_slot_reg];
-
-  // Start of the next block
-  wire start_ok = (state_reg == ST_IDLE) && ib_valid && !ib_held_reg && !ib_release_reg &&
-      slot_free[next_slot_reg] && !ctx_active_reg[next_slot_reg];
-  wire start_abort = ib_abort_reg || (abort_valid && (ib_tag[15:13] == abort_ring));
-
-  // Commit in start order once the slot's last hard decisions have left
-  wire commit0 = ctx_commit_reg[0] && !hd_busy[0] && (!ctx_active_reg[1] || !oldest_reg);
-  wire commit1 = ctx_commit_reg[1] && !hd_busy[1] && (!ctx_active_reg[0] || oldest_reg) && !commit0;
-  wire commit = commit0 || commit1;
-  wire commit_slot = commit1;
-
-  // Release the input buffer after the last read of iteration 1
-  wire release_now = (ib_last_read && ib_held_reg) || (block_finish && ib_held_reg && !ib_release_reg);
-
-  // Block control
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      cur_slot_reg   <= 1'b0;
-      next_slot_reg  <= 1'b0;
-      cur_bg2_reg    <= 1'b0;
-      cur_zc_reg     <= {ZC_W{1'b0}};
-      cur_ils_reg    <= 3'd0;
-      cur_cap_reg    <= {ITER_W{1'b0}};
-      cur_et_reg     <= 1'b0;
-      cur_pool_reg   <= 1'b0;
-      cur_tag_reg    <= {TAG_W{1'b0}};
-      cur_abort_reg  <= 1'b0;
-      allowed_reg    <= {ITER_W{1'b0}};
-      ib_held_reg    <= 1'b0;
-      ib_release_reg <= 1'b0;
-      ib_block_reg   <= 1'b0;
-      ib_ring_reg    <= {`NRV_RING_W{1'b0}};
-      ib_abort_reg   <= 1'b0;
-    end else begin
-      ib_release_reg <= release_now && !ib_release_reg;
-      if (ib_release_reg) ib_held_reg <= 1'b0;
-
-      // Track the ring of a block that is loading or waiting
-      if (s_load_valid && s_load_ready && !ib_block_reg) begin
-        ib_block_reg <= 1'b1;
-        ib_ring_reg  <= s_load_ring;
-      end
-      if (abort_valid && ib_block_reg && (ib_ring_reg == abort_ring)) ib_abort_reg <= 1'b1;
-      if (abort_valid && s_load_valid && s_load_ready && !ib_block_reg && (s_load_ring == abort_ring)) begin
-        ib_abort_reg <= 1'b1;
-      end
-      if (abort_valid && (state_reg != ST_IDLE) && (cur_tag_reg[15:13] == abort_ring)) begin
-        cur_abort_reg <= 1'b1;
-      end
-
-      case (state_reg)
-        ST_IDLE: begin
-          if (start_ok) begin
-            cur_slot_reg  <= next_slot_reg;
-            next_slot_reg <= !next_slot_reg;
-            cur_bg2_reg   <= ib_bg2;
-            cur_zc_reg    <= ib_zc;
-            cur_ils_reg   <= ib_params[`NRV_CBP_ILS];
-            cur_cap_reg   <= ib_params[`NRV_CBP_ITER_CAP];
-            cur_et_reg    <= ib_params[`NRV_CBP_ET_EN];
-            cur_pool_reg  <= ib_params[`NRV_CBP_POOL_EN];
-            cur_tag_reg   <= ib_tag;
-            cur_abort_reg <= start_abort;
-            // Run one iteration when the limit is zero, because a block must not wait forever
-            allowed_reg   <= (ib_max_iter == {ITER_W{1'b0}}) ? 5'd1 : ib_max_iter;
-            ib_held_reg   <= 1'b1;
-            ib_block_reg  <= 1'b0;
-            ib_abort_reg  <= 1'b0;
-            state_reg     <= start_abort ? ST_DRAIN : ST_RUN;
-          end
-        end
-        ST_RUN: begin
-          if (overlap_end) begin
-            state_reg <= ST_IDLE;
-          end else if (r0_valid && abort_stop) begin
-            state_reg <= ST_DRAIN;
-          end else if (r0_valid && r0_iter_first && (rd_iter == allowed_reg)) begin
-            state_reg <= ST_WAIT;
-          end
-        end
-        ST_WAIT: begin
-          if (wait_pool) state_reg <= ST_POOL_REQ;
-          else if (cur_abort_reg && !dec_cur) state_reg <= ST_DRAIN;
-        end
-        ST_POOL_REQ: begin
-          if (pool_req_ready) state_reg <= ST_POOL_WAIT;
-        end
-        ST_POOL_WAIT: ;
-        default: ;
-      endcase
-
-      if (grant_more) begin
-        allowed_reg <= allowed_reg + 5'd1;
-        state_reg   <= ST_RUN;
-      end
-
-      if (block_finish) state_reg <= ST_IDLE;
+  // Code block of each half
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      nrv_sched_half u_half (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .load_take       (s_load_valid && s_load_ready && (s_load_half == half)),
+          .load_last       (s_load_last),
+          .load_ring       (s_load_ring),
+          .ib_valid        (ib_valid[half]),
+          .ib_params       (ib_params[half*CBP_W+:CBP_W]),
+          .ib_release      (ib_release[half]),
+          .abort_valid     (abort_valid),
+          .abort_ring      (abort_ring),
+          .pool_req_valid  (pool_req_valid[half]),
+          .pool_req_ready  (pool_req_ready[half]),
+          .pool_req_tag    (pool_req_tag[half*TAG_W+:TAG_W]),
+          .pool_req_iters  (pool_req_iters[half*ITER_W+:ITER_W]),
+          .pool_grant_valid(pool_grant_valid[half]),
+          .pool_grant      (pool_grant[half]),
+          .done_valid      (done_valid[half]),
+          .done_tag        (done_tag[half*TAG_W+:TAG_W]),
+          .done_iters      (done_iters[half*ITER_W+:ITER_W]),
+          .done_converged  (done_converged[half]),
+          .slot_free       (slot_free[2*half+:2]),
+          .hd_busy         (hd_busy[2*half+:2]),
+          .hd_free         (hd_free[half]),
+          .hd_commit_valid (hd_commit_valid[half]),
+          .hd_commit_slot  (hd_commit_slot[half]),
+          .hd_commit_result(hd_commit_result[half*CBR_W+:CBR_W]),
+          .hd_commit_kprime(hd_commit_kprime[half*14+:14]),
+          .hd_commit_zc    (hd_commit_zc[half*ZC_W+:ZC_W]),
+          .pending         (pending[half]),
+          .join_ok         (join_ok[half]),
+          .held_bg2        (held_bg2[half]),
+          .held_zc         (held_zc[half*ZC_W+:ZC_W]),
+          .held_ils        (held_ils[half*3+:3]),
+          .live            (live[half]),
+          .eligible        (eligible[half]),
+          .tentative       (tentative[half]),
+          .cur_slot        (cur_slot[half]),
+          .next_slot       (next_slot[half]),
+          .rd_iter         (rd_iter[half*ITER_W+:ITER_W]),
+          .idle            (idle[half]),
+          .pass_fire       (pass_fire),
+          .pass_en         (prop_en_reg[half]),
+          .pass_join       (prop_join_reg[half]),
+          .slot_quiet      (slot_quiet[2*half+:2]),
+          .block_start     (block_start[half]),
+          .start_slot      (start_slot[half]),
+          .slot_run        (slot_run[2*half+:2]),
+          .slot_offsets    (slot_offsets[8*half+:8]),
+          .slot_decided    (slot_decided[2*ITER_W*half+:2*ITER_W]),
+          .parity_valid    (parity_valid[half]),
+          .parity_slot     (parity_slot[half]),
+          .parity_iter     (parity_iter[half]),
+          .parity_any      (parity_any[half]),
+          .changed_valid   (changed_valid[half]),
+          .changed_slot    (changed_slot[half]),
+          .changed_iter    (changed_iter[half]),
+          .dec_valid       (dec_valid && dec_en[half]),
+          .dec_slot        (dec_slot[half]),
+          .dec_iter        (dec_iter[half*ITER_W+:ITER_W]),
+          .ib_last_read    (ib_last_read[half]),
+          .ib_last_slot    (ib_last_slot[half]),
+          .write_idle      (write_idle)
+      );
     end
-  end
+  endgenerate
 
-  // Slot contexts
-  integer slot;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_active_reg  <= 2'b00;
-      ctx_commit_reg  <= 2'b00;
-      ctx_conv_reg    <= 2'b00;
-      ctx_aborted_reg <= 2'b00;
-      ctx_bg2_reg     <= 2'b00;
-      oldest_reg      <= 1'b0;
-      for (slot = 0; slot < 2; slot = slot + 1) begin
-        ctx_tag_reg[slot]     <= {TAG_W{1'b0}};
-        ctx_kprime_reg[slot]  <= 14'd0;
-        ctx_zc_reg[slot]      <= {ZC_W{1'b0}};
-        ctx_offset_reg[slot]  <= 4'd0;
-        ctx_final_reg[slot]   <= {ITER_W{1'b0}};
-        ctx_decided_reg[slot] <= {ITER_W{1'b0}};
-        ctx_iters_reg[slot]   <= {ITER_W{1'b0}};
-        parity_bad_reg[slot]  <= 2'b00;
-        changed_reg[slot]     <= 2'b00;
-      end
-    end else begin
-      // Accumulate convergence terms per slot and iteration parity
-      if (parity_valid && parity_any) parity_bad_reg[parity_slot][parity_iter] <= 1'b1;
-      if (changed_valid) changed_reg[changed_slot][changed_iter] <= 1'b1;
-
-      // Consume a decision
-      if (dec_valid) begin
-        ctx_decided_reg[dec_slot] <= dec_iter;
-        parity_bad_reg[dec_slot][dec_iter[0]] <= 1'b0;
-        changed_reg[dec_slot][dec_iter[0]] <= 1'b0;
-      end
-      if (dec_final) begin
-        ctx_commit_reg[dec_slot]  <= 1'b1;
-        ctx_conv_reg[dec_slot]    <= dec_conv;
-        ctx_aborted_reg[dec_slot] <= 1'b0;
-        ctx_iters_reg[dec_slot]   <= dec_iter;
-        ctx_final_reg[dec_slot]   <= {ITER_W{1'b0}};
-      end
-
-      if (overlap_end) ctx_final_reg[cur_slot_reg] <= allowed_reg;
-
-      if (block_finish) begin
-        ctx_commit_reg[cur_slot_reg]  <= 1'b1;
-        ctx_conv_reg[cur_slot_reg]    <= finish_conv;
-        ctx_aborted_reg[cur_slot_reg] <= finish_abort;
-        ctx_iters_reg[cur_slot_reg]   <= finish_iters;
-      end
-
-      if (start_ok) begin
-        ctx_active_reg[next_slot_reg] <= 1'b1;
-        ctx_tag_reg[next_slot_reg] <= ib_tag;
-        ctx_kprime_reg[next_slot_reg] <= ib_params[`NRV_CBP_KPRIME];
-        ctx_zc_reg[next_slot_reg] <= ib_zc;
-        ctx_offset_reg[next_slot_reg] <= ib_params[`NRV_CBP_OFFSET];
-        ctx_bg2_reg[next_slot_reg] <= ib_bg2;
-        ctx_final_reg[next_slot_reg] <= {ITER_W{1'b0}};
-        ctx_decided_reg[next_slot_reg] <= {ITER_W{1'b0}};
-        parity_bad_reg[next_slot_reg] <= 2'b00;
-        changed_reg[next_slot_reg] <= 2'b00;
-        oldest_reg <= ctx_active_reg[!next_slot_reg] ? !next_slot_reg : next_slot_reg;
-      end
-
-      if (commit) begin
-        ctx_active_reg[commit_slot] <= 1'b0;
-        ctx_commit_reg[commit_slot] <= 1'b0;
-        oldest_reg                  <= !commit_slot;
-      end
-    end
-  end
-
-  // Read issue
-  assign run = (state_reg == ST_RUN);
-  assign pf_start = start_ok && !start_abort;
-  assign pf_stop = block_finish || overlap_end || (state_reg == ST_IDLE);
-  assign block_start = start_ok;
-  assign start_slot = next_slot_reg;
-  assign finish = block_finish;
-  assign cur_slot = cur_slot_reg;
-  assign cur_bg2 = cur_bg2_reg;
-  assign cur_zc = cur_zc_reg;
-  assign cur_ils = cur_ils_reg;
-  assign cur_abort = cur_abort_reg;
-  assign allowed = allowed_reg;
-  assign decided = ctx_decided_reg[cur_slot_reg];
-  assign slot_offsets = {ctx_offset_reg[1], ctx_offset_reg[0]};
-  assign slot_bg2 = ctx_bg2_reg;
-
-  // Outputs
-  assign ib_release = ib_release_reg;
-
-  assign pool_req_valid = (state_reg == ST_POOL_REQ);
-  assign pool_req_tag = cur_tag_reg;
-
-  assign done_valid = commit;
-  assign done_tag = ctx_tag_reg[commit_slot];
-  assign done_iters = ctx_iters_reg[commit_slot];
-  assign done_converged = ctx_conv_reg[commit_slot];
-
-  assign hd_commit_valid = commit;
-  assign hd_commit_slot = commit_slot;
-  assign hd_commit_result = {
-    ctx_tag_reg[commit_slot],
-    ctx_aborted_reg[commit_slot],
-    ctx_conv_reg[commit_slot],
-    ctx_iters_reg[commit_slot]
+  // Joins into the running stream, in load order: the younger code block joins only once the
+  // older one has started or starts with it
+  wire older = older_reg;
+  wire [1:0] match = {
+    (held_bg2[1] == stream_bg2_reg) && (held_zc[ZC_W+:ZC_W] == stream_zc_reg),
+    (held_bg2[0] == stream_bg2_reg) && (held_zc[0+:ZC_W] == stream_zc_reg)
   };
-  assign hd_commit_kprime = ctx_kprime_reg[commit_slot];
-  assign hd_commit_zc = ctx_zc_reg[commit_slot];
+  wire join_older = stream_run_reg && !live[older] && join_ok[older] && match[older];
+  wire join_younger = stream_run_reg && !live[!older] && join_ok[!older] && match[!older] &&
+      (!pending[older] || join_older);
+  wire [1:0] join_half = older ? {join_older, join_younger} : {join_younger, join_older};
+  wire [1:0] enable = eligible | join_half;
+  wire keep = (|live) || (|join_half);
+
+  // New stream with the oldest code block that can start
+  wire new_older = join_ok[older];
+  wire new_younger = join_ok[!older] && !pending[older];
+  wire new_half = new_older ? older : !older;
+  wire new_ready = (new_older || new_younger) && !tag_busy[!stream_tag_reg];
+
+  // Stop the reads at a layer boundary when no half of the stream iteration in progress still
+  // writes, or when the stream has no code block left
+  wire [1:0] pass_live = {
+    pass_en[1] && slot_run[{1'b1, pass_slot[1]}], pass_en[0] && slot_run[{1'b0, pass_slot[0]}]
+  };
+  wire pass_dead = pass_active && (pass_live == 2'b00);
+  wire stop_take = stop_req_reg && !mid_layer && (!pass_active || pass_dead);
+  wire restart = stop_take && pass_active && keep;
+  wire stream_end = stop_take && !keep;
+  wire start_new = (stream_end || !stream_run_reg) && new_ready;
+  wire stop_next = stream_run_reg && !stop_take && (pass_dead || (!pass_active && !keep));
+
+  // Stream state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      older_reg      <= 1'b0;
+      stream_run_reg <= 1'b0;
+      stream_tag_reg <= 1'b0;
+      stream_bg2_reg <= 1'b0;
+      stream_zc_reg  <= {ZC_W{1'b0}};
+      stream_ils_reg <= 3'd0;
+      stop_req_reg   <= 1'b0;
+    end else begin
+      stop_req_reg <= stop_next;
+
+      // Note which half holds the older of two loaded code blocks
+      if (s_load_valid && s_load_ready && s_load_last) begin
+        older_reg <= pending[!s_load_half] ? !s_load_half : s_load_half;
+      end
+
+      if (start_new) begin
+        stream_run_reg <= 1'b1;
+        stream_tag_reg <= !stream_tag_reg;
+        stream_bg2_reg <= held_bg2[new_half];
+        stream_zc_reg  <= held_zc[new_half*ZC_W+:ZC_W];
+        stream_ils_reg <= held_ils[new_half*3+:3];
+      end else if (stream_end) begin
+        stream_run_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Offer of the next stream iteration, registered so that the issue decision sees no join logic
+  integer index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prop_go_reg   <= 1'b0;
+      prop_en_reg   <= 2'b00;
+      prop_join_reg <= 2'b00;
+      prop_slot_reg <= 2'b00;
+      prop_iter_reg <= {(2 * ITER_W) {1'b0}};
+      prop_tent_reg <= 2'b00;
+    end else begin
+      prop_go_reg   <= |enable;
+      prop_en_reg   <= enable;
+      prop_join_reg <= join_half;
+      for (index = 0; index < 2; index = index + 1) begin
+        prop_slot_reg[index] <= join_half[index] ? next_slot[index] : cur_slot[index];
+        prop_iter_reg[index*ITER_W+:ITER_W] <= join_half[index] ? 5'd1 :
+            rd_iter[index*ITER_W+:ITER_W] + 5'd1;
+        prop_tent_reg[index] <= eligible[index] && tentative[index];
+      end
+    end
+  end
+
+  assign stream_run = stream_run_reg;
+  assign stream_tag = stream_tag_reg;
+  assign cur_bg2 = stream_bg2_reg;
+  assign cur_zc = stream_zc_reg;
+  assign cur_ils = stream_ils_reg;
+  assign pf_start = restart || start_new;
+  assign pf_stop = stream_end && !start_new;
+  assign stop_req = stop_req_reg;
+  assign prop_go = prop_go_reg;
+  assign prop_en = prop_en_reg;
+  assign prop_join = prop_join_reg;
+  assign prop_slot = prop_slot_reg;
+  assign prop_iter = prop_iter_reg;
+  assign prop_tent = prop_tent_reg;
+  assign sched_idle = !stream_run_reg && (idle == 2'b11);
 
 endmodule

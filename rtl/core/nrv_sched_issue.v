@@ -5,106 +5,123 @@
 module nrv_sched_issue #(
     parameter [8:0] EDGES_BG1 = 9'd316,
     parameter [8:0] EDGES_BG2 = 9'd197,
-    // Copies of the memory read and Q-buffer write controls, one per group of macros
+    // Copies of the memory read and Q-buffer write controls per half, one per group of macros
     parameter POST_COPIES = 1,
     parameter QBUF_COPIES = 1,
     parameter IB_COPIES = 1,
     parameter SIGN_COPIES = 1
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    // Block control
-    input  wire                     run,
-    input  wire                     pf_start,
-    input  wire                     pf_stop,
-    input  wire                     block_start,
-    input  wire                     start_slot,
-    input  wire                     finish,
-    input  wire                     cur_slot,
-    input  wire                     cur_bg2,
-    input  wire [    `NRV_ZC_W-1:0] cur_zc,
-    input  wire [              2:0] cur_ils,
-    input  wire                     cur_abort,
-    input  wire [  `NRV_ITER_W-1:0] allowed,
-    input  wire [  `NRV_ITER_W-1:0] decided,
-    output wire                     r0_valid,
-    output wire                     r0_fire,
-    output wire                     r0_first,
-    output wire                     r0_iter_first,
-    output wire                     r0_iter_last,
-    output wire [  `NRV_ITER_W-1:0] eff_iter,
-    output wire [  `NRV_ITER_W-1:0] rd_iter,
-    output wire                     ib_last_read,
-    output wire                     read_empty,
-    output wire                     parity_valid,
-    output wire                     parity_slot,
-    output wire                     parity_iter,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // Stream control
+    input  wire                       stream_run,
+    input  wire                       pf_start,
+    input  wire                       pf_stop,
+    input  wire                       stop_req,
+    input  wire                       cur_bg2,
+    input  wire [      `NRV_ZC_W-1:0] cur_zc,
+    input  wire [                2:0] cur_ils,
+    input  wire                       cur_tag,
+    input  wire                       prop_go,
+    input  wire [                1:0] prop_en,
+    input  wire [                1:0] prop_join,
+    input  wire [                1:0] prop_slot,
+    input  wire [  2*`NRV_ITER_W-1:0] prop_iter,
+    input  wire [                1:0] prop_tent,
+    input  wire [                1:0] block_start,
+    input  wire [                1:0] start_slot,
+    output wire                       pass_fire,
+    output wire                       pass_active,
+    output wire [                1:0] pass_en,
+    output wire [                1:0] pass_slot,
+    output wire                       mid_layer,
+    output wire [                1:0] tag_busy,
+    output wire [                3:0] slot_quiet,
+    output wire [                1:0] parity_valid,
+    output wire [                1:0] parity_slot,
+    output wire [                1:0] parity_iter,
+    output wire [                1:0] ib_last_read,
+    output wire [                1:0] ib_last_slot,
+    // Input buffers
+    input  wire [                1:0] ib_valid,
+    input  wire [                1:0] ib_release,
     // Schedule table, read order
-    output wire [              8:0] rom_index,
-    input  wire [              8:0] rom_edge,
-    input  wire [              6:0] rom_col,
-    input  wire [              5:0] rom_row,
-    input  wire [              4:0] rom_pos,
-    input  wire                     rom_first,
-    input  wire                     rom_last,
-    input  wire                     rom_first_read,
-    input  wire [              8:0] rom_prev_edge,
+    output wire [                8:0] rom_index,
+    input  wire [                8:0] rom_edge,
+    input  wire [                6:0] rom_col,
+    input  wire [                5:0] rom_row,
+    input  wire [                4:0] rom_pos,
+    input  wire                       rom_first,
+    input  wire                       rom_last,
+    input  wire                       rom_first_read,
+    input  wire [                8:0] rom_prev_edge,
     // Write side
-    input  wire                     wm1_valid,
-    input  wire [              5:0] wm1_qslot,
-    input  wire                     w_valid,
-    input  wire                     w_slot,
-    input  wire [              6:0] w_col,
-    input  wire                     wb_valid_now,
-    input  wire                     wb_slot,
-    input  wire [              6:0] wb_col_now,
-    input  wire                     min_written,
-    input  wire                     min_written_slot,
-    input  wire [              5:0] min_written_row,
-    output wire                     layer_push,
-    output wire [              5:0] layer_base,
-    output wire [              8:0] layer_start,
-    output wire                     layer_fin,
-    output wire                     side_wr_en,
-    output wire [              5:0] side_wr_slot,
-    output wire [              6:0] side_wr_col,
-    output wire [ `NRV_SHIFT_W-1:0] side_wr_vmod,
-    output wire [              8:0] side_wr_edge,
-    output wire                     side_wr_sys,
-    output wire                     layer_final,
-    output wire                     min_capture,
-    output wire [              5:0] min_capture_row,
-    output wire                     min_capture_slot,
-    output wire                     min_capture_fin,
-    output wire                     min_rd_now,
-    output wire [              5:0] min_rd_row,
-    // Datapath read issue
-    output wire [    IB_COPIES-1:0] ib_rd_en,
-    output wire [  IB_COPIES*7-1:0] ib_rd_col,
-    output wire [  POST_COPIES-1:0] p_rd_en,
-    output wire [POST_COPIES*7-1:0] p_rd_col,
-    output wire [  SIGN_COPIES-1:0] sign_rd_en,
-    output wire [SIGN_COPIES*9-1:0] sign_rd_edge,
-    output wire                     r0_from_ib,
-    output wire                     r0_fwd_new,
-    output wire                     r0_fwd_old,
-    output wire [    `NRV_ZC_W-1:0] r0_zc,
-    output wire [ `NRV_SHIFT_W-1:0] r0_shift,
-    output wire                     r0_old_load,
-    output wire                     r0_old_zero,
-    output wire [              4:0] r1_pos,
-    output wire [              5:0] r1_row,
-    output wire                     r1_slot,
-    output wire                     r4_valid,
-    output wire                     r4_first,
-    output wire                     r4_last,
-    output wire                     r4_slot,
-    output wire [              4:0] r4_pos,
-    output wire                     r4_fin_sel,
-    output wire                     r5_valid,
-    output wire [              5:0] r5_qslot,
-    output wire [  QBUF_COPIES-1:0] qbuf_wr_en,
-    output wire [QBUF_COPIES*6-1:0] qbuf_wr_slot
+    input  wire                       wm1_valid,
+    input  wire [                5:0] wm1_qslot,
+    input  wire                       w_valid,
+    input  wire                       w_tag,
+    input  wire [                6:0] w_col,
+    input  wire [                1:0] w_en,
+    input  wire [                1:0] w_slot,
+    input  wire                       wb_valid_now,
+    input  wire [                6:0] wb_col_now,
+    input  wire [                1:0] wb_en,
+    input  wire [                1:0] wb_slot,
+    input  wire                       min_written,
+    input  wire [                1:0] min_written_en,
+    input  wire [                1:0] min_written_slot,
+    input  wire [                5:0] min_written_row,
+    input  wire                       pass_end,
+    input  wire                       state_hold,
+    input  wire                       retire_valid,
+    input  wire [                1:0] retire_en,
+    input  wire [                1:0] retire_slot,
+    output wire                       layer_push,
+    output wire [                5:0] layer_base,
+    output wire [                8:0] layer_start,
+    output wire                       layer_fin,
+    output wire                       layer_iter_last,
+    output wire [                1:0] layer_en,
+    output wire [                1:0] layer_slot,
+    output wire [  2*`NRV_ITER_W-1:0] layer_iter,
+    output wire                       layer_tent,
+    output wire [                5:0] layer_row,
+    output wire                       side_wr_en,
+    output wire [                5:0] side_wr_slot,
+    output wire [                6:0] side_wr_col,
+    output wire [   `NRV_SHIFT_W-1:0] side_wr_vmod,
+    output wire [                8:0] side_wr_edge,
+    output wire                       side_wr_sys,
+    output wire                       layer_final,
+    output wire                       min_rd_now,
+    output wire [                5:0] min_rd_row,
+    // Datapath read issue, the copies of half B above those of half A
+    output wire [    2*IB_COPIES-1:0] ib_rd_en,
+    output wire [  2*IB_COPIES*7-1:0] ib_rd_col,
+    output wire [  2*POST_COPIES-1:0] p_rd_en,
+    output wire [2*POST_COPIES*7-1:0] p_rd_col,
+    output wire [  2*SIGN_COPIES-1:0] sign_rd_en,
+    output wire [2*SIGN_COPIES*9-1:0] sign_rd_edge,
+    output wire [                1:0] r0_from_ib,
+    output wire [                1:0] r0_fwd_new,
+    output wire [                1:0] r0_fwd_old,
+    output wire [      `NRV_ZC_W-1:0] r0_zc,
+    output wire [ 2*`NRV_SHIFT_W-1:0] r0_shift,
+    output wire                       r0_old_load,
+    output wire [                1:0] r0_old_zero,
+    output wire [                4:0] r1_pos,
+    output wire [                5:0] r1_row,
+    output wire                       r1_bg2,
+    output wire [                1:0] r1_slot,
+    output wire                       r4_valid,
+    output wire                       r4_first,
+    output wire                       r4_last,
+    output wire [                4:0] r4_pos,
+    output wire                       r4_fin_sel,
+    output wire                       r5_valid,
+    output wire [                5:0] r5_qslot,
+    output wire [  2*QBUF_COPIES-1:0] qbuf_wr_en,
+    output wire [2*QBUF_COPIES*6-1:0] qbuf_wr_slot
 );
 
   localparam ITER_W = `NRV_ITER_W;
@@ -166,19 +183,29 @@ module nrv_sched_issue #(
   wire [6:0] r0_col = r0_item_reg[F_COL+:7];
   wire [5:0] r0_row = r0_item_reg[F_ROW+:6];
   wire [4:0] r0_pos = r0_item_reg[F_POS+:5];
+  wire r0_first = r0_item_reg[F_FIRST];
   wire r0_last = r0_item_reg[F_LAST];
   wire r0_first_read = r0_item_reg[F_FIRST_READ];
   wire [SH_W-1:0] r0_vmod = r0_item_reg[F_VMOD+:SH_W];
   wire [SH_W-1:0] r0_delta = r0_item_reg[F_DELTA+:SH_W];
-  assign r0_valid = r0_valid_reg;
-  assign r0_first = r0_item_reg[F_FIRST];
-  assign r0_iter_first = (r0_index == 9'd0);
-  assign r0_iter_last = (r0_index == edges_per_iter - 9'd1);
+  wire r0_iter_first = (r0_index == 9'd0);
+  wire r0_iter_last = (r0_index == edges_per_iter - 9'd1);
 
-  // Scoreboard, layer-written flags and read iteration
-  reg [ITER_W-1:0] rd_iter_reg;
+  // Stream iteration in progress, its halves and its code blocks
+  reg pass_active_reg;
+  reg mid_layer_reg;
+  reg [1:0] pass_en_reg;
+  reg [1:0] pass_first_reg;
+  reg [1:0] pass_slot_reg;
+  reg [2*ITER_W-1:0] pass_iter_reg;
+  reg pass_tent_reg;
+  reg [1:0] passes_open_reg;
+
+  // Scoreboard per stream tag, layer-written flags per half and slot, and layers in flight
   reg [COLS-1:0] pending_reg[0:1];
-  reg [LAYERS-1:0] written_reg[0:1];
+  reg [1:0] tag_busy_reg;
+  reg [LAYERS-1:0] written_reg[0:3];
+  reg [3:0] flight_reg[0:3];
 
   // Q-buffer slots and the write backlog
   reg [QSLOTS-1:0] qvalid_reg;
@@ -192,13 +219,16 @@ module nrv_sched_issue #(
   reg [6:1] rv_reg;
   reg [4:1] rfirst_reg;
   reg [6:1] rlast_reg;
-  reg [6:1] rslot_reg;
   reg [2:1] riter_last_reg;
-  reg [ITER_W-1:0] riter_reg[1:6];
   reg [4:0] rpos_reg[1:4];
   reg [5:0] rqslot_reg[1:5];
-  reg [5:1] rfin_reg;
-  reg [5:0] rrow_reg[1:5];
+  reg [4:1] rfin_reg;
+  reg [5:0] rrow_reg[1:4];
+  reg r1_bg2_reg;
+  reg [1:0] ren_reg[1:6];
+  reg [1:0] rslot_reg[1:6];
+  reg [1:0] rpar_reg[1:6];
+  reg [1:0] rjoin_reg[1:2];
 
   // Shift values of the edge and of the column's previous edge
   /* verilator lint_off PINCONNECTEMPTY */
@@ -225,11 +255,18 @@ module nrv_sched_issue #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Issue checks
-  wire [ITER_W-1:0] eff_iter_now = r0_iter_first ? rd_iter_reg + 5'd1 : rd_iter_reg;
-  wire from_ib = r0_first_read && (eff_iter_now == 5'd1);
-  wire clear_hit = w_valid && (w_col == r0_col) && (w_slot == cur_slot);
-  wire sb_stall = !from_ib && pending_reg[cur_slot][r0_col] && !clear_hit;
+  // Halves of the edge at the issue stage. The first edge of a stream iteration takes the offer
+  // of the block control, every later one the state latched with the first.
+  wire [1:0] en_now = r0_iter_first ? prop_en : pass_en_reg;
+  wire [1:0] join_now = r0_iter_first ? prop_join : pass_first_reg;
+  wire [1:0] slot_now = r0_iter_first ? prop_slot : pass_slot_reg;
+  wire [2*ITER_W-1:0] iter_now = r0_iter_first ? prop_iter : pass_iter_reg;
+  wire tent_now = r0_iter_first ? |(prop_en & prop_tent) : pass_tent_reg;
+
+  // Issue checks. Within a stream every read waits for the pending write of its column, whichever
+  // half set the mark, and the marks of an older stream do not hold it.
+  wire clear_hit = w_valid && (w_col == r0_col) && (w_tag == cur_tag);
+  wire sb_stall = pending_reg[cur_tag][r0_col] && !clear_hit;
   wire q_stall = qvalid_reg[alloc_reg];
   wire signed [8:0] older_writes = $signed(
       {1'b0, pend_reg}
@@ -239,50 +276,85 @@ module nrv_sched_issue #(
       {4'd0, r0_pos}
   );
   // Hold a layer's last edge while more than five older writes remain, because its final state
-  // overwrites the check-node set that those writes still use.
-  wire state_stall = r0_last && (older_writes > STATE_WRITES_LEFT);
-  wire iter_stop = r0_iter_first && ((rd_iter_reg == allowed) || (rd_iter_reg > decided + 5'd1));
-  wire abort_stop = cur_abort && r0_first;
-  wire fire = r0_valid && run && !iter_stop && !abort_stop && !sb_stall && !q_stall && !state_stall;
-  wire r0_load = !r0_valid || fire;
-  wire wm1_fire = wm1_valid;
+  // overwrites the check-node set that those writes still use. The layer two before may also be a
+  // first layer whose writes wait for a decision, and then the last edge waits until they start.
+  wire state_stall = r0_last && ((older_writes > STATE_WRITES_LEFT) || state_hold);
+  wire iter_stop = r0_iter_first && (!prop_go || (passes_open_reg == 2'd2));
+  wire layer_stop = r0_first && stop_req;
+  wire fire = r0_valid_reg && stream_run && !iter_stop && !layer_stop && !sb_stall && !q_stall &&
+      !state_stall;
+  wire r0_load = !r0_valid_reg || fire;
+  wire pf_reset = pf_start || pf_stop;
 
-  assign r0_fire = fire;
-  assign eff_iter = eff_iter_now;
-  assign rd_iter = rd_iter_reg;
   assign min_rd_now = fire && r0_first;
   assign min_rd_row = r0_row;
 
-  // Read iteration count
+  // Stream iteration state
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_iter_reg <= {ITER_W{1'b0}};
-    end else if (block_start) begin
-      rd_iter_reg <= {ITER_W{1'b0}};
-    end else if (fire && r0_iter_first) begin
-      rd_iter_reg <= rd_iter_reg + 5'd1;
+      pass_active_reg <= 1'b0;
+      mid_layer_reg   <= 1'b0;
+      pass_en_reg     <= 2'b00;
+      pass_first_reg  <= 2'b00;
+      pass_slot_reg   <= 2'b00;
+      pass_iter_reg   <= {(2 * ITER_W) {1'b0}};
+      pass_tent_reg   <= 1'b0;
+      passes_open_reg <= 2'd0;
+    end else begin
+      if (pf_reset) begin
+        pass_active_reg <= 1'b0;
+        mid_layer_reg   <= 1'b0;
+      end else if (fire) begin
+        if (r0_iter_first) pass_active_reg <= 1'b1;
+        if (r0_iter_last) pass_active_reg <= 1'b0;
+        mid_layer_reg <= !r0_last;
+      end
+      if (fire && r0_iter_first) begin
+        pass_en_reg    <= prop_en;
+        pass_first_reg <= prop_join;
+        pass_slot_reg  <= prop_slot;
+        pass_iter_reg  <= prop_iter;
+        pass_tent_reg  <= |(prop_en & prop_tent);
+      end
+      passes_open_reg <= passes_open_reg + {1'b0, fire && r0_iter_last} - {1'b0, pass_end};
     end
   end
 
-  // Scoreboard marks and layer-written flags per slot
-  integer slot;
+  // Scoreboard marks per stream tag
+  integer tag;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (slot = 0; slot < 2; slot = slot + 1) begin
-        written_reg[slot] <= {LAYERS{1'b0}};
-        pending_reg[slot] <= {COLS{1'b0}};
+      for (tag = 0; tag < 2; tag = tag + 1) pending_reg[tag] <= {COLS{1'b0}};
+      tag_busy_reg <= 2'b00;
+    end else begin
+      // Clear a mark when its write is formed, set it on the read
+      if (w_valid) pending_reg[w_tag][w_col] <= 1'b0;
+      if (fire) pending_reg[cur_tag][r0_col] <= 1'b1;
+      for (tag = 0; tag < 2; tag = tag + 1) tag_busy_reg[tag] <= |pending_reg[tag];
+    end
+  end
+
+  // Layer-written flags per half and slot, and layers in flight per half and slot. A code block
+  // joins a slot only when no layer of the slot's previous code block is left in flight.
+  integer index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < 4; index = index + 1) begin
+        written_reg[index] <= {LAYERS{1'b0}};
+        flight_reg[index]  <= 4'd0;
       end
     end else begin
-      if (min_written) written_reg[min_written_slot][min_written_row] <= 1'b1;
-
-      // Clear a mark when its write is formed, set it on the read
-      if (w_valid) pending_reg[w_slot][w_col] <= 1'b0;
-      if (fire) pending_reg[cur_slot][r0_col] <= 1'b1;
-
-      if (finish) pending_reg[cur_slot] <= {COLS{1'b0}};
-      if (block_start) begin
-        written_reg[start_slot] <= {LAYERS{1'b0}};
-        pending_reg[start_slot] <= {COLS{1'b0}};
+      for (index = 0; index < 4; index = index + 1) begin
+        if (min_written && min_written_en[index[1]] &&
+            (min_written_slot[index[1]] == index[0])) begin
+          written_reg[index][min_written_row] <= 1'b1;
+        end
+        if (block_start[index[1]] && (start_slot[index[1]] == index[0])) begin
+          written_reg[index] <= {LAYERS{1'b0}};
+        end
+        flight_reg[index] <= flight_reg[index] +
+            {3'd0, fire && r0_first && en_now[index[1]] && (slot_now[index[1]] == index[0])} -
+            {3'd0, retire_valid && retire_en[index[1]] && (retire_slot[index[1]] == index[0])};
       end
     end
   end
@@ -305,7 +377,7 @@ module nrv_sched_issue #(
       queue_rd_reg   <= 3'd0;
       queue_used_reg <= 4'd0;
       r0_valid_reg   <= 1'b0;
-    end else if (pf_start || pf_stop) begin
+    end else if (pf_reset) begin
       pf_index_reg   <= 9'd0;
       pf_run_reg     <= pf_start;
       pf_count_reg   <= 4'd0;
@@ -354,14 +426,8 @@ module nrv_sched_issue #(
   end
 
   // Next issue stage state, for the read port copies
-  wire r0_valid_next = (pf_start || pf_stop) ? 1'b0 :
-      r0_load ? (!queue_empty || pipe_out_valid) : r0_valid_reg;
+  wire r0_valid_next = pf_reset ? 1'b0 : r0_load ? (!queue_empty || pipe_out_valid) : r0_valid_reg;
   wire [ITEM_W-1:0] r0_hold_next = r0_load ? r0_item_next : r0_item_reg;
-  wire [ITER_W-1:0] rd_iter_next = block_start ? {ITER_W{1'b0}} :
-      (fire && r0_iter_first) ? rd_iter_reg + 5'd1 : rd_iter_reg;
-  wire [ITER_W-1:0] eff_iter_next = (r0_hold_next[F_INDEX+:9] == 9'd0) ? rd_iter_next + 5'd1 :
-      rd_iter_next;
-  wire from_ib_next = r0_hold_next[F_FIRST_READ] && (eff_iter_next == 5'd1);
 
   // Register the read port copies. Each drives the macros of one memory only, and the keep
   // attribute stops synthesis from merging them with the issue stage.
@@ -370,10 +436,10 @@ module nrv_sched_issue #(
     if (r0_load) side_wr_col_reg <= r0_item_next[F_COL+:7];
   end
 
-  // Register one read-port copy per group of macros
+  // Register one read-port copy per group of macros in each half
   genvar copy;
   generate
-    for (copy = 0; copy < SIGN_COPIES; copy = copy + 1) begin : g_sign_rd
+    for (copy = 0; copy < 2 * SIGN_COPIES; copy = copy + 1) begin : g_sign_rd
       reg       en_reg;
       reg [8:0] edge_reg;
 
@@ -392,7 +458,7 @@ module nrv_sched_issue #(
       assign sign_rd_edge[copy*9+:9] = edge_reg;
     end
 
-    for (copy = 0; copy < POST_COPIES; copy = copy + 1) begin : g_post_rd
+    for (copy = 0; copy < 2 * POST_COPIES; copy = copy + 1) begin : g_post_rd
       reg       en_reg;
       reg [6:0] col_reg;
 
@@ -411,14 +477,20 @@ module nrv_sched_issue #(
       assign p_rd_col[copy*7+:7] = col_reg;
     end
 
-    for (copy = 0; copy < IB_COPIES; copy = copy + 1) begin : g_ib_rd
+    // Read an input buffer on every first read while it holds a code block, which covers a code
+    // block in its first iteration whatever its join
+    for (copy = 0; copy < 2 * IB_COPIES; copy = copy + 1) begin : g_ib_rd
+      localparam HALF = copy / IB_COPIES;
+
       reg       en_reg;
       reg [6:0] col_reg;
 
       (* keep *)
       always @(posedge clk) begin
         if (!rst_n) en_reg <= 1'b0;
-        else en_reg <= r0_valid_next && from_ib_next;
+        else
+          en_reg <= r0_valid_next && r0_hold_next[F_FIRST_READ] && ib_valid[HALF] &&
+              !ib_release[HALF];
       end
 
       (* keep *)
@@ -440,12 +512,11 @@ module nrv_sched_issue #(
       .delta     (pipe_delta)
   );
 
-  // Read pipeline
+  // Read pipeline. It is cleared only by reset, because an edge of one half's code block that
+  // has issued always runs to its write.
   integer rs;
   always @(posedge clk) begin
     if (!rst_n) begin
-      rv_reg <= 6'd0;
-    end else if (finish) begin
       rv_reg <= 6'd0;
     end else begin
       rv_reg <= {rv_reg[5:1], fire};
@@ -455,30 +526,37 @@ module nrv_sched_issue #(
   always @(posedge clk) begin
     rfirst_reg     <= {rfirst_reg[3:1], r0_first};
     rlast_reg      <= {rlast_reg[5:1], r0_last};
-    rslot_reg      <= {rslot_reg[5:1], cur_slot};
     riter_last_reg <= {riter_last_reg[1], r0_iter_last};
-    rfin_reg       <= {rfin_reg[4:1], fin_toggle_reg};
-    riter_reg[1]   <= eff_iter_now;
+    rfin_reg       <= {rfin_reg[3:1], fin_toggle_reg};
     rpos_reg[1]    <= r0_pos;
     rqslot_reg[1]  <= alloc_reg;
     rrow_reg[1]    <= r0_row;
-    for (rs = 2; rs <= 6; rs = rs + 1) riter_reg[rs] <= riter_reg[rs-1];
+    r1_bg2_reg     <= cur_bg2;
+    ren_reg[1]     <= en_now;
+    rslot_reg[1]   <= slot_now;
+    rpar_reg[1]    <= {iter_now[ITER_W], iter_now[0]};
+    rjoin_reg[1]   <= join_now;
+    rjoin_reg[2]   <= rjoin_reg[1];
     for (rs = 2; rs <= 4; rs = rs + 1) rpos_reg[rs] <= rpos_reg[rs-1];
-    for (rs = 2; rs <= 5; rs = rs + 1) begin
-      rqslot_reg[rs] <= rqslot_reg[rs-1];
-      rrow_reg[rs]   <= rrow_reg[rs-1];
+    for (rs = 2; rs <= 4; rs = rs + 1) rrow_reg[rs] <= rrow_reg[rs-1];
+    for (rs = 2; rs <= 5; rs = rs + 1) rqslot_reg[rs] <= rqslot_reg[rs-1];
+    for (rs = 2; rs <= 6; rs = rs + 1) begin
+      ren_reg[rs]   <= ren_reg[rs-1];
+      rslot_reg[rs] <= rslot_reg[rs-1];
+      rpar_reg[rs]  <= rpar_reg[rs-1];
     end
   end
 
-  // Register one Q-buffer write port copy per group of macros, from the same next state as r5
+  // Register one Q-buffer write port copy per group of macros in each half, from the same next
+  // state as r5
   generate
-    for (copy = 0; copy < QBUF_COPIES; copy = copy + 1) begin : g_qbuf_wr
+    for (copy = 0; copy < 2 * QBUF_COPIES; copy = copy + 1) begin : g_qbuf_wr
       reg       en_reg;
       reg [5:0] slot_reg;
 
       (* keep *)
       always @(posedge clk) begin
-        if (!rst_n || finish) en_reg <= 1'b0;
+        if (!rst_n) en_reg <= 1'b0;
         else en_reg <= rv_reg[4];
       end
 
@@ -503,27 +581,32 @@ module nrv_sched_issue #(
       prev_degree_reg <= 5'd0;
       fin_toggle_reg  <= 1'b0;
     end else begin
-      if (wm1_fire) qvalid_reg[wm1_qslot] <= 1'b0;
+      if (wm1_valid) qvalid_reg[wm1_qslot] <= 1'b0;
       if (rv_reg[1]) qvalid_reg[rqslot_reg[1]] <= 1'b1;
       if (fire) alloc_reg <= alloc_reg + 6'd1;
-      pend_reg <= pend_reg + {7'd0, fire} - {7'd0, wm1_fire};
+      pend_reg <= pend_reg + {7'd0, fire} - {7'd0, wm1_valid};
       if (fire && r0_last) begin
         prev_degree_reg <= r0_pos + 5'd1;
         fin_toggle_reg  <= !fin_toggle_reg;
-      end
-      if (finish) begin
-        qvalid_reg <= {QSLOTS{1'b0}};
-        pend_reg   <= 8'd0;
       end
     end
   end
 
   // Block control
-  assign ib_last_read = rv_reg[2] && riter_last_reg[2] && (riter_reg[2] == 5'd1);
-  assign read_empty = (rv_reg == 6'd0) && (pend_reg == 8'd0);
-  assign parity_valid = rv_reg[6] && rlast_reg[6];
+  assign pass_fire = fire && r0_iter_first;
+  assign pass_active = pass_active_reg;
+  assign pass_en = pass_en_reg;
+  assign pass_slot = pass_slot_reg;
+  assign mid_layer = mid_layer_reg;
+  assign tag_busy = tag_busy_reg;
+  assign slot_quiet = {
+    flight_reg[3] == 4'd0, flight_reg[2] == 4'd0, flight_reg[1] == 4'd0, flight_reg[0] == 4'd0
+  };
+  assign parity_valid = {2{rv_reg[6] && rlast_reg[6]}} & ren_reg[6];
   assign parity_slot = rslot_reg[6];
-  assign parity_iter = riter_reg[6][0];
+  assign parity_iter = rpar_reg[6];
+  assign ib_last_read = {2{rv_reg[2] && riter_last_reg[2]}} & rjoin_reg[2];
+  assign ib_last_slot = rslot_reg[2];
 
   // Write side
   assign rom_index = pf_index_reg;
@@ -531,6 +614,12 @@ module nrv_sched_issue #(
   assign layer_base = alloc_reg - {1'b0, r0_pos};
   assign layer_start = r0_index - {4'd0, r0_pos};
   assign layer_fin = fin_toggle_reg;
+  assign layer_iter_last = r0_iter_last;
+  assign layer_en = en_now;
+  assign layer_slot = slot_now;
+  assign layer_iter = iter_now;
+  assign layer_tent = tent_now && (layer_start == 9'd0);
+  assign layer_row = r0_row;
   // Write the side information of the free slot in every cycle, so the issue decision does not
   // drive the enables of the whole array. A slot is only read after the read that fills it.
   assign side_wr_en = !q_stall;
@@ -540,30 +629,37 @@ module nrv_sched_issue #(
   assign side_wr_edge = r0_edge;
   assign side_wr_sys = (r0_col < (cur_bg2 ? SYS_BG2 : SYS_BG1));
   assign layer_final = rv_reg[4] && rlast_reg[4];
-  assign min_capture = rv_reg[5] && rlast_reg[5];
-  assign min_capture_row = rrow_reg[5];
-  assign min_capture_slot = rslot_reg[5];
-  assign min_capture_fin = rfin_reg[5];
 
-  // Datapath read issue
-  // Read the memories whenever the issue stage holds an edge, the input buffer only for a first
-  // read while it is held. A read that does not issue is repeated, and the enables of the memory
-  // macros stay off the issue decision.
-  // Lane-wide controls, one stage ahead of the lanes
-  assign r0_from_ib = from_ib;
-  assign r0_fwd_new = !from_ib && clear_hit;
-  assign r0_fwd_old = !from_ib && wb_valid_now && (wb_col_now == r0_col) && (wb_slot == cur_slot);
+  // Lane-wide controls, one stage ahead of the lanes. A half whose code block is in its own first
+  // iteration takes a first read from its input buffer with the edge's own shift, and forwards
+  // only a posterior that its own code block wrote with the write enable on.
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      wire from_ib = r0_first_read && join_now[half];
+      wire fwd_new = w_valid && (w_col == r0_col) && w_en[half] && (w_slot[half] == slot_now[half]);
+      wire fwd_old = wb_valid_now && (wb_col_now == r0_col) && wb_en[half] &&
+          (wb_slot[half] == slot_now[half]);
+
+      assign r0_from_ib[half] = from_ib;
+      assign r0_fwd_new[half] = !from_ib && fwd_new;
+      assign r0_fwd_old[half] = !from_ib && fwd_old;
+      assign r0_shift[half*SH_W+:SH_W] = from_ib ? r0_vmod : r0_delta;
+      // The flags of a joining code block are cleared only as its first edge issues
+      assign r0_old_zero[half] = !written_reg[{half[0], slot_now[half]}][r0_row] ||
+          (r0_iter_first && join_now[half]);
+    end
+  endgenerate
+
   assign r0_zc = cur_zc;
-  assign r0_shift = from_ib ? r0_vmod : r0_delta;
-  assign r0_old_load = fire && r0_first && !finish;
-  assign r0_old_zero = !written_reg[cur_slot][r0_row];
+  assign r0_old_load = fire && r0_first;
   assign r1_pos = rpos_reg[1];
   assign r1_row = rrow_reg[1];
+  assign r1_bg2 = r1_bg2_reg;
   assign r1_slot = rslot_reg[1];
-  assign r4_valid = rv_reg[4] && !finish;
+  assign r4_valid = rv_reg[4];
   assign r4_first = rfirst_reg[4];
   assign r4_last = rlast_reg[4];
-  assign r4_slot = rslot_reg[4];
   assign r4_pos = rpos_reg[4];
   assign r4_fin_sel = rfin_reg[4];
   assign r5_valid = rv_reg[5];

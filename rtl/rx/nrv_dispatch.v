@@ -55,22 +55,32 @@ module nrv_dispatch #(
     input  wire [  `NRV_AXI_DATA_W-1:0] s_load_llr,
     input  wire [`NRV_LLR_PER_BEAT-1:0] s_load_filler,
     input  wire                         s_load_last,
-    // Core 0 load
+    // Core 0 load, into the half named by m_load0_half
     output wire                         m_load0_valid,
     input  wire                         m_load0_ready,
+    output wire                         m_load0_half,
     output wire [       `NRV_CBP_W-1:0] m_load0_params,
     output wire [  `NRV_AXI_DATA_W-1:0] m_load0_llr,
     output wire [`NRV_LLR_PER_BEAT-1:0] m_load0_filler,
     output wire                         m_load0_last,
-    input  wire                         load0_free,
+    input  wire [                  1:0] load0_free,
+    input  wire [                  1:0] hd0_free,
+    input  wire                         core0_idle,
+    input  wire                         stream0_bg2,
+    input  wire [        `NRV_ZC_W-1:0] stream0_zc,
     // Core 1 load
     output wire                         m_load1_valid,
     input  wire                         m_load1_ready,
+    output wire                         m_load1_half,
     output wire [       `NRV_CBP_W-1:0] m_load1_params,
     output wire [  `NRV_AXI_DATA_W-1:0] m_load1_llr,
     output wire [`NRV_LLR_PER_BEAT-1:0] m_load1_filler,
     output wire                         m_load1_last,
-    input  wire                         load1_free,
+    input  wire [                  1:0] load1_free,
+    input  wire [                  1:0] hd1_free,
+    input  wire                         core1_idle,
+    input  wire                         stream1_bg2,
+    input  wire [        `NRV_ZC_W-1:0] stream1_zc,
     // Dispatch order and job information for reassembly
     output wire                         m_order_valid,
     input  wire                         m_order_ready,
@@ -92,6 +102,8 @@ module nrv_dispatch #(
   // Order entry fields
   localparam O_MARKER = 0;
   localparam O_CORE = 1;
+  // A code-block entry keeps its half where a marker keeps its status
+  localparam O_HALF = 2;
   localparam O_STATUS_LSB = 2;
   localparam O_PHASE_LSB = 10;
   localparam O_COUNT_LSB = 14;
@@ -144,11 +156,6 @@ module nrv_dispatch #(
   localparam ISS_IDLE = 2'd0;
   localparam ISS_READ = 2'd1;
   localparam ISS_CMD = 2'd2;
-
-  // Load routing targets
-  localparam ROUTE_CORE0 = 2'd0;
-  localparam ROUTE_CORE1 = 2'd1;
-  localparam ROUTE_SINK = 2'd2;
 
   // Parameter derivation
   wire tbp_s_ready;
@@ -419,29 +426,51 @@ module nrv_dispatch #(
       .level  (rdq_level)
   );
 
+  // Rank the halves for the code block at the load port, half h of core c at index 2*c+h
+  wire load_bg2 = s_load_params[`NRV_CBP_BG2];
+  wire [`NRV_ZC_W-1:0] load_zc = s_load_params[`NRV_CBP_ZC];
+  wire core0_match = core0_idle || ((stream0_bg2 == load_bg2) && (stream0_zc == load_zc));
+  wire core1_match = core1_idle || ((stream1_bg2 == load_bg2) && (stream1_zc == load_zc));
+  wire [3:0] half_free = {load1_free, load0_free};
+  wire [3:0] half_match = {{2{core1_match}}, {2{core0_match}}} & half_free;
+  wire [3:0] half_slot = {hd1_free, hd0_free} & half_free;
+  wire [3:0] best_match = half_match & half_slot;
+
+  // Keep the best non-empty rank, then take its lowest index. The last half needs no test of its
+  // own, because it is taken when none of the others is.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] route_rank = (best_match != 4'd0) ? best_match :
+                          (half_match != 4'd0) ? half_match :
+                          (half_slot != 4'd0) ? half_slot : half_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] route_pick = route_rank[0] ? 2'd0 : route_rank[1] ? 2'd1 : route_rank[2] ? 2'd2 : 2'd3;
+
   // Load routing
   reg route_active_reg;
-  reg [1:0] route_sel_reg;
+  reg route_sink_reg;
+  reg route_core_reg;
+  reg route_half_reg;
 
   wire [SEQ_W-1:0] load_seq = s_load_params[`NRV_CBP_W-`NRV_TAG_W+CB_W+:SEQ_W];
   wire load_is_head = !tab_empty && (load_seq == head_seq_reg);
   wire order_s_ready;
   wire marker_push;
-  wire route_core_free = load0_free || load1_free || tab_aborted_reg[head_idx];
+  wire head_aborted = tab_aborted_reg[head_idx];
+  wire route_core_free = (half_free != 4'd0) || head_aborted;
   wire route_decide = !route_active_reg && s_load_valid && load_is_head && route_core_free &&
                       order_s_ready && !marker_push;
-  wire [1:0] route_pick = tab_aborted_reg[head_idx] ? ROUTE_SINK : load0_free ? ROUTE_CORE0 : ROUTE_CORE1;
   wire load_take = s_load_valid && s_load_ready;
 
-  assign m_load0_valid = route_active_reg && (route_sel_reg == ROUTE_CORE0) && s_load_valid;
-  assign m_load1_valid = route_active_reg && (route_sel_reg == ROUTE_CORE1) && s_load_valid;
-  assign s_load_ready = route_active_reg && ((route_sel_reg == ROUTE_SINK) ||
-                                             ((route_sel_reg == ROUTE_CORE0) && m_load0_ready) ||
-                                             ((route_sel_reg == ROUTE_CORE1) && m_load1_ready));
+  assign m_load0_valid = route_active_reg && !route_sink_reg && !route_core_reg && s_load_valid;
+  assign m_load1_valid = route_active_reg && !route_sink_reg && route_core_reg && s_load_valid;
+  assign s_load_ready = route_active_reg && (route_sink_reg || (!route_core_reg && m_load0_ready) ||
+                                             (route_core_reg && m_load1_ready));
+  assign m_load0_half = route_half_reg;
   assign m_load0_params = s_load_params;
   assign m_load0_llr = s_load_llr;
   assign m_load0_filler = s_load_filler;
   assign m_load0_last = s_load_last;
+  assign m_load1_half = route_half_reg;
   assign m_load1_params = s_load_params;
   assign m_load1_llr = s_load_llr;
   assign m_load1_filler = s_load_filler;
@@ -450,25 +479,28 @@ module nrv_dispatch #(
   always @(posedge clk) begin
     if (!rst_n) begin
       route_active_reg <= 1'b0;
-      route_sel_reg    <= ROUTE_CORE0;
+      route_sink_reg   <= 1'b0;
+      route_core_reg   <= 1'b0;
+      route_half_reg   <= 1'b0;
     end else begin
       if (route_decide) begin
         route_active_reg <= 1'b1;
-        route_sel_reg    <= route_pick;
+        route_sink_reg   <= head_aborted;
+        route_core_reg   <= route_pick[1];
+        route_half_reg   <= route_pick[0];
       end
       if (load_take && s_load_last) route_active_reg <= 1'b0;
     end
   end
 
   // Push code-block entries and job markers in dispatch order
-  wire head_aborted = tab_aborted_reg[head_idx];
   wire head_done = !tab_empty && tab_issue_done_reg[head_idx] &&
                    (tab_answered_reg[head_idx] == tab_issued_reg[head_idx]) &&
                    !tab_read_wait_reg[head_idx] && !route_active_reg;
 
   assign marker_push = head_done && order_s_ready;
 
-  wire route_entry = route_decide && (route_pick != ROUTE_SINK);
+  wire route_entry = route_decide && !head_aborted;
   wire [ORDER_W-1:0] marker_entry;
   assign marker_entry[O_MARKER] = 1'b1;
   assign marker_entry[O_CORE] = 1'b0;
@@ -477,7 +509,11 @@ module nrv_dispatch #(
   assign marker_entry[O_COUNT_LSB+:C_W] = tab_loaded_reg[head_idx];
   assign marker_entry[O_RESP_LSB+:2] = head_aborted ? 2'b00 : tab_resp_reg[head_idx];
 
-  wire [ORDER_W-1:0] block_entry = {{(ORDER_W - 2) {1'b0}}, (route_pick == ROUTE_CORE1), 1'b0};
+  wire [ORDER_W-1:0] block_entry;
+  assign block_entry[O_MARKER] = 1'b0;
+  assign block_entry[O_CORE] = route_pick[1];
+  assign block_entry[O_HALF] = route_pick[0];
+  assign block_entry[ORDER_W-1:O_HALF+1] = {(ORDER_W - O_HALF - 1) {1'b0}};
 
   nrv_fifo #(
       .WIDTH (ORDER_W),
@@ -596,7 +632,7 @@ module nrv_dispatch #(
         if (iss_last_cb) tab_issue_done_reg[iss_idx_reg] <= 1'b1;
       end
 
-      if (route_decide && (route_pick != ROUTE_SINK)) begin
+      if (route_entry) begin
         tab_loaded_reg[head_idx] <= tab_loaded_reg[head_idx] + 1'b1;
       end
 

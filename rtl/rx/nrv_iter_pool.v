@@ -5,49 +5,38 @@
 module nrv_iter_pool #(
     parameter TB_DEPTH   = 8,
     parameter TB_ADDR_W  = 3,
-    parameter PEND_DEPTH = 4
+    // A finished code block waits here only while a lower one of its TB still decodes, so it still
+    // holds one of the eight hard-decision slots of the two cores. The extra entries cover absorption,
+    // which takes one entry a cycle.
+    parameter PEND_DEPTH = 12
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
+    input  wire                     clk,
+    input  wire                     rst_n,
     // Job start from the dispatcher
-    input  wire                   s_job_valid,
+    input  wire                     s_job_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [            6:0] s_job_seq,
+    input  wire [              6:0] s_job_seq,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`NRV_RING_W-1:0] s_job_ring,
-    input  wire [`NRV_ITER_W-1:0] s_job_max_iter,
-    input  wire [`NRV_ITER_W-1:0] s_job_iter_cap,
-    input  wire                   s_job_pool_en,
-    input  wire                   abort_valid,
-    input  wire [`NRV_RING_W-1:0] abort_ring,
-    // Core 0
-    input  wire                   pool0_req_valid,
-    output wire                   pool0_req_ready,
+    input  wire [  `NRV_RING_W-1:0] s_job_ring,
+    input  wire [  `NRV_ITER_W-1:0] s_job_max_iter,
+    input  wire [  `NRV_ITER_W-1:0] s_job_iter_cap,
+    input  wire                     s_job_pool_en,
+    input  wire                     abort_valid,
+    input  wire [  `NRV_RING_W-1:0] abort_ring,
+    // Requesters at bit and field 2*core+half
+    input  wire [              3:0] pool_req_valid,
+    output wire [              3:0] pool_req_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `NRV_TAG_W-1:0] pool0_req_tag,
+    input  wire [ 4*`NRV_TAG_W-1:0] pool_req_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`NRV_ITER_W-1:0] pool0_req_iters,
-    output wire                   pool0_grant_valid,
-    output wire                   pool0_grant,
-    input  wire                   done0_valid,
+    input  wire [4*`NRV_ITER_W-1:0] pool_req_iters,
+    output wire [              3:0] pool_grant_valid,
+    output wire [              3:0] pool_grant,
+    input  wire [              3:0] done_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `NRV_TAG_W-1:0] done0_tag,
+    input  wire [ 4*`NRV_TAG_W-1:0] done_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`NRV_ITER_W-1:0] done0_iters,
-    // Core 1
-    input  wire                   pool1_req_valid,
-    output wire                   pool1_req_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `NRV_TAG_W-1:0] pool1_req_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`NRV_ITER_W-1:0] pool1_req_iters,
-    output wire                   pool1_grant_valid,
-    output wire                   pool1_grant,
-    input  wire                   done1_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `NRV_TAG_W-1:0] done1_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`NRV_ITER_W-1:0] done1_iters
+    input  wire [4*`NRV_ITER_W-1:0] done_iters
 );
 
   localparam ITER_W = `NRV_ITER_W;
@@ -56,6 +45,10 @@ module nrv_iter_pool #(
   localparam NEXT_W = 7;
   localparam BAL_W = 13;
   localparam SEQ_LSB = 6;
+  localparam TAG_W = `NRV_TAG_W;
+  localparam REQUESTERS = 4;
+  // Wide enough to count every pending entry
+  localparam RANK_W = 4;
 
   // Per TB: limits, finished prefix and balance
   reg [RING_W-1:0] tb_ring_reg[0:TB_DEPTH-1];
@@ -71,11 +64,6 @@ module nrv_iter_pool #(
   reg [TB_ADDR_W-1:0] pend_tb_reg[0:PEND_DEPTH-1];
   reg [CB_W-1:0] pend_cb_reg[0:PEND_DEPTH-1];
   reg [ITER_W-1:0] pend_iters_reg[0:PEND_DEPTH-1];
-
-  reg grant0_valid_reg;
-  reg grant0_reg;
-  reg grant1_valid_reg;
-  reg grant1_reg;
 
   // Answer a request; wait while a lower code block is still decoding
   function [1:0] decide;
@@ -103,71 +91,74 @@ module nrv_iter_pool #(
     end
   endfunction
 
-  wire [TB_ADDR_W-1:0] req0_tb = pool0_req_tag[SEQ_LSB+:TB_ADDR_W];
-  wire [TB_ADDR_W-1:0] req1_tb = pool1_req_tag[SEQ_LSB+:TB_ADDR_W];
-  wire [1:0] answer0 = decide(
-      pool0_req_tag[CB_W-1:0],
-      pool0_req_iters,
-      tb_pool_en_reg[req0_tb],
-      tb_aborted_reg[req0_tb],
-      tb_max_reg[req0_tb],
-      tb_cap_reg[req0_tb],
-      tb_next_reg[req0_tb],
-      tb_balance_reg[req0_tb]
-  );
-  wire [1:0] answer1 = decide(
-      pool1_req_tag[CB_W-1:0],
-      pool1_req_iters,
-      tb_pool_en_reg[req1_tb],
-      tb_aborted_reg[req1_tb],
-      tb_max_reg[req1_tb],
-      tb_cap_reg[req1_tb],
-      tb_next_reg[req1_tb],
-      tb_balance_reg[req1_tb]
-  );
+  // Answer each requester one cycle after it is taken
+  genvar requester;
+  generate
+    for (requester = 0; requester < REQUESTERS; requester = requester + 1) begin : g_req
+      reg grant_valid_reg;
+      reg grant_reg;
 
-  assign pool0_req_ready = pool0_req_valid && answer0[1] && !grant0_valid_reg;
-  assign pool1_req_ready = pool1_req_valid && answer1[1] && !grant1_valid_reg;
-  assign pool0_grant_valid = grant0_valid_reg;
-  assign pool0_grant = grant0_reg;
-  assign pool1_grant_valid = grant1_valid_reg;
-  assign pool1_grant = grant1_reg;
+      wire [CB_W-1:0] cb = pool_req_tag[requester*TAG_W+:CB_W];
+      wire [TB_ADDR_W-1:0] tb = pool_req_tag[requester*TAG_W+SEQ_LSB+:TB_ADDR_W];
+      wire [1:0] answer = decide(
+          cb,
+          pool_req_iters[requester*ITER_W+:ITER_W],
+          tb_pool_en_reg[tb],
+          tb_aborted_reg[tb],
+          tb_max_reg[tb],
+          tb_cap_reg[tb],
+          tb_next_reg[tb],
+          tb_balance_reg[tb]
+      );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      grant0_valid_reg <= 1'b0;
-      grant0_reg       <= 1'b0;
-      grant1_valid_reg <= 1'b0;
-      grant1_reg       <= 1'b0;
-    end else begin
-      grant0_valid_reg <= pool0_req_ready;
-      grant0_reg       <= pool0_req_ready && answer0[0];
-      grant1_valid_reg <= pool1_req_ready;
-      grant1_reg       <= pool1_req_ready && answer1[0];
+      assign pool_req_ready[requester] = pool_req_valid[requester] && answer[1] && !grant_valid_reg;
+      assign pool_grant_valid[requester] = grant_valid_reg;
+      assign pool_grant[requester] = grant_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          grant_valid_reg <= 1'b0;
+          grant_reg       <= 1'b0;
+        end else begin
+          grant_valid_reg <= pool_req_ready[requester];
+          grant_reg       <= pool_req_ready[requester] && answer[0];
+        end
+      end
     end
-  end
+  endgenerate
 
-  // Pick free slots for the finish events
+  // Give each finish event its own free entry, in requester order
   reg [PEND_DEPTH-1:0] free_mask;
-  reg [PEND_DEPTH-1:0] first_free;
-  reg [PEND_DEPTH-1:0] second_free;
   reg [PEND_DEPTH-1:0] ready_mask;
   reg [PEND_DEPTH-1:0] absorb_pick;
+  reg [REQUESTERS*PEND_DEPTH-1:0] fill_pick;
+  reg [PEND_DEPTH*RANK_W-1:0] free_rank;
+  reg [REQUESTERS*RANK_W-1:0] done_rank;
+  reg [RANK_W-1:0] free_count;
+  reg [RANK_W-1:0] done_count;
   integer entry;
+  integer event_index;
   always @* begin
-    first_free  = {PEND_DEPTH{1'b0}};
-    second_free = {PEND_DEPTH{1'b0}};
     absorb_pick = {PEND_DEPTH{1'b0}};
+    free_count  = {RANK_W{1'b0}};
+    done_count  = {RANK_W{1'b0}};
     for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
-      free_mask[entry]  = !pend_valid_reg[entry];
+      free_mask[entry] = !pend_valid_reg[entry];
       ready_mask[entry] = pend_valid_reg[entry] && (tb_next_reg[pend_tb_reg[entry]] == {1'b0, pend_cb_reg[entry]});
+      free_rank[entry*RANK_W+:RANK_W] = free_count;
+      free_count = free_count + {{(RANK_W - 1) {1'b0}}, free_mask[entry]};
+    end
+    for (event_index = 0; event_index < REQUESTERS; event_index = event_index + 1) begin
+      done_rank[event_index*RANK_W+:RANK_W] = done_count;
+      done_count = done_count + {{(RANK_W - 1) {1'b0}}, done_valid[event_index]};
+    end
+    for (event_index = 0; event_index < REQUESTERS; event_index = event_index + 1) begin
+      for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
+        fill_pick[event_index*PEND_DEPTH+entry] = done_valid[event_index] && free_mask[entry] &&
+            (free_rank[entry*RANK_W+:RANK_W] == done_rank[event_index*RANK_W+:RANK_W]);
+      end
     end
     for (entry = PEND_DEPTH - 1; entry >= 0; entry = entry - 1) begin
-      if (free_mask[entry]) begin
-        second_free = first_free;
-        first_free = {PEND_DEPTH{1'b0}};
-        first_free[entry] = 1'b1;
-      end
       if (ready_mask[entry]) begin
         absorb_pick = {PEND_DEPTH{1'b0}};
         absorb_pick[entry] = 1'b1;
@@ -175,15 +166,9 @@ module nrv_iter_pool #(
     end
   end
 
-  // Slots for core 0 and core 1 this cycle
-  wire [PEND_DEPTH-1:0] slot0 = done0_valid ? first_free : {PEND_DEPTH{1'b0}};
-  wire [PEND_DEPTH-1:0] slot1 = done1_valid ? (done0_valid ? second_free : first_free) : {PEND_DEPTH{1'b0}};
-  wire free_count_ok = done1_valid && done0_valid ? (second_free != {PEND_DEPTH{1'b0}}) :
-                       (done0_valid || done1_valid) ? (first_free != {PEND_DEPTH{1'b0}}) : 1'b1;
-
   // Overflow is reported by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire pend_overflow = !free_count_ok;
+  wire pend_overflow = (done_count > free_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Absorbed code block
@@ -223,17 +208,13 @@ module nrv_iter_pool #(
     end else begin
       for (slot = 0; slot < PEND_DEPTH; slot = slot + 1) begin
         if (absorb_pick[slot]) pend_valid_reg[slot] <= 1'b0;
-        if (slot0[slot]) begin
-          pend_valid_reg[slot] <= 1'b1;
-          pend_tb_reg[slot]    <= done0_tag[SEQ_LSB+:TB_ADDR_W];
-          pend_cb_reg[slot]    <= done0_tag[CB_W-1:0];
-          pend_iters_reg[slot] <= done0_iters;
-        end
-        if (slot1[slot]) begin
-          pend_valid_reg[slot] <= 1'b1;
-          pend_tb_reg[slot]    <= done1_tag[SEQ_LSB+:TB_ADDR_W];
-          pend_cb_reg[slot]    <= done1_tag[CB_W-1:0];
-          pend_iters_reg[slot] <= done1_iters;
+        for (event_index = 0; event_index < REQUESTERS; event_index = event_index + 1) begin
+          if (fill_pick[event_index*PEND_DEPTH+slot]) begin
+            pend_valid_reg[slot] <= 1'b1;
+            pend_tb_reg[slot]    <= done_tag[event_index*TAG_W+SEQ_LSB+:TB_ADDR_W];
+            pend_cb_reg[slot]    <= done_tag[event_index*TAG_W+:CB_W];
+            pend_iters_reg[slot] <= done_iters[event_index*ITER_W+:ITER_W];
+          end
         end
       end
     end

@@ -25,12 +25,14 @@ module nrv_reassembly #(
     input  wire [      `NRV_HD_W-1:0] s_hd0_data,
     input  wire                       s_hd0_last,
     input  wire [     `NRV_CBR_W-1:0] s_hd0_result,
+    input  wire                       s_hd0_half,
     // Hard decisions of core 1
     input  wire                       s_hd1_valid,
     output wire                       s_hd1_ready,
     input  wire [      `NRV_HD_W-1:0] s_hd1_data,
     input  wire                       s_hd1_last,
     input  wire [     `NRV_CBR_W-1:0] s_hd1_result,
+    input  wire                       s_hd1_half,
     // Decoded TB write
     output wire                       m_out_wr_req_valid,
     input  wire                       m_out_wr_req_ready,
@@ -52,6 +54,7 @@ module nrv_reassembly #(
   // Order entry fields
   localparam O_MARKER = 0;
   localparam O_CORE = 1;
+  localparam O_HALF = 2;
   localparam O_STATUS_LSB = 2;
   localparam O_PHASE_LSB = 10;
   localparam O_COUNT_LSB = 14;
@@ -115,6 +118,14 @@ module nrv_reassembly #(
   wire [`NRV_CBR_W-1:0] hd_result = order_core ? s_hd1_result : s_hd0_result;
   /* verilator lint_on UNUSEDSIGNAL */
   wire hd_aborted = hd_result[`NRV_CBR_ABORTED];
+
+  // A core returns its code blocks in its own dispatch order, so the half never selects data. The
+  // checker and the ordering proof use it to confirm that the block taken came from the named half.
+  wire order_half = s_order_data[O_HALF];
+  wire hd_half = order_core ? s_hd1_half : s_hd0_half;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hd_half_ok = (hd_half == order_half);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire seg_job_ready;
   wire seg_hd_ready;

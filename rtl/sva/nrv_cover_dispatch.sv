@@ -10,7 +10,11 @@ module nrv_cover_dispatch (
     input logic iss_aborted,
     input logic tab_empty,
     input logic route_decide,
-    input logic route_to_sink
+    input logic route_to_sink,
+    input logic [1:0] route_pick,
+    input logic [3:0] half_free,
+    input logic [3:0] half_match,
+    input logic [3:0] best_match
 );
 
   // Abort a job in parameter derivation, in rate recovery and after it
@@ -22,6 +26,28 @@ module nrv_cover_dispatch (
   cover property (@(posedge clk) disable iff (!rst_n) cmd_load && iss_aborted);
   cover_abort_after_rate_recovery :
   cover property (@(posedge clk) disable iff (!rst_n) route_decide && route_to_sink);
+
+  // Send code blocks to every half of both cores
+  wire route_block = route_decide && !route_to_sink;
+
+  cover_core0_half_a :
+  cover property (@(posedge clk) disable iff (!rst_n) route_block && route_pick == 2'd0);
+  cover_core0_half_b :
+  cover property (@(posedge clk) disable iff (!rst_n) route_block && route_pick == 2'd1);
+  cover_core1_half_a :
+  cover property (@(posedge clk) disable iff (!rst_n) route_block && route_pick == 2'd2);
+  cover_core1_half_b :
+  cover property (@(posedge clk) disable iff (!rst_n) route_block && route_pick == 2'd3);
+
+  // Decide by each step of the rule
+  cover_stream_change :
+  cover property (@(posedge clk) disable iff (!rst_n) route_block && half_match == 4'd0);
+  cover_match_over_order :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      route_block && half_match != half_free && half_match != 4'd0 && !half_match[0]);
+  cover_slot_over_order :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      route_block && best_match != 4'd0 && best_match != half_match);
 
 endmodule
 
@@ -35,5 +61,9 @@ bind nrv_dispatch nrv_cover_dispatch u_cover_dispatch (
     .iss_aborted  (tab_aborted_reg[iss_idx_reg]),
     .tab_empty    (tab_empty),
     .route_decide (route_decide),
-    .route_to_sink(route_pick == ROUTE_SINK)
+    .route_to_sink(head_aborted),
+    .route_pick   (route_pick),
+    .half_free    (half_free),
+    .half_match   (half_match),
+    .best_match   (best_match)
 );

@@ -19,9 +19,12 @@ module nrv_dec_path_sva #(
     input logic [               1:0] core_load_valid,
     input logic [               1:0] core_load_ready,
     input logic [               1:0] core_load_last,
+    input logic [               1:0] core_load_half,
     input logic [               1:0] hd_valid,
     input logic [               1:0] hd_ready,
     input logic [               1:0] hd_last,
+    input logic [               1:0] hd_half,
+    input logic [               3:0] done_valid,
     input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
     input logic [               1:0] min1_corr_en,
@@ -52,6 +55,47 @@ module nrv_dec_path_sva #(
         blocks[c] <= blocks[c] + 4'(beat && !loading[c]) - 4'(hd_valid[c] && hd_ready[c] && hd_last[c]);
       end
     end
+  end
+
+  // Halves of the code blocks loaded into each core, in load order, and code blocks per half not yet finished
+  logic [7:0] load_half_fifo[2];
+  logic [2:0] load_head[2];
+  logic [2:0] load_tail[2];
+  logic [2:0] unfinished[4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_head  <= '{default: '0};
+      load_tail  <= '{default: '0};
+      unfinished <= '{default: '0};
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        logic first_beat;
+        first_beat = core_load_valid[c] && core_load_ready[c] && !loading[c];
+        if (first_beat) begin
+          load_half_fifo[c][load_tail[c]] <= core_load_half[c];
+          load_tail[c] <= load_tail[c] + 3'd1;
+        end
+        if (hd_valid[c] && hd_ready[c] && hd_last[c]) load_head[c] <= load_head[c] + 3'd1;
+        for (int h = 0; h < 2; h++) begin
+          unfinished[2*c+h] <= unfinished[2*c+h] + 3'(first_beat && (core_load_half[c] == 1'(h))) -
+                               3'(done_valid[2*c+h]);
+        end
+      end
+    end
+  end
+
+  // Every code block leaves its core once, from the half it was loaded into, and finishes once
+  for (genvar c = 0; c < 2; c++) begin : g_core
+    a_block_held :
+    assert property (@(posedge clk) disable iff (!rst_n) hd_valid[c] |-> blocks[c] != '0);
+    a_block_half :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hd_valid[c] |-> load_head[c] != load_tail[c] && hd_half[c] == load_half_fifo[c][load_head[c]]);
+    a_done_loaded_a :
+    assert property (@(posedge clk) disable iff (!rst_n) done_valid[2*c] |-> unfinished[2*c] != '0);
+    a_done_loaded_b :
+    assert property (@(posedge clk) disable iff (!rst_n) done_valid[2*c+1] |-> unfinished[2*c+1] != '0);
   end
 
   // Idle is exactly no job open, and the count never wraps
@@ -97,9 +141,12 @@ bind nrv_dec_path nrv_dec_path_sva #(
     .core_load_valid(core_load_valid),
     .core_load_ready(core_load_ready),
     .core_load_last (core_load_last),
+    .core_load_half (core_load_half),
     .hd_valid       (hd_valid),
     .hd_ready       (hd_ready),
     .hd_last        (hd_last),
+    .hd_half        (hd_half),
+    .done_valid     (done_valid),
     .offset_adj_bg1 (offset_adj_bg1),
     .offset_adj_bg2 (offset_adj_bg2),
     .min1_corr_en   (min1_corr_en),

@@ -5,88 +5,79 @@ module nrv_dec_scoreboard_sva (
     input logic        rst_n,
     input logic        read_valid,
     input logic        read_fire,
-    input logic        read_from_ib,
-    input logic        read_slot,
+    input logic        read_tag,
     input logic [ 6:0] read_col,
     input logic        read_stall,
+    input logic [ 1:0] read_en,
+    input logic [ 1:0] read_slot,
+    input logic [ 1:0] read_from_ib,
     input logic        write_formed,
-    input logic        write_slot,
+    input logic        write_tag,
     input logic [ 6:0] write_col,
     input logic        wb_valid,
-    input logic        wb_slot,
     input logic [ 6:0] wb_col,
-    input logic        r1_from_ib,
-    input logic        r1_fwd_new,
-    input logic        r1_fwd_old,
-    input logic        block_start,
-    input logic        start_slot,
-    input logic        block_finish,
+    input logic [ 1:0] wb_en,
+    input logic [ 1:0] wb_slot,
+    input logic [ 1:0] r1_from_ib,
+    input logic [ 1:0] r1_fwd_new,
+    input logic [ 1:0] r1_fwd_old,
+    input logic        stream_start,
     input logic [67:0] pending_0,
     input logic [67:0] pending_1
 );
 
   localparam COLS = 68;
-  // Loose limit on the life of a mark at full size, a few BG1 layers of 19 edges
-  localparam MARK_BOUND = 128;
+  // Loose limit on the life of a mark at full size, a few BG1 layers of 19 edges and a held
+  // first write
+  localparam MARK_BOUND = 160;
 
-  // Track reads waiting for their write, per slot and column
+  // Track reads waiting for their write, per stream tag and column
   logic [1:0] outstanding[0:1][0:COLS-1];
   logic [1:0] outstanding_next[0:1][0:COLS-1];
   logic [7:0] age[0:1][0:COLS-1];
-  logic [1:0] slot_busy;
 
   always_comb begin
     outstanding_next = outstanding;
     if (write_formed) begin
-      outstanding_next[write_slot][write_col] = outstanding[write_slot][write_col] - 2'd1;
+      outstanding_next[write_tag][write_col] = outstanding[write_tag][write_col] - 2'd1;
     end
     if (read_fire) begin
-      outstanding_next[read_slot][read_col] = outstanding_next[read_slot][read_col] + 2'd1;
-    end
-    if (block_finish) begin
-      for (int col = 0; col < COLS; col++) outstanding_next[read_slot][col] = 2'd0;
+      outstanding_next[read_tag][read_col] = outstanding_next[read_tag][read_col] + 2'd1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int slot = 0; slot < 2; slot++) begin
+      for (int tag = 0; tag < 2; tag++) begin
         for (int col = 0; col < COLS; col++) begin
-          outstanding[slot][col] <= 2'd0;
-          age[slot][col]         <= 8'd0;
+          outstanding[tag][col] <= 2'd0;
+          age[tag][col]         <= 8'd0;
         end
       end
     end else begin
       outstanding <= outstanding_next;
-      for (int slot = 0; slot < 2; slot++) begin
+      for (int tag = 0; tag < 2; tag++) begin
         for (int col = 0; col < COLS; col++) begin
-          if ((outstanding_next[slot][col] == 2'd0) ||
-              (read_fire && (read_slot == 1'(slot)) && (read_col == 7'(col)))) begin
-            age[slot][col] <= 8'd0;
-          end else if (age[slot][col] != 8'hff) begin
-            age[slot][col] <= age[slot][col] + 8'd1;
+          if ((outstanding_next[tag][col] == 2'd0) ||
+              (read_fire && (read_tag == 1'(tag)) && (read_col == 7'(col)))) begin
+            age[tag][col] <= 8'd0;
+          end else if (age[tag][col] != 8'hff) begin
+            age[tag][col] <= age[tag][col] + 8'd1;
           end
         end
       end
     end
   end
 
-  always_comb begin
-    slot_busy = 2'b00;
-    for (int slot = 0; slot < 2; slot++) begin
-      for (int col = 0; col < COLS; col++) begin
-        if (outstanding[slot][col] != 2'd0) slot_busy[slot] = 1'b1;
-      end
-    end
-  end
-
   // Keep the read and the write-back stage of the previous cycle
   logic       read1_valid;
-  logic       read1_from_ib;
-  logic       read1_slot;
+  logic [1:0] read1_en;
+  logic [1:0] read1_from_ib;
+  logic [1:0] read1_slot;
   logic [6:0] read1_col;
   logic       wb_past_valid;
-  logic       wb_past_slot;
+  logic [1:0] wb_past_en;
+  logic [1:0] wb_past_slot;
   logic [6:0] wb_past_col;
 
   always_ff @(posedge clk) begin
@@ -94,107 +85,131 @@ module nrv_dec_scoreboard_sva (
       read1_valid   <= 1'b0;
       wb_past_valid <= 1'b0;
     end else begin
-      // A block finish empties the read pipeline, so a read fired in that cycle goes no further
-      read1_valid   <= read_fire && !block_finish;
+      read1_valid   <= read_fire;
       wb_past_valid <= wb_valid;
     end
+    read1_en      <= read_en;
     read1_from_ib <= read_from_ib;
     read1_slot    <= read_slot;
     read1_col     <= read_col;
+    wb_past_en    <= wb_en;
     wb_past_slot  <= wb_slot;
     wb_past_col   <= wb_col;
   end
 
-  wire read_own_write = write_formed && (write_slot == read_slot) && (write_col == read_col);
-  wire wb_now_match = wb_valid && (wb_slot == read1_slot) && (wb_col == read1_col);
-  wire wb_past_match = wb_past_valid && (wb_past_slot == read1_slot) && (wb_past_col == read1_col);
-  wire read1_posterior = read1_valid && !read1_from_ib;
-  wire [COLS-1:0] pending_start = start_slot ? pending_1 : pending_0;
+  wire read_own_write = write_formed && (write_tag == read_tag) && (write_col == read_col);
+  wire [COLS-1:0] pending_read = read_tag ? pending_1 : pending_0;
 
-  // Read after write per slot and column
+  // Read after write per stream and column: within a stream a read never passes a pending mark,
+  // whichever half set it
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_fire && !read_from_ib |->
-      (outstanding[read_slot][read_col] == 2'd0) ||
-      ((outstanding[read_slot][read_col] == 2'd1) && read_own_write));
-  a_input_read_clean :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_fire && read_from_ib |-> outstanding[read_slot][read_col] == 2'd0);
+      read_fire |->
+      (outstanding[read_tag][read_col] == 2'd0) ||
+      ((outstanding[read_tag][read_col] == 2'd1) && read_own_write));
 
   // Marks follow the reads and are cleared by their own write
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_formed |-> outstanding[write_slot][write_col] != 2'd0);
-  a_finish_other_slot_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) block_finish |-> !slot_busy[!read_slot]);
+      write_formed |-> outstanding[write_tag][write_col] != 2'd0);
+  a_stall_own_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_stall |->
+      outstanding[read_tag][read_col] == 2'd1 && pending_read[read_col]);
 
-  genvar slot_index;
+  // A new stream starts only on a tag whose marks have all been cleared, so a third stream never
+  // meets the marks of the first
+  a_new_stream_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_start |=> (read_tag ? pending_1 : pending_0) == '0);
+
+  genvar tag_index;
   genvar col_index;
   generate
-    for (slot_index = 0; slot_index < 2; slot_index++) begin : g_slot
+    for (tag_index = 0; tag_index < 2; tag_index++) begin : g_tag
       for (col_index = 0; col_index < COLS; col_index++) begin : g_col
-        wire mark = slot_index ? pending_1[col_index] : pending_0[col_index];
+        wire mark = tag_index ? pending_1[col_index] : pending_0[col_index];
 
         a_mark_tracks_read :
         assert property (@(posedge clk) disable iff (!rst_n)
-            mark == (outstanding[slot_index][col_index] != 2'd0));
+            mark == (outstanding[tag_index][col_index] != 2'd0));
         a_mark_progress :
         assert property (@(posedge clk) disable iff (!rst_n)
-            age[slot_index][col_index] < MARK_BOUND);
+            age[tag_index][col_index] < MARK_BOUND);
       end
     end
   endgenerate
 
-  // Slot isolation at a block boundary
-  a_start_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) block_start |-> pending_start == '0);
-  a_stall_own_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && read_stall |-> outstanding[read_slot][read_col] == 2'd1);
+  // Forwarded posterior of the read's own half, code block and column, and only from a write
+  // whose enable was on
+  genvar half;
+  generate
+    for (half = 0; half < 2; half++) begin : g_half
+      wire read1_posterior = read1_valid && read1_en[half] && !read1_from_ib[half];
+      wire wb_now_match = wb_valid && wb_en[half] && (wb_slot[half] == read1_slot[half]) &&
+          (wb_col == read1_col);
+      wire wb_past_match = wb_past_valid && wb_past_en[half] &&
+          (wb_past_slot[half] == read1_slot[half]) && (wb_past_col == read1_col);
 
-  // Forwarded posterior of the read's own slot and column
-  a_input_not_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n) read1_valid && read1_from_ib |-> r1_from_ib);
-  a_forward_new_own :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read1_posterior && r1_fwd_new |-> wb_now_match);
-  a_forward_old_own :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read1_posterior && r1_fwd_old && !r1_fwd_new |-> wb_past_match);
-  a_forward_new_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read1_posterior && wb_now_match |-> r1_fwd_new);
-  a_forward_old_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read1_posterior && wb_past_match && !wb_now_match |-> r1_fwd_old);
+      a_input_not_forwarded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read1_valid && read1_from_ib[half] |-> r1_from_ib[half]);
+      a_forward_new_own :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read1_posterior && r1_fwd_new[half] |-> wb_now_match);
+      a_forward_old_own :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read1_posterior && r1_fwd_old[half] && !r1_fwd_new[half] |-> wb_past_match);
+      a_forward_new_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read1_posterior && wb_now_match |-> r1_fwd_new[half]);
+      a_forward_old_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read1_posterior && wb_past_match && !wb_now_match |-> r1_fwd_old[half]);
+    end
+  endgenerate
+
+  cover_stream_passes_old_marks :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_fire && (outstanding[!read_tag][read_col] != 2'd0));
 
 endmodule
 
-// The forwarding selects are checked on the copy of the first lane group, because every copy
-// is loaded from the same value.
+// The forwarding selects are checked on the copy of the first lane group of each half, because
+// every copy is loaded from the same value.
 bind nrv_dec_core nrv_dec_scoreboard_sva u_dec_scoreboard_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .read_valid  (u_sched.u_issue.r0_valid),
-    .read_fire   (u_sched.u_issue.fire),
-    .read_from_ib(u_sched.u_issue.from_ib),
-    .read_slot   (u_sched.u_issue.cur_slot),
-    .read_col    (u_sched.u_issue.r0_col),
-    .read_stall  (u_sched.u_issue.sb_stall),
+    .clk(clk),
+    .rst_n(rst_n),
+    .read_valid(u_sched.u_issue.r0_valid_reg),
+    .read_fire(u_sched.u_issue.fire),
+    .read_tag(u_sched.u_issue.cur_tag),
+    .read_col(u_sched.u_issue.r0_col),
+    .read_stall(u_sched.u_issue.sb_stall),
+    .read_en(u_sched.u_issue.en_now),
+    .read_slot(u_sched.u_issue.slot_now),
+    .read_from_ib(u_sched.r0_from_ib),
     .write_formed(u_sched.u_issue.w_valid),
-    .write_slot  (u_sched.u_issue.w_slot),
-    .write_col   (u_sched.u_issue.w_col),
-    .wb_valid    (u_sched.u_issue.wb_valid_now),
-    .wb_slot     (u_sched.u_issue.wb_slot),
-    .wb_col      (u_sched.u_issue.wb_col_now),
-    .r1_from_ib  (u_datapath.g_group[0].r1_from_ib_reg),
-    .r1_fwd_new  (u_datapath.g_group[0].r1_fwd_new_reg),
-    .r1_fwd_old  (u_datapath.g_group[0].r1_fwd_old_reg),
-    .block_start (u_sched.u_issue.block_start),
-    .start_slot  (u_sched.u_issue.start_slot),
-    .block_finish(u_sched.u_issue.finish),
-    .pending_0   (u_sched.u_issue.pending_reg[0]),
-    .pending_1   (u_sched.u_issue.pending_reg[1])
+    .write_tag(u_sched.u_issue.w_tag),
+    .write_col(u_sched.u_issue.w_col),
+    .wb_valid(u_sched.u_issue.wb_valid_now),
+    .wb_col(u_sched.u_issue.wb_col_now),
+    .wb_en(u_sched.u_issue.wb_en),
+    .wb_slot(u_sched.u_issue.wb_slot),
+    .r1_from_ib({
+      g_half[1].u_half.u_datapath.g_group[0].r1_from_ib_reg,
+      g_half[0].u_half.u_datapath.g_group[0].r1_from_ib_reg
+    }),
+    .r1_fwd_new({
+      g_half[1].u_half.u_datapath.g_group[0].r1_fwd_new_reg,
+      g_half[0].u_half.u_datapath.g_group[0].r1_fwd_new_reg
+    }),
+    .r1_fwd_old({
+      g_half[1].u_half.u_datapath.g_group[0].r1_fwd_old_reg,
+      g_half[0].u_half.u_datapath.g_group[0].r1_fwd_old_reg
+    }),
+    .stream_start(u_sched.u_block.start_new),
+    .pending_0(u_sched.u_issue.pending_reg[0]),
+    .pending_1(u_sched.u_issue.pending_reg[1])
 );
 
 // Read issue invariants of the unbounded scoreboard proof. They sit in this file with the
@@ -207,17 +222,18 @@ module nrv_dec_issue_sva #(
 ) (
     input logic        clk,
     input logic        rst_n,
-    input logic [ 2:0] state,
-    input logic [ 4:0] allowed,
-    input logic [ 4:0] cap,
+    input logic        stream_run,
     input logic        cur_bg2,
-    input logic        cur_slot,
-    input logic        block_start,
-    input logic        start_slot,
+    input logic        cur_tag,
+    input logic        stream_start,
+    input logic [ 1:0] live,
+    input logic [ 3:0] state,
+    input logic [ 9:0] rd_iter,
+    input logic [ 9:0] allowed,
+    input logic [ 9:0] cap,
     input logic        fire,
     input logic        first_read,
     input logic [ 6:0] read_col,
-    input logic [ 4:0] rd_iter,
     input logic [ 8:0] pf_index,
     input logic        pf_run,
     input logic [ 3:0] pf_count,
@@ -236,13 +252,10 @@ module nrv_dec_issue_sva #(
 );
 
   localparam COLS = 68;
-  localparam ST_IDLE = 3'd0;
-  localparam ST_POOL_REQ = 3'd3;
-  localparam ST_POOL_WAIT = 3'd4;
-  localparam ST_DRAIN = 3'd5;
+  localparam ST_POOL_REQ = 2'd2;
+  localparam ST_POOL_WAIT = 2'd3;
 
   wire [8:0] edges = cur_bg2 ? EDGES_BG2 : EDGES_BG1;
-  wire reading = (state != ST_IDLE) && (state != ST_DRAIN);
 
   // Reduce a value below twice the edge count
   function automatic logic [8:0] wrap(input logic [9:0] value, input logic [8:0] limit);
@@ -253,17 +266,19 @@ module nrv_dec_issue_sva #(
 
   // Next index to issue
   wire [8:0] next_index = wrap({1'b0, pf_index} + {edges, 1'b0} - {6'd0, pf_count}, edges);
-  wire first_iteration = (rd_iter == 5'd0) || ((rd_iter == 5'd1) && (next_index != 9'd0));
 
-  // Columns read in the running block, per slot
-  logic [COLS-1:0] read_in_block[0:1];
+  // Columns read in each stream and in the stream iteration in progress
+  logic [COLS-1:0] read_in_stream[0:1];
+  logic [COLS-1:0] read_in_pass;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_in_block[0] <= '0;
-      read_in_block[1] <= '0;
+      read_in_stream[0] <= '0;
+      read_in_stream[1] <= '0;
+      read_in_pass      <= '0;
     end else begin
-      if (fire) read_in_block[cur_slot][read_col] <= 1'b1;
-      if (block_start) read_in_block[start_slot] <= '0;
+      if (fire) read_in_stream[cur_tag][read_col] <= 1'b1;
+      if (stream_start) read_in_stream[!cur_tag] <= '0;
+      if (fire) read_in_pass <= ((r0_index == 9'd0) ? '0 : read_in_pass) | (COLS'(1) << read_col);
     end
   end
 
@@ -318,7 +333,8 @@ module nrv_dec_issue_sva #(
 
   a_issue_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r0_valid |-> (r0_col == table_col) && (r0_first_read == table_first_read) && (r0_index < edges));
+      r0_valid |->
+      (r0_col == table_col) && (r0_first_read == table_first_read) && (r0_index < edges));
   a_issue_queue_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
       (queue_used <= 4'd8) && (queue_wr == 3'(queue_rd + queue_used)));
@@ -332,23 +348,35 @@ module nrv_dec_issue_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (queue_used != 4'd0) |-> r0_valid);
   a_issue_index_range :
   assert property (@(posedge clk) disable iff (!rst_n) pf_index < edges);
-  a_issue_iteration_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_iter <= allowed);
-  a_issue_pool_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (state == ST_POOL_REQ) || (state == ST_POOL_WAIT) |-> allowed < cap);
-  a_issue_nothing_before_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reading && (rd_iter == 5'd0) |-> next_index == 9'd0);
+  a_issue_no_stream_no_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n) !stream_run |-> !pf_run && !r0_valid);
 
-  // A column is marked only after a read in its block, and in iteration 1 the first-read flag of
-  // an edge is set exactly when its column has not been read yet
+  // Iterations of each half's live code block
+  genvar half;
+  generate
+    for (half = 0; half < 2; half++) begin : g_half
+      wire [4:0] half_iter = rd_iter[5*half+:5];
+      wire [4:0] half_allowed = allowed[5*half+:5];
+      wire [1:0] half_state = state[2*half+:2];
+      wire pool_state = (half_state == ST_POOL_REQ) || (half_state == ST_POOL_WAIT);
+
+      a_issue_iteration_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live[half] |-> half_iter <= half_allowed);
+      a_issue_pool_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live[half] && pool_state |-> half_allowed < cap[5*half+:5]);
+    end
+  endgenerate
+
+  // A column is marked only after a read in its stream, and the first-read flag of an edge is set
+  // exactly when its column has not been read yet in the stream iteration
   a_issue_mark_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((pending_0 & ~read_in_block[0]) == '0) && ((pending_1 & ~read_in_block[1]) == '0));
+      ((pending_0 & ~read_in_stream[0]) == '0) && ((pending_1 & ~read_in_stream[1]) == '0));
   a_issue_first_read_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && reading && first_iteration |-> first_read == !read_in_block[cur_slot][read_col]);
+      fire |-> first_read == ((r0_index == 9'd0) || !read_in_pass[read_col]));
 
 endmodule
 
@@ -358,17 +386,18 @@ bind nrv_layer_sched nrv_dec_issue_sva #(
 ) u_dec_issue_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .state(u_block.state_reg),
-    .allowed(u_block.allowed_reg),
-    .cap(u_block.cur_cap_reg),
+    .stream_run(u_block.stream_run_reg),
     .cur_bg2(u_block.cur_bg2),
-    .cur_slot(u_block.cur_slot),
-    .block_start(u_block.block_start),
-    .start_slot(u_block.start_slot),
+    .cur_tag(u_block.stream_tag),
+    .stream_start(u_block.start_new),
+    .live({u_block.g_half[1].u_half.live_reg, u_block.g_half[0].u_half.live_reg}),
+    .state({u_block.g_half[1].u_half.state_reg, u_block.g_half[0].u_half.state_reg}),
+    .rd_iter({u_block.g_half[1].u_half.rd_iter_reg, u_block.g_half[0].u_half.rd_iter_reg}),
+    .allowed({u_block.g_half[1].u_half.allowed_reg, u_block.g_half[0].u_half.allowed_reg}),
+    .cap({u_block.g_half[1].u_half.cap_reg, u_block.g_half[0].u_half.cap_reg}),
     .fire(u_issue.fire),
     .first_read(u_issue.r0_first_read),
     .read_col(u_issue.r0_col),
-    .rd_iter(u_issue.rd_iter_reg),
     .pf_index(u_issue.pf_index_reg),
     .pf_run(u_issue.pf_run_reg),
     .pf_count(u_issue.pf_count_reg),

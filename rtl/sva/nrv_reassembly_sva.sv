@@ -14,6 +14,7 @@ module nrv_reassembly_sva #(
     input logic                       s_hd0_ready,
     input logic                       s_hd1_ready,
     input logic                       order_core,
+    input logic                       hd_half_ok,
     input logic [     `NRV_TAG_W-1:0] hd_tag,
     input logic                       block_end,
     input logic                       marker_take,
@@ -83,6 +84,10 @@ module nrv_reassembly_sva #(
   // Hard decisions are taken from the named core only
   a_hd_core :
   assert property (@(posedge clk) disable iff (!rst_n) !(s_hd0_ready && order_core) && !(s_hd1_ready && !order_core));
+
+  // Every beat taken comes from the half that the order entry names
+  a_hd_half :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_valid && (s_hd0_ready || s_hd1_ready) |-> hd_half_ok);
 
   // Code blocks retire in dispatch order, each exactly once
   wire block_pop = s_order_valid && s_order_ready && !s_order_data[O_MARKER];
@@ -165,6 +170,7 @@ bind nrv_reassembly nrv_reassembly_sva #(
     .s_hd0_ready        (s_hd0_ready),
     .s_hd1_ready        (s_hd1_ready),
     .order_core         (order_core),
+    .hd_half_ok         (hd_half_ok),
     .hd_tag             (hd_result[`NRV_CBR_TAG]),
     .block_end          (block_end),
     .marker_take        (marker_take),

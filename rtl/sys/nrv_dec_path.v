@@ -110,32 +110,38 @@ module nrv_dec_path #(
   wire [       `NRV_ITER_W-1:0] pool_job_iter_cap;
   wire                          pool_job_pool_en;
 
-  // Per-core signals
+  // Per-core signals, and per-half ones with half h of core c at bit and field 2*c+h
   wire [                   1:0] core_load_valid;
   wire [                   1:0] core_load_ready;
+  wire [                   1:0] core_load_half;
   wire [      2*`NRV_CBP_W-1:0] core_load_params;
   wire [          2*DATA_W-1:0] core_load_llr;
   wire [              2*64-1:0] core_load_filler;
   wire [                   1:0] core_load_last;
-  wire [                   1:0] core_load_free;
-  wire [                   1:0] pool_req_valid;
-  wire [                   1:0] pool_req_ready;
-  wire [      2*`NRV_TAG_W-1:0] pool_req_tag;
-  wire [     2*`NRV_ITER_W-1:0] pool_req_iters;
-  wire [                   1:0] pool_grant_valid;
-  wire [                   1:0] pool_grant;
-  wire [                   1:0] done_valid;
-  wire [      2*`NRV_TAG_W-1:0] done_tag;
-  wire [     2*`NRV_ITER_W-1:0] done_iters;
+  wire [                   3:0] core_load_free;
+  wire [                   3:0] core_hd_free;
+  wire [                   1:0] core_idle;
+  wire [                   1:0] core_stream_bg2;
+  wire [       2*`NRV_ZC_W-1:0] core_stream_zc;
+  wire [                   3:0] pool_req_valid;
+  wire [                   3:0] pool_req_ready;
+  wire [      4*`NRV_TAG_W-1:0] pool_req_tag;
+  wire [     4*`NRV_ITER_W-1:0] pool_req_iters;
+  wire [                   3:0] pool_grant_valid;
+  wire [                   3:0] pool_grant;
+  wire [                   3:0] done_valid;
+  wire [      4*`NRV_TAG_W-1:0] done_tag;
+  wire [     4*`NRV_ITER_W-1:0] done_iters;
   // The converged flag reaches the statistics through the hard-decision result instead
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                   1:0] done_converged;
+  wire [                   3:0] done_converged;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                   1:0] hd_valid;
   wire [                   1:0] hd_ready;
   wire [       2*`NRV_HD_W-1:0] hd_data;
   wire [                   1:0] hd_last;
   wire [      2*`NRV_CBR_W-1:0] hd_result;
+  wire [                   1:0] hd_half;
 
   // Decode statistics from the hard-decision streams
   wire                          stat_core1;
@@ -194,18 +200,28 @@ module nrv_dec_path #(
       .s_load_last        (load_last),
       .m_load0_valid      (core_load_valid[0]),
       .m_load0_ready      (core_load_ready[0]),
+      .m_load0_half       (core_load_half[0]),
       .m_load0_params     (core_load_params[0+:`NRV_CBP_W]),
       .m_load0_llr        (core_load_llr[0+:DATA_W]),
       .m_load0_filler     (core_load_filler[0+:64]),
       .m_load0_last       (core_load_last[0]),
-      .load0_free         (core_load_free[0]),
+      .load0_free         (core_load_free[1:0]),
+      .hd0_free           (core_hd_free[1:0]),
+      .core0_idle         (core_idle[0]),
+      .stream0_bg2        (core_stream_bg2[0]),
+      .stream0_zc         (core_stream_zc[0+:`NRV_ZC_W]),
       .m_load1_valid      (core_load_valid[1]),
       .m_load1_ready      (core_load_ready[1]),
+      .m_load1_half       (core_load_half[1]),
       .m_load1_params     (core_load_params[`NRV_CBP_W+:`NRV_CBP_W]),
       .m_load1_llr        (core_load_llr[DATA_W+:DATA_W]),
       .m_load1_filler     (core_load_filler[64+:64]),
       .m_load1_last       (core_load_last[1]),
-      .load1_free         (core_load_free[1]),
+      .load1_free         (core_load_free[3:2]),
+      .hd1_free           (core_hd_free[3:2]),
+      .core1_idle         (core_idle[1]),
+      .stream1_bg2        (core_stream_bg2[1]),
+      .stream1_zc         (core_stream_zc[`NRV_ZC_W+:`NRV_ZC_W]),
       .m_order_valid      (order_valid),
       .m_order_ready      (order_ready),
       .m_order_data       (order_data),
@@ -287,65 +303,62 @@ module nrv_dec_path #(
           .rst_n           (rst_n),
           .s_load_valid    (core_load_valid[core]),
           .s_load_ready    (core_load_ready[core]),
+          .s_load_half     (core_load_half[core]),
           .s_load_params   (core_load_params[core*`NRV_CBP_W+:`NRV_CBP_W]),
           .s_load_llr      (core_load_llr[core*DATA_W+:DATA_W]),
           .s_load_filler   (core_load_filler[core*64+:64]),
           .s_load_last     (core_load_last[core]),
-          .load_free       (core_load_free[core]),
+          .load_free       (core_load_free[core*2+:2]),
+          .hd_free         (core_hd_free[core*2+:2]),
+          .core_idle       (core_idle[core]),
+          .stream_bg2      (core_stream_bg2[core]),
+          .stream_zc       (core_stream_zc[core*`NRV_ZC_W+:`NRV_ZC_W]),
           .offset_adj_bg1  (offset_adj_bg1),
           .offset_adj_bg2  (offset_adj_bg2),
           .min1_corr_en    (min1_corr_en),
           .abort_valid     (abort_valid),
           .abort_ring      (abort_ring),
-          .pool_req_valid  (pool_req_valid[core]),
-          .pool_req_ready  (pool_req_ready[core]),
-          .pool_req_tag    (pool_req_tag[core*`NRV_TAG_W+:`NRV_TAG_W]),
-          .pool_req_iters  (pool_req_iters[core*`NRV_ITER_W+:`NRV_ITER_W]),
-          .pool_grant_valid(pool_grant_valid[core]),
-          .pool_grant      (pool_grant[core]),
-          .done_valid      (done_valid[core]),
-          .done_tag        (done_tag[core*`NRV_TAG_W+:`NRV_TAG_W]),
-          .done_iters      (done_iters[core*`NRV_ITER_W+:`NRV_ITER_W]),
-          .done_converged  (done_converged[core]),
+          .pool_req_valid  (pool_req_valid[core*2+:2]),
+          .pool_req_ready  (pool_req_ready[core*2+:2]),
+          .pool_req_tag    (pool_req_tag[core*2*`NRV_TAG_W+:2*`NRV_TAG_W]),
+          .pool_req_iters  (pool_req_iters[core*2*`NRV_ITER_W+:2*`NRV_ITER_W]),
+          .pool_grant_valid(pool_grant_valid[core*2+:2]),
+          .pool_grant      (pool_grant[core*2+:2]),
+          .done_valid      (done_valid[core*2+:2]),
+          .done_tag        (done_tag[core*2*`NRV_TAG_W+:2*`NRV_TAG_W]),
+          .done_iters      (done_iters[core*2*`NRV_ITER_W+:2*`NRV_ITER_W]),
+          .done_converged  (done_converged[core*2+:2]),
           .m_hd_valid      (hd_valid[core]),
           .m_hd_ready      (hd_ready[core]),
           .m_hd_data       (hd_data[core*`NRV_HD_W+:`NRV_HD_W]),
           .m_hd_last       (hd_last[core]),
-          .m_hd_result     (hd_result[core*`NRV_CBR_W+:`NRV_CBR_W])
+          .m_hd_result     (hd_result[core*`NRV_CBR_W+:`NRV_CBR_W]),
+          .m_hd_half       (hd_half[core])
       );
     end
   endgenerate
 
   // Iteration pool
   nrv_iter_pool u_iter_pool (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_job_valid      (pool_job_valid),
-      .s_job_seq        (pool_job_seq),
-      .s_job_ring       (pool_job_ring),
-      .s_job_max_iter   (pool_job_max_iter),
-      .s_job_iter_cap   (pool_job_iter_cap),
-      .s_job_pool_en    (pool_job_pool_en),
-      .abort_valid      (abort_valid),
-      .abort_ring       (abort_ring),
-      .pool0_req_valid  (pool_req_valid[0]),
-      .pool0_req_ready  (pool_req_ready[0]),
-      .pool0_req_tag    (pool_req_tag[0+:`NRV_TAG_W]),
-      .pool0_req_iters  (pool_req_iters[0+:`NRV_ITER_W]),
-      .pool0_grant_valid(pool_grant_valid[0]),
-      .pool0_grant      (pool_grant[0]),
-      .done0_valid      (done_valid[0]),
-      .done0_tag        (done_tag[0+:`NRV_TAG_W]),
-      .done0_iters      (done_iters[0+:`NRV_ITER_W]),
-      .pool1_req_valid  (pool_req_valid[1]),
-      .pool1_req_ready  (pool_req_ready[1]),
-      .pool1_req_tag    (pool_req_tag[`NRV_TAG_W+:`NRV_TAG_W]),
-      .pool1_req_iters  (pool_req_iters[`NRV_ITER_W+:`NRV_ITER_W]),
-      .pool1_grant_valid(pool_grant_valid[1]),
-      .pool1_grant      (pool_grant[1]),
-      .done1_valid      (done_valid[1]),
-      .done1_tag        (done_tag[`NRV_TAG_W+:`NRV_TAG_W]),
-      .done1_iters      (done_iters[`NRV_ITER_W+:`NRV_ITER_W])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_job_valid     (pool_job_valid),
+      .s_job_seq       (pool_job_seq),
+      .s_job_ring      (pool_job_ring),
+      .s_job_max_iter  (pool_job_max_iter),
+      .s_job_iter_cap  (pool_job_iter_cap),
+      .s_job_pool_en   (pool_job_pool_en),
+      .abort_valid     (abort_valid),
+      .abort_ring      (abort_ring),
+      .pool_req_valid  (pool_req_valid),
+      .pool_req_ready  (pool_req_ready),
+      .pool_req_tag    (pool_req_tag),
+      .pool_req_iters  (pool_req_iters),
+      .pool_grant_valid(pool_grant_valid),
+      .pool_grant      (pool_grant),
+      .done_valid      (done_valid),
+      .done_tag        (done_tag),
+      .done_iters      (done_iters)
   );
 
   // Reassembly and decode completions
@@ -370,11 +383,13 @@ module nrv_dec_path #(
       .s_hd0_data         (hd_data[0+:`NRV_HD_W]),
       .s_hd0_last         (hd_last[0]),
       .s_hd0_result       (hd_result[0+:`NRV_CBR_W]),
+      .s_hd0_half         (hd_half[0]),
       .s_hd1_valid        (hd_valid[1]),
       .s_hd1_ready        (hd_ready[1]),
       .s_hd1_data         (hd_data[`NRV_HD_W+:`NRV_HD_W]),
       .s_hd1_last         (hd_last[1]),
       .s_hd1_result       (hd_result[`NRV_CBR_W+:`NRV_CBR_W]),
+      .s_hd1_half         (hd_half[1]),
       .m_out_wr_req_valid (m_out_wr_req_valid),
       .m_out_wr_req_ready (m_out_wr_req_ready),
       .m_out_wr_req_addr  (m_out_wr_req_addr),
