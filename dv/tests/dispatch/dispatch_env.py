@@ -32,6 +32,22 @@ def split_tag(tag):
     return tag >> 13, (tag >> 6) & 0x7F, tag & 0x3F
 
 
+def dispatch_rule(hints, bg2, zc):
+    """(core, half) for a code block: a free input buffer, then a matching or idle stream, then a free slot,
+    then core 0 before core 1 and half A before half B."""
+    best = None
+    for core in (0, 1):
+        for half in (0, 1):
+            report = hints[core]
+            if not report["load_free"][half]:
+                continue
+            match = bool(report["idle"]) or (report["bg2"] == bg2 and report["zc"] == zc)
+            rank = (match, bool(report["hd_free"][half]))
+            if best is None or rank > best[0]:
+                best = (rank, (core, half))
+    return None if best is None else best[1]
+
+
 def bits_to_word(bits):
     """Pack up to 64 bits into a hard-decision word in bit-stream order."""
     padded = np.zeros(HD_BITS, dtype=np.uint8)
@@ -132,7 +148,8 @@ class Job:
 class Env:
     """Drives every port of the dispatcher testbench around the design under test."""
 
-    def __init__(self, dut, clk, rng, log, busy=0.3, decode_cycles=(3, 12), core_cycles=None):
+    def __init__(self, dut, clk, rng, log, busy=0.3, decode_cycles=(3, 12), core_cycles=None, random_hints=False,
+                 done_align=1):
         self.dut = dut
         self.clk = clk
         self.rng = rng
@@ -159,8 +176,15 @@ class Env:
         self.abort_events = []
         self.abort_now = None
         self.core_blocks = [[], []]
+        self.half_blocks = [0, 0, 0, 0]
         self.core_held = [set(), set()]
-        self.core_decoding = [None, None]
+        self.core_decoding = [[], []]
+        self.core_state = None
+        self.routes = []
+        self.random_hints = random_hints
+        self.hint_streams = []
+        self.done_align = done_align
+        self.done_together = [0] * 5
         self.grants = []
         self.errors = []
         self.taken = set()
@@ -177,11 +201,12 @@ class Env:
         for name in ("s_job_valid", "abort_valid", "m_soft_rd_req_ready", "soft_rd_err_valid", "soft_rd_resp",
                      "m_cmd_ready", "s_status_valid", "s_status_tag", "s_status_resp", "s_status_phase",
                      "s_load_valid", "s_load_params", "s_load_llr", "s_load_filler", "s_load_last",
-                     "m_load0_ready", "m_load1_ready", "load0_free", "load1_free", "s_hd0_valid", "s_hd0_data",
-                     "s_hd0_last", "s_hd0_result", "s_hd1_valid", "s_hd1_data", "s_hd1_last", "s_hd1_result",
-                     "pool0_req_valid", "pool0_req_tag", "pool0_req_iters", "pool1_req_valid", "pool1_req_tag",
-                     "pool1_req_iters", "done0_valid", "done0_tag", "done0_iters", "done1_valid", "done1_tag",
-                     "done1_iters", "m_out_wr_req_ready", "m_out_wr_ready", "s_out_wr_resp_valid",
+                     "m_load0_ready", "m_load1_ready", "load0_free", "load1_free", "hd0_free", "hd1_free",
+                     "core0_idle", "core1_idle", "stream0_bg2", "stream1_bg2", "stream0_zc", "stream1_zc",
+                     "s_hd0_valid", "s_hd0_data", "s_hd0_last", "s_hd0_result", "s_hd0_half", "s_hd1_valid",
+                     "s_hd1_data", "s_hd1_last", "s_hd1_result", "s_hd1_half", "pool_req_valid", "pool_req_tag",
+                     "pool_req_iters", "done_valid", "done_tag", "done_iters", "m_out_wr_req_ready",
+                     "m_out_wr_ready", "s_out_wr_resp_valid",
                      "s_out_wr_resp_code", "m_cpl_ready", "s_job_desc", "s_job_ring", "s_job_index", "abort_ring"):
             getattr(dut, name).value = 0
 
@@ -338,157 +363,224 @@ class Env:
             assert dut.s_status_ready.value, "status port must always accept"
 
     # ------------------------------------------------------------------
-    # Decoder cores
+    # Decoder cores, two halves each
     # ------------------------------------------------------------------
-    async def core(self, index):
-        dut = self.dut
-        p = f"{index}"
-        load_valid = getattr(dut, f"m_load{p}_valid")
-        load_ready = getattr(dut, f"m_load{p}_ready")
-        load_params = getattr(dut, f"m_load{p}_params")
-        load_last = getattr(dut, f"m_load{p}_last")
-        load_free = getattr(dut, f"load{p}_free")
-        hd_valid = getattr(dut, f"s_hd{p}_valid")
-        hd_ready = getattr(dut, f"s_hd{p}_ready")
-        hd_data = getattr(dut, f"s_hd{p}_data")
-        hd_last = getattr(dut, f"s_hd{p}_last")
-        hd_result = getattr(dut, f"s_hd{p}_result")
-        req_valid = getattr(dut, f"pool{p}_req_valid")
-        req_ready = getattr(dut, f"pool{p}_req_ready")
-        req_tag = getattr(dut, f"pool{p}_req_tag")
-        req_iters = getattr(dut, f"pool{p}_req_iters")
-        grant_valid = getattr(dut, f"pool{p}_grant_valid")
-        grant = getattr(dut, f"pool{p}_grant")
-        done_valid = getattr(dut, f"done{p}_valid")
-        done_tag = getattr(dut, f"done{p}_tag")
-        done_iters = getattr(dut, f"done{p}_iters")
+    def _new_core(self):
+        return {"halves": [{"loading": None, "buffered": None, "decoding": None, "finished": 0, "late": []}
+                           for _ in range(2)],
+                "order": deque(), "out_beat": 0, "port_half": 0, "routed": False, "presented": False,
+                "stream": (0, 0)}
 
-        loading = None
-        buffered = None
-        decoding = None
-        finished = deque()
-        out_beat = 0
-        late = []
+    def _hints(self, core):
+        """What a core reports to the dispatcher: per half a free input buffer and a free slot, idle, stream."""
+        load_free = [int(half["loading"] is None and half["buffered"] is None) for half in core["halves"]]
+        hd_free = [int(half["finished"] + (half["decoding"] is not None) < 2) for half in core["halves"]]
+        idle = int(not core["order"] and all(half["loading"] is None for half in core["halves"]))
+        bg2, zc = core["stream"]
+        if self.random_hints:
+            hd_free = [self.rng.randrange(2) for _ in range(2)]
+            idle = int(self.rng.random() < 0.2)
+            bg2, zc = self.rng.choice(self.hint_streams) if self.hint_streams else (bg2, zc)
+        return {"load_free": load_free, "hd_free": hd_free, "idle": idle, "bg2": bg2, "zc": zc}
+
+    def _iterate(self, core_index, core, half_index):
+        """Advance the half's code block by one cycle of decoding."""
+        half = core["halves"][half_index]
+        if half["decoding"] is None and half["buffered"] is not None and half["finished"] < 2:
+            half["decoding"] = half["buffered"]
+            half["buffered"] = None
+            half["decoding"].update(iters=0, timer=self.rng.randrange(*self.core_cycles[core_index]), wait=False,
+                                    asked=False)
+        block = half["decoding"]
+        if block is None or block["asked"]:
+            return
+        if block.get("abort"):
+            block["timer"] = 0
+        block["timer"] -= 1
+        if block["timer"] > 0:
+            return
+        if not block.get("abort"):
+            block["iters"] += 1
+        need = block["need"]
+        if block.get("abort"):
+            self._finish(half, aborted=True)
+        elif need is not None and block["iters"] >= need:
+            self._finish(half, converged=True)
+        elif block["iters"] >= block["max_iter"] and not block["pool_en"]:
+            self._finish(half)
+        elif block["iters"] >= block["max_iter"]:
+            block["asked"] = True
+        else:
+            block["timer"] = self.rng.randrange(*self.core_cycles[core_index])
+
+    async def cores(self):
+        """Both stand-in cores: loads into the named half, decoding per half, output in load order."""
+        dut = self.dut
+        cores = [self._new_core(), self._new_core()]
+        self.core_state = cores
+        cycle = 0
+        hint_log = {}
         while True:
             await RisingEdge(self.clk)
-            done_valid.value = 0
-            if late:
-                tag, iters = late.pop(0)
-                done_valid.value = 1
-                done_tag.value = tag
-                done_iters.value = iters
+            cycle += 1
+            req_valid = req_tag = req_iters = done_valid = done_tag = done_iters = 0
+            for c, core in enumerate(cores):
+                for h, half in enumerate(core["halves"]):
+                    requester = 2 * c + h
+                    if half["late"] and cycle % self.done_align == 0:
+                        tag, iters = half["late"].pop(0)
+                        done_valid |= 1 << requester
+                        done_tag |= tag << (16 * requester)
+                        done_iters |= iters << (5 * requester)
+                    self._iterate(c, core, h)
+                    block = half["decoding"]
+                    if block is not None and block["asked"]:
+                        req_tag |= block["tag"] << (16 * requester)
+                        req_iters |= block["iters"] << (5 * requester)
+                        if not block["wait"]:
+                            req_valid |= 1 << requester
+                self.core_decoding[c] = [(half["decoding"]["ring"], half["decoding"]["seq"], half["decoding"]["cb"])
+                                         for half in core["halves"] if half["decoding"] is not None]
 
-            # Start decoding when a hard-decision slot is free
-            if decoding is None and buffered is not None and len(finished) < 2:
-                decoding = buffered
-                buffered = None
-                decoding.update(iters=0, timer=self.rng.randrange(*self.core_cycles[index]), wait=False, asked=False)
+                # Hard decisions of the oldest loaded block, once it has finished
+                head = core["order"][0] if core["order"] else None
+                hd_valid = getattr(dut, f"s_hd{c}_valid")
+                core["presented"] = head is not None and "beats" in head
+                if core["presented"]:
+                    hd_valid.value = 1
+                    getattr(dut, f"s_hd{c}_data").value = head["beats"][core["out_beat"]]
+                    getattr(dut, f"s_hd{c}_last").value = int(core["out_beat"] == len(head["beats"]) - 1)
+                    getattr(dut, f"s_hd{c}_result").value = head["result"]
+                    getattr(dut, f"s_hd{c}_half").value = head["half"]
+                else:
+                    hd_valid.value = 0
 
-            self.core_decoding[index] = None if decoding is None else (decoding["ring"], decoding["seq"], decoding["cb"])
-
-            # Iterate
-            if decoding is not None and not decoding["asked"]:
-                if decoding.get("abort"):
-                    decoding["timer"] = 0
-                decoding["timer"] -= 1
-                if decoding["timer"] <= 0:
-                    if not decoding.get("abort"):
-                        decoding["iters"] += 1
-                    need = decoding["need"]
-                    if decoding.get("abort"):
-                        self._finish(decoding, finished, late, aborted=True)
-                        decoding = None
-                    elif need is not None and decoding["iters"] >= need:
-                        self._finish(decoding, finished, late, converged=True)
-                        decoding = None
-                    elif decoding["iters"] >= decoding["max_iter"] and not decoding["pool_en"]:
-                        self._finish(decoding, finished, late)
-                        decoding = None
-                    elif decoding["iters"] >= decoding["max_iter"]:
-                        decoding["asked"] = True
-                    else:
-                        decoding["timer"] = self.rng.randrange(*self.core_cycles[index])
-
-            req_valid.value = int(decoding is not None and decoding["asked"] and not decoding["wait"])
-            if decoding is not None and decoding["asked"]:
-                req_tag.value = decoding["tag"]
-                req_iters.value = decoding["iters"]
-
-            # Hard decisions of the oldest finished block
-            if finished:
-                head = finished[0]
-                beats = head["beats"]
-                hd_valid.value = 1
-                hd_data.value = beats[out_beat]
-                hd_last.value = int(out_beat == len(beats) - 1)
-                hd_result.value = head["result"]
-            else:
-                hd_valid.value = 0
-
-            ready_now = self.ready() if (loading is not None or (buffered is None and loading is None)) else 0
-            load_ready.value = ready_now
-            load_free.value = int(buffered is None and loading is None)
+                # Load port: ready follows the half the port named last
+                hints = self._hints(core)
+                hint_log[(c, cycle)] = hints
+                target = core["halves"][core["port_half"]]
+                accept = target["loading"] is not None or target["buffered"] is None
+                getattr(dut, f"m_load{c}_ready").value = int(accept) * self.ready()
+                getattr(dut, f"load{c}_free").value = hints["load_free"][0] | hints["load_free"][1] << 1
+                getattr(dut, f"hd{c}_free").value = hints["hd_free"][0] | hints["hd_free"][1] << 1
+                getattr(dut, f"core{c}_idle").value = hints["idle"]
+                getattr(dut, f"stream{c}_bg2").value = hints["bg2"]
+                getattr(dut, f"stream{c}_zc").value = hints["zc"]
+            self.done_together[bin(done_valid).count("1")] += 1
+            hint_log.pop((0, cycle - 4), None)
+            hint_log.pop((1, cycle - 4), None)
+            dut.pool_req_valid.value = req_valid
+            dut.pool_req_tag.value = req_tag
+            dut.pool_req_iters.value = req_iters
+            dut.done_valid.value = done_valid
+            dut.done_tag.value = done_tag
+            dut.done_iters.value = done_iters
 
             await ReadOnly()
 
             # Abort blocks of the ring
             if self.abort_now is not None:
-                for blk in (loading, buffered, decoding):
-                    if blk is not None and blk["ring"] == self.abort_now:
-                        blk["abort"] = True
+                for core in cores:
+                    for half in core["halves"]:
+                        for block in (half["loading"], half["buffered"], half["decoding"]):
+                            if block is not None and block["ring"] == self.abort_now:
+                                block["abort"] = True
 
-            if load_valid.value and load_ready.value:
-                cbp = params.unpack_cbp(int(load_params.value))
-                if loading is None:
-                    ring, seq, cb = split_tag(cbp["TAG"])
-                    job = self.jobs[self._seq_job(seq)]
-                    self.core_blocks[index].append((job.seq, cb))
-                    self.core_held[index].add((ring, job.seq, cb))
-                    loading = {"tag": cbp["TAG"], "ring": ring, "seq": job.seq, "cb": cb, "need": job.need[cb],
-                               "max_iter": cbp["MAX_ITER"], "pool_en": cbp["POOL_EN"], "hard": job.hard[cb],
-                               "abort": False}
-                    if cbp["KPRIME"] != job.tbp["KPRIME"]:
-                        self.errors.append(f"core {index}: K' {cbp['KPRIME']} for job {job.seq}")
-                if load_last.value:
-                    buffered = loading
-                    loading = None
+            ready_bits = int(dut.pool_req_ready.value)
+            grant_valid_bits = int(dut.pool_grant_valid.value)
+            grant_bits = int(dut.pool_grant.value)
+            for c, core in enumerate(cores):
+                self._load_port(c, core, cycle, hint_log)
+                for h, half in enumerate(core["halves"]):
+                    requester = 2 * c + h
+                    block = half["decoding"]
+                    if req_valid >> requester & 1:
+                        if ready_bits >> requester & 1:
+                            block["wait"] = True
+                        else:
+                            self.pool_wait += 1
+                    if grant_valid_bits >> requester & 1:
+                        assert block is not None and block["wait"], f"core {c} half {h}: grant without a request"
+                        self.grants.append((block["seq"], block["cb"], block["iters"], grant_bits >> requester & 1))
+                        block["wait"] = False
+                        block["asked"] = False
+                        if grant_bits >> requester & 1:
+                            block["timer"] = self.rng.randrange(*self.core_cycles[c])
+                        else:
+                            self._finish(half)
 
-            if req_valid.value and not req_ready.value:
-                self.pool_wait += 1
-            if req_valid.value and req_ready.value:
-                decoding["wait"] = True
-            if grant_valid.value:
-                assert decoding is not None and decoding["wait"], f"core {index}: grant without a request"
-                self.grants.append((decoding["seq"], decoding["cb"], decoding["iters"], int(grant.value)))
-                decoding["wait"] = False
-                decoding["asked"] = False
-                if grant.value:
-                    decoding["timer"] = self.rng.randrange(*self.core_cycles[index])
-                else:
-                    self._finish(decoding, finished, late)
-                    decoding = None
+                # Output beat
+                head = core["order"][0] if core["order"] else None
+                if core["presented"] and getattr(dut, f"s_hd{c}_ready").value:
+                    self.hd_beats += 1
+                    self.hd_first = self.cycle if self.hd_first is None else self.hd_first
+                    self.hd_last = self.cycle
+                    core["out_beat"] += 1
+                    if core["out_beat"] == len(head["beats"]):
+                        self.core_held[c].discard(head["key"])
+                        core["halves"][head["half"]]["finished"] -= 1
+                        core["order"].popleft()
+                        core["out_beat"] = 0
 
-            if finished and hd_valid.value and hd_ready.value:
-                self.hd_beats += 1
-                self.hd_first = self.cycle if self.hd_first is None else self.hd_first
-                self.hd_last = self.cycle
-                out_beat += 1
-                if out_beat == len(finished[0]["beats"]):
-                    self.core_held[index].discard(finished[0]["key"])
-                    finished.popleft()
-                    out_beat = 0
+    def _load_port(self, c, core, cycle, hint_log):
+        """Take a load beat into the named half and check the half against the dispatch rule."""
+        dut = self.dut
+        valid = getattr(dut, f"m_load{c}_valid").value
+        half_index = int(getattr(dut, f"m_load{c}_half").value)
+        core["port_half"] = half_index
+        if not valid:
+            return
+        params_word = int(getattr(dut, f"m_load{c}_params").value)
+        cbp = params.unpack_cbp(params_word)
+        half = core["halves"][half_index]
+        if not core["routed"]:
+            # The dispatcher decided in the previous cycle on what both cores reported then
+            core["routed"] = True
+            hints = [hint_log[(index, cycle - 1)] for index in (0, 1)]
+            expected = dispatch_rule(hints, cbp["BG2"], cbp["ZC"])
+            self.routes.append({"core": c, "half": half_index, "hints": hints, "bg2": cbp["BG2"], "zc": cbp["ZC"]})
+            if expected != (c, half_index):
+                self.errors.append(f"cycle {cycle}: block {split_tag(cbp['TAG'])} went to core {c} half {half_index}, "
+                                   f"the rule picks {expected} from {hints}")
+            if half["loading"] is not None or half["buffered"] is not None:
+                self.errors.append(f"core {c} half {half_index}: load into a busy input buffer")
+        if not getattr(dut, f"m_load{c}_ready").value:
+            return
+        if half["loading"] is None:
+            ring, seq, cb = split_tag(cbp["TAG"])
+            job = self.jobs[self._seq_job(seq)]
+            self.core_blocks[c].append((job.seq, cb))
+            self.half_blocks[2 * c + half_index] += 1
+            self.core_held[c].add((ring, job.seq, cb))
+            block = {"tag": cbp["TAG"], "ring": ring, "seq": job.seq, "cb": cb, "need": job.need[cb],
+                     "max_iter": cbp["MAX_ITER"], "pool_en": cbp["POOL_EN"], "hard": job.hard[cb], "abort": False,
+                     "half": half_index, "key": (ring, job.seq, cb)}
+            half["loading"] = block
+            core["order"].append(block)
+            core["stream"] = (cbp["BG2"], cbp["ZC"])
+            if self.abort_now is not None and ring == self.abort_now:
+                block["abort"] = True
+            if cbp["KPRIME"] != job.tbp["KPRIME"]:
+                self.errors.append(f"core {c}: K' {cbp['KPRIME']} for job {job.seq}")
+        if getattr(dut, f"m_load{c}_last").value:
+            half["buffered"] = half["loading"]
+            half["loading"] = None
+            core["routed"] = False
 
-    def _finish(self, blk, finished, late, converged=False, aborted=False):
+    def _finish(self, half, converged=False, aborted=False):
+        blk = half["decoding"]
+        half["decoding"] = None
+        half["finished"] += 1
         iters = blk["iters"]
-        result = (blk["tag"] << 7) | (CBR_ABORTED if aborted else 0) | (CBR_CONVERGED if converged else 0) | iters
+        flags = (CBR_ABORTED if aborted else 0) | (CBR_CONVERGED if converged else 0)
+        blk["result"] = (blk["tag"] << 7) | flags | iters
         if aborted:
             self.aborted_blocks += 1
-            beats = [0]
+            blk["beats"] = [0]
         else:
             hard = blk["hard"]
-            beats = [bits_to_word(hard[i:i + HD_BITS]) for i in range(0, len(hard), HD_BITS)]
-        finished.append({"beats": beats, "result": result, "key": (blk["ring"], blk["seq"], blk["cb"])})
-        late.append((blk["tag"], iters))
+            blk["beats"] = [bits_to_word(hard[i:i + HD_BITS]) for i in range(0, len(hard), HD_BITS)]
+        half["late"].append((blk["tag"], iters))
 
     # ------------------------------------------------------------------
     # Output writes and completion records
@@ -564,6 +656,6 @@ class Env:
     def start(self, cocotb):
         self.tasks = []
         for coro in (self.job_driver(), self.soft_read(), self.command_sink(), self.combiner(),
-                     self.status_driver(), self.core(0), self.core(1), self.out_writer(), self.out_response(),
+                     self.status_driver(), self.cores(), self.out_writer(), self.out_response(),
                      self.cpl_monitor(), self.count_cycles()):
             self.tasks.append(cocotb.start_soon(coro))

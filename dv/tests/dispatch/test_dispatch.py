@@ -128,8 +128,10 @@ async def dispatch_random_jobs(dut):
         env.submit(job)
     await wait_records(env, len(jobs), clk, 55000)
     out_of_order = sum(1 for a, b in zip(env.core_blocks[0], env.core_blocks[1]) if a != b)
-    dut._log.info("core 0 took %d blocks, core 1 took %d", len(env.core_blocks[0]), len(env.core_blocks[1]))
+    dut._log.info("core 0 took %d blocks, core 1 took %d; by half %s", len(env.core_blocks[0]),
+                  len(env.core_blocks[1]), env.half_blocks)
     assert env.core_blocks[0] and env.core_blocks[1], "both cores must be used"
+    assert all(env.half_blocks), "every half of both cores must be used"
     assert out_of_order, "no overlap between the cores"
     check(env, jobs, dut._log)
 
@@ -181,7 +183,7 @@ async def dispatch_abort(dut):
     # Wait until both cores decode ring-2 blocks, more wait in rate recovery and
     # reassembly is part way through a ring-2 job
     for _ in range(30000):
-        held = [key is not None and key[0] == 2 for key in env.core_decoding]
+        held = [any(key[0] == 2 for key in keys) for keys in env.core_decoding]
         queued = any(cmd["ring"] == 2 for cmd in env.cmd_queue)
         retiring = int(dut.u_reassembly.rt_state_reg.value) == 1 and int(dut.u_reassembly.rt_cb_reg.value) > 0
         if all(held) and queued and retiring:
@@ -251,7 +253,7 @@ async def dispatch_reset_in_traffic(dut):
 @cocotb.test()
 async def dispatch_pool_order(dut):
     """Higher code blocks wait for lower ones before using the pool; credits follow the reference model."""
-    env, clk, rng = await start(dut, 16, core_cycles=[(25, 45), (2, 5)])
+    env, clk, rng = await start(dut, 16, core_cycles=[(25, 45), (2, 5)], done_align=12)
     start_watchdog(clk, 60000, "dispatch_pool_order")
     jobs = []
     for seq in range(6):
@@ -262,8 +264,52 @@ async def dispatch_pool_order(dut):
         env.submit(job)
     await wait_records(env, len(jobs), clk, 55000)
     dut._log.info("pool requests waited %d cycles in all, %d answers", env.pool_wait, len(env.grants))
+    dut._log.info("cycles with 1, 2, 3 and 4 halves finishing: %s", env.done_together[1:])
     assert env.pool_wait > 0, "no request had to wait for a lower code block"
+    assert sum(env.done_together[2:]) > 0, "no two halves finished in one cycle"
     assert any(g for *_, g in env.grants) and not all(g for *_, g in env.grants), "grants must be mixed"
+    check(env, jobs, dut._log)
+
+
+def rule_step(route):
+    """Which step of the dispatch rule set the route apart from plain index order."""
+    hints = route["hints"]
+    free = [(core, half) for core in (0, 1) for half in (0, 1) if hints[core]["load_free"][half]]
+
+    def match(core):
+        return bool(hints[core]["idle"]) or (hints[core]["bg2"], hints[core]["zc"]) == (route["bg2"], route["zc"])
+
+    matching = [(core, half) for core, half in free if match(core)]
+    if not matching:
+        return "stream change"
+    if matching[0] != free[0]:
+        return "stream over order" if (route["core"], route["half"]) == matching[0] else "slot over order"
+    if (route["core"], route["half"]) != matching[0]:
+        return "slot over order"
+    return "order"
+
+
+@cocotb.test()
+async def dispatch_rule(dut):
+    """Every code block goes to the (core, half) that the rule picks from random slot, idle and stream reports."""
+    env, clk, rng = await start(dut, 19, random_hints=True)
+    start_watchdog(clk, 80000, "dispatch_rule")
+    jobs = []
+    for seq in range(16):
+        a = multi_a(rng) if seq % 3 else rng.choice(SINGLE_A)
+        jobs.append(Job(rng, seq, seq % 4, seq, a=a, max_iter=rng.randrange(2, 5), iter_cap=8, pool_en=seq % 2))
+    streams = {(1, job.tbp["ZC"]) for job in jobs}
+    env.hint_streams = sorted(streams) + [(0, 384), (1, 2)]
+    for job in jobs:
+        env.submit(job)
+    await wait_records(env, len(jobs), clk, 75000)
+    steps = {}
+    for route in env.routes:
+        step = rule_step(route)
+        steps[step] = steps.get(step, 0) + 1
+    dut._log.info("%d code blocks routed by the rule: %s; by half %s", len(env.routes), steps, env.half_blocks)
+    for step in ("stream change", "stream over order", "slot over order", "order"):
+        assert steps.get(step), f"no code block was routed by step '{step}' of the rule"
     check(env, jobs, dut._log)
 
 
