@@ -22,6 +22,18 @@ CBR_CONVERGED = 5
 CBR_ABORTED = 6
 CBR_TAG = (22, 7)
 POST_W = 9
+ITER_W = 5
+TAG_W = 16
+RING_SHIFT = 13
+HALF_NAMES = "AB"
+EDGES = {bg: len(graph.edges(bg)) for bg in (1, 2)}
+
+# Cycles after the last result within which the core must show core_idle
+IDLE_BOUND = 200
+
+# Ways of choosing the half of the next load: a fixed half, in turn, at random among free halves, or as the
+# dispatcher does (a free half, then one with a free hard-decision slot, then half A)
+POLICIES = ("A", "B", "alternate", "random", "dispatch")
 
 
 @lru_cache(maxsize=None)
@@ -37,6 +49,14 @@ def parity_matrix(bg, zc):
     data = np.ones(sum(len(r) for r in rows), dtype=np.uint8)
     shape = (graph.ROWS[bg] * zc, graph.COLUMNS[bg] * zc)
     return sparse.csr_matrix((data, (np.concatenate(rows), np.concatenate(cols))), shape=shape)
+
+
+def ring_tag(ring, index):
+    return (ring << RING_SHIFT) | index
+
+
+def half_field(word, half, width):
+    return (word >> (width * half)) & ((1 << width) - 1)
 
 
 def field(word, span):
@@ -113,13 +133,45 @@ class Block:
         extra = min(credits, iter_cap - max_iter) if pool_en else 0
         self.expected = decoder.decode(self.llr, self.filler, bg, zc, self.kprime, max_iter, shift, offset,
                                        et_en, extra, adjust=adjust, correction=correction)
+
+        # Load controls that a test may set: a half of its own and a gate on the last beat
+        self.want_half = None
+        self.release = None
+
+        # What the bench sees of the block in the core
         self.aborted = False
+        self.abort_cycle = None
+        self.late_abort = False
+        self.half = None
+        self.load_start = None
+        self.load_end = None
+        self.slot = None
+        self.first_write = None
+        self.last_write = None
+        self.iteration = 0
+        self.iteration_start = {}
+        self.iteration_writes = {}
+        self.posterior = {}
+        self.partner = None
+        self.partner_iteration = None
+        self.done_cycle = None
+        self.credits_left = credits
+        self.granted = 0
+        self.requests = []
+        self.answers = []
 
     def describe(self):
         table = "" if not any(self.adjust or ()) else f" table {self.adjust_text()}"
+        pool = f" pool cap {self.iter_cap} credits {self.credits}" if self.pool_en else ""
         return (f"tag {self.tag:#06x} BG{self.bg} Zc={self.zc} K'={self.kprime} shift={self.shift} "
-                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}{table}"
+                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}{pool}{table}"
                 f"{'' if self.correction else ' no correction'}")
+
+    def where(self):
+        return "not loaded" if self.half is None else f"half {HALF_NAMES[self.half]}"
+
+    def started(self):
+        return self.first_write is not None
 
     def adjust_text(self):
         return "".join(f"{entry & 0xF:x}" for entry in self.adjust)
@@ -167,10 +219,23 @@ def correction_events(block, counts=None):
     return counts
 
 
-class CoreBench:
-    """Drives the load port and checks every port that carries a result."""
+def datapath(dut, half):
+    return dut.g_half[half].u_half.u_datapath
 
-    def __init__(self, dut, seed, name, watchdog=200000):
+
+def posterior_signs(word, zc):
+    """Sign bits of the first Zc lanes of a posterior word."""
+    size = -(-(zc * POST_W) // 8)
+    data = (word & ((1 << (8 * size)) - 1)).to_bytes(size, "little")
+    bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little")
+    return bits[POST_W * np.arange(zc) + POST_W - 1]
+
+
+class CoreBench:
+    """Drives the load port and checks every port that carries a result, for both halves."""
+
+    def __init__(self, dut, seed, name, watchdog=200000, policy="dispatch"):
+        assert policy in POLICIES, policy
         self.dut = dut
         self.log = dut._log
         self.name = name
@@ -178,32 +243,54 @@ class CoreBench:
         self.np_rng = np.random.default_rng(seed)
         self.clk = start_clock(dut)
         start_watchdog(self.clk, watchdog, name)
+        self.sched = dut.u_sched
+        self.posts = [datapath(dut, half).wb_post for half in (0, 1)]
+        self.policy = policy
+        self.next_alternate = 0
+
+        # Load port
         self.pending = deque()
         self.loading = None
         self.load_held = False
         self.beat = 0
-        self.decoding = deque()
-        self.output = deque()
+        self.load_probability = 0.8
+        self.start_blocked = False
+        self.free_seen = (0, 0, -1)
+        self.load_end = [-1, -1]
+        self.last_loaded = None
+        self.stream_checked = False
+
+        # Blocks in the core: per half until done, and every block in load order until its results are back
+        self.decoding = (deque(), deque())
+        self.order = deque()
         self.hd_bits = []
         self.done_count = 0
         self.hd_count = 0
         self.cycle = 0
-        self.load_probability = 0.8
+
+        # Output backpressure: a ready probability, or stretches of ready low (low and high cycle ranges)
         self.hd_ready_probability = 0.7
-        self.pool_requests = deque()
+        self.hd_stall = None
+        self.hd_stall_left = 0
+        self.hd_stalled = False
+
+        # Iteration pool of each half: queued answers and the range of cycles before one
+        self.pool_waiting = (deque(), deque())
+        self.pool_delay = (0, 3)
+        self.pool_ready_probability = 1.0
+        self.pool_ready = 0
         self.pool_request_count = 0
-        self.pool_delay = 0
-        self.grants = {}
+
         self.errors = []
-        self.last_load_cycle = {}
-        self.decode_cycles = {}
-        # Posterior writes per hard-decision slot: column -> iteration -> (shift, posterior word)
-        self.slot_writes = ({}, {})
+        self.stream = None
         self.parity_checked = 0
+        self.joins = []
+        self.seen_hd_full = [False, False]
         self.tables = {1: [0] * graph.ROWS[1], 2: [0] * graph.ROWS[2]}
         self.corrections = {1: True, 2: True}
         self.correction_counts = dict.fromkeys(CORRECTION_EVENTS, 0)
         self.correction_visible = 0
+        self.log.info("%s: seed %d, half policy %s", name, seed, policy)
 
     def block(self, bg, zc, **options):
         tag = options.pop("tag", self.rng.randrange(1 << 16))
@@ -264,13 +351,14 @@ class CoreBench:
     async def start(self):
         dut = self.dut
         dut.s_load_valid.value = 0
+        dut.s_load_half.value = 0
         dut.s_load_params.value = 0
         dut.s_load_llr.value = 0
         dut.s_load_filler.value = 0
         dut.s_load_last.value = 0
         dut.abort_valid.value = 0
         dut.abort_ring.value = 0
-        dut.pool_req_ready.value = 1
+        dut.pool_req_ready.value = 3
         dut.pool_grant_valid.value = 0
         dut.pool_grant.value = 0
         dut.m_hd_ready.value = 0
@@ -278,6 +366,10 @@ class CoreBench:
         dut.offset_adj_bg2.value = 0
         dut.min1_corr_en.value = 3
         await reset(self.dut, self.clk)
+        await ReadOnly()
+        self.sample_free()
+        await RisingEdge(self.clk)
+        self.cycle += 1
 
     def queue(self, block):
         assert block.adjust == self.tables[block.bg], f"{block.describe()} was made for other offset tables"
@@ -290,72 +382,207 @@ class CoreBench:
         self.errors.append(message)
         self.log.error("%s: cycle %d: %s", self.name, self.cycle, message)
 
+    def running(self, half):
+        """The block that decodes in a half: its oldest block that has written."""
+        return next((b for b in self.decoding[half] if b.started()), None)
+
+    def choose_half(self, block):
+        """Half for the next load among the halves whose load_free bit was set in the last cycle."""
+        load_free, hd_free, seen = self.free_seen
+        free = [h for h in (0, 1) if (load_free >> h) & 1 and seen > self.load_end[h]]
+        if block.want_half is not None:
+            return block.want_half if block.want_half in free else None
+        if self.policy in ("A", "B"):
+            want = HALF_NAMES.index(self.policy)
+            return want if want in free else None
+        if self.policy == "alternate":
+            want = self.next_alternate
+            if want not in free:
+                return None
+            self.next_alternate ^= 1
+            return want
+        if not free:
+            return None
+        if self.policy == "random":
+            return self.rng.choice(free)
+        with_slot = [h for h in free if (hd_free >> h) & 1]
+        return (with_slot or free)[0]
+
+    def hd_ready(self):
+        if self.hd_stall is None:
+            return self.rng.random() < self.hd_ready_probability
+        if self.hd_stall_left == 0:
+            self.hd_stalled = not self.hd_stalled
+            low, high = self.hd_stall
+            self.hd_stall_left = self.rng.randint(*(low if self.hd_stalled else high))
+        self.hd_stall_left -= 1
+        return not self.hd_stalled and self.rng.random() < self.hd_ready_probability
+
     def drive(self):
         dut = self.dut
 
-        # Present the next load beat
-        if self.loading is None and self.pending:
-            self.loading = self.pending.popleft()
-            self.beat = 0
-        # Hold a beat once offered: valid may only fall after a transfer
-        offer = self.loading is not None and (self.load_held or self.rng.random() < self.load_probability)
-        self.load_held = offer
-        dut.s_load_valid.value = int(offer)
+        # Start the next block in a half that takes it
+        if self.loading is None and self.pending and not self.start_blocked:
+            half = self.choose_half(self.pending[0])
+            if half is not None:
+                self.loading = self.pending.popleft()
+                self.loading.half = half
+                self.beat = 0
+                self.stream_checked = False
+
+        # Hold a beat once offered, because valid may only fall after a transfer
+        offer = False
         if self.loading is not None:
-            data, mask = self.loading.beats[self.beat]
-            dut.s_load_params.value = self.loading.cbp
+            block = self.loading
+            last = self.beat == len(block.beats) - 1
+            gated = last and block.release is not None and not block.release()
+            offer = self.load_held or (not gated and self.rng.random() < self.load_probability)
+            data, mask = block.beats[self.beat]
+            dut.s_load_half.value = block.half
+            dut.s_load_params.value = block.cbp
             dut.s_load_llr.value = data
             dut.s_load_filler.value = mask
-            dut.s_load_last.value = int(self.beat == len(self.loading.beats) - 1)
+            dut.s_load_last.value = int(last)
+        self.load_held = offer
+        dut.s_load_valid.value = int(offer)
 
-        # Answer pool requests after a short delay
-        grant = False
-        if self.pool_requests and self.pool_delay == 0:
-            tag = self.pool_requests.popleft()
-            left = self.grants.get(tag, 0)
-            grant = left > 0
-            self.grants[tag] = left - int(grant)
-            dut.pool_grant_valid.value = 1
-            dut.pool_grant.value = int(grant)
-            self.pool_delay = self.rng.randrange(0, 4)
-        else:
-            dut.pool_grant_valid.value = 0
-            dut.pool_grant.value = 0
-            self.pool_delay = max(0, self.pool_delay - 1)
+        # Answer pool requests of each half after its delay
+        valid = grant = 0
+        for half in (0, 1):
+            waiting = self.pool_waiting[half]
+            if waiting and waiting[0][1] <= self.cycle:
+                block, _ = waiting.popleft()
+                give = block is not None and block.credits_left > 0
+                if block is not None:
+                    block.answers.append(self.cycle)
+                if give:
+                    block.credits_left -= 1
+                    block.granted += 1
+                valid |= 1 << half
+                grant |= int(give) << half
+        dut.pool_grant_valid.value = valid
+        dut.pool_grant.value = grant
+        self.pool_ready = sum(int(self.rng.random() < self.pool_ready_probability) << h for h in (0, 1))
+        dut.pool_req_ready.value = self.pool_ready
 
-        dut.m_hd_ready.value = int(self.rng.random() < self.hd_ready_probability)
+        dut.m_hd_ready.value = int(self.hd_ready())
         return offer
 
-    def watch_writes(self):
-        """Record every posterior write by slot, column and iteration."""
-        sched = self.dut.u_sched
-        if int(sched.block_start.value):
-            self.slot_writes[int(sched.start_slot.value)].clear()
-        if int(sched.wb_valid.value):
-            write = sched.u_write
-            slot = int(write.wb_slot_reg.value)
-            column = self.slot_writes[slot].setdefault(int(sched.wb_col.value), {})
-            column[int(write.wb_iter_reg.value)] = (int(write.wb_vmod_reg.value),
-                                                   int(self.dut.u_datapath.wb_post.value))
+    def check_stream_ports(self):
+        """Before the first beat of a load, the stream ports name the graph and Zc of the block loaded last."""
+        self.stream_checked = True
+        want = self.last_loaded
+        if want is None or self.cycle < want.load_end + 2:
+            return
+        bg2, zc = int(self.dut.stream_bg2.value), int(self.dut.stream_zc.value)
+        if (bg2 + 1, zc) != (want.bg, want.zc):
+            self.fail(f"stream ports show BG{bg2 + 1} Zc {zc} after the load of {want.describe()}")
 
-    def check_parity(self, block, slot, iters):
+    def sample_free(self):
+        self.free_seen = (int(self.dut.load_free.value), int(self.dut.hd_free.value), self.cycle)
+        for half in (0, 1):
+            if not (self.free_seen[1] >> half) & 1:
+                self.seen_hd_full[half] = True
+
+    def writer(self, half, slot):
+        """The block that owns an enabled write of a half: the one on that slot, else the next to start."""
+        for block in self.decoding[half]:
+            if block.started() and block.slot == slot:
+                return block
+        for block in self.decoding[half]:
+            if block.started():
+                continue
+            if block.aborted and block.abort_cycle is not None and block.abort_cycle <= block.load_end:
+                continue
+            return block
+        return None
+
+    def watch_writes(self):
+        """Record every enabled posterior write against the block of its half."""
+        sched = self.sched
+        if not int(sched.wb_valid.value):
+            return
+        enables = int(sched.wb_half_en.value)
+        if not enables:
+            return
+        column = int(sched.wb_col.value)
+        vmod = int(sched.wb_vmod.value)
+        slots = int(sched.wb_hslot.value)
+        iterations = int(sched.wb_iter.value)
+        writes = {}
+        for half in (0, 1):
+            if (enables >> half) & 1:
+                slot = (slots >> half) & 1
+                block = self.writer(half, slot)
+                if block is None:
+                    self.fail(f"enabled write of column {column} in half {HALF_NAMES[half]}, which holds no block")
+                    continue
+                writes[half] = (block, slot, half_field(iterations, half, ITER_W))
+
+        # Take the new blocks first, both at once, so that a join in this cycle sees its partner
+        new = [half for half, (block, _, _) in writes.items() if not block.started()]
+        for half in new:
+            writes[half][0].first_write = self.cycle
+            writes[half][0].slot = writes[half][1]
+        for half in new:
+            self.start_block(writes[half][0], half, writes.get(1 - half))
+        for half, (block, slot, iteration) in writes.items():
+            self.record_write(block, half, slot, iteration, column, vmod)
+
+    def start_block(self, block, half, partner):
+        if partner is not None and partner[0].first_write < self.cycle:
+            block.partner, _, block.partner_iteration = partner
+            self.joins.append(block)
+
+        # Blocks join in load order
+        for other in self.order:
+            if other is block:
+                break
+            if not other.started() and not other.aborted:
+                self.fail(f"{block.describe()} in half {HALF_NAMES[half]} started ahead of {other.describe()}, "
+                          f"loaded earlier into half {HALF_NAMES[other.half]}")
+
+        # A block of another graph or Zc starts a new stream
+        key = (block.bg, block.zc)
+        if self.stream is not None and self.stream[0] != key:
+            self.log.info("%s: stream change from BG%d Zc %d to BG%d Zc %d at cycle %d", self.name,
+                          *self.stream[0], *key, self.cycle)
+        self.stream = (key, self.cycle)
+        join = "" if block.partner is None else \
+            f", beside {block.partner.describe()} in its iteration {block.partner_iteration}"
+        self.log.info("%s: %s starts in half %s slot %d at cycle %d, %d cycles after its load%s", self.name,
+                      block.describe(), HALF_NAMES[half], block.slot, self.cycle, self.cycle - block.load_end, join)
+
+    def record_write(self, block, half, slot, iteration, column, vmod):
+        if block.slot != slot:
+            self.fail(f"{block.describe()}: write in slot {slot}, started in slot {block.slot}")
+        if (block.bg, block.zc) != self.stream[0]:
+            self.fail(f"{block.describe()} writes column {column} after BG{self.stream[0][0]} Zc "
+                      f"{self.stream[0][1]} started at cycle {self.stream[1]}")
+        if iteration != block.iteration:
+            if iteration != block.iteration + 1:
+                self.fail(f"{block.describe()}: iteration {iteration} follows iteration {block.iteration}")
+            block.iteration = iteration
+            block.iteration_start[iteration] = self.cycle
+        block.iteration_writes[iteration] = block.iteration_writes.get(iteration, 0) + 1
+        block.posterior[column] = (vmod, self.posts[half].value)
+        block.last_write = self.cycle
+
+    def check_parity(self, block):
         """A block declared converged after iteration t satisfies H c = 0 for its hard decisions of t."""
         zc = block.zc
         columns = graph.COLUMNS[block.bg]
         hard = np.zeros(columns * zc, dtype=np.uint8)
         for col in range(columns):
-            writes = self.slot_writes[slot].get(col, {})
-            done = [it for it in writes if it <= iters]
-            if not done:
-                self.fail(f"{block.describe()}: column {col} never written up to iteration {iters}")
+            if col not in block.posterior:
+                self.fail(f"{block.describe()}: column {col} never written")
                 return
-            shift, word = writes[max(done)]
+            shift, word = block.posterior[col]
             # Posterior lane i holds codeword bit (i + shift) mod Zc of the column
-            stored = np.array([(word >> (POST_W * lane + POST_W - 1)) & 1 for lane in range(zc)], dtype=np.uint8)
-            hard[col * zc:(col + 1) * zc] = np.roll(stored, shift)
+            hard[col * zc:(col + 1) * zc] = np.roll(posterior_signs(int(word), zc), shift)
         syndrome = parity_matrix(block.bg, zc).dot(hard) % 2
         if syndrome.any():
-            self.fail(f"{block.describe()}: declared converged after iteration {iters} but "
+            self.fail(f"{block.describe()}: declared converged after iteration {block.iteration} but "
                       f"{np.count_nonzero(syndrome)} parity checks fail")
         self.parity_checked += 1
 
@@ -364,65 +591,122 @@ class CoreBench:
         self.watch_writes()
 
         # Load handshake
+        if self.loading is not None and self.beat == 0 and not self.stream_checked:
+            self.check_stream_ports()
         if offer and int(dut.s_load_ready.value):
+            block = self.loading
             self.load_held = False
+            if self.beat == 0:
+                block.load_start = self.cycle
             self.beat += 1
-            if self.beat == len(self.loading.beats):
-                self.decoding.append(self.loading)
-                self.last_load_cycle[self.loading.tag] = self.cycle
+            if self.beat == len(block.beats):
+                block.load_end = self.cycle
+                self.load_end[block.half] = self.cycle
+                self.decoding[block.half].append(block)
+                self.order.append(block)
+                self.last_loaded = block
                 self.loading = None
+                self.log.info("%s: %s loaded into half %s in cycles %d to %d", self.name, block.describe(),
+                              HALF_NAMES[block.half], block.load_start, block.load_end)
+        self.sample_free()
 
-        # Pool request
-        if int(dut.pool_req_valid.value) and int(dut.pool_req_ready.value):
-            tag = int(dut.pool_req_tag.value)
-            owner = next((b for b in self.decoding if b.tag == tag), None)
-            if owner is None or not owner.pool_en:
-                self.fail(f"pool request for tag {tag:#06x}, which has no pool")
-            else:
-                self.grants.setdefault(tag, owner.credits)
-            self.pool_requests.append(tag)
-            self.pool_request_count += 1
+        # A held block keeps the core busy
+        if int(dut.core_idle.value):
+            held = [b for b in self.decoding[0] + self.decoding[1] if b.load_end <= self.cycle - 2]
+            if held:
+                self.fail(f"core_idle with {held[0].describe()} held in {held[0].where()}")
 
-        # Decode completion
-        if int(dut.done_valid.value):
-            self.check_done(int(dut.done_tag.value), int(dut.done_iters.value), int(dut.done_converged.value),
-                            int(dut.u_sched.hd_commit_slot.value))
+        # Pool requests of each half
+        requests = int(dut.pool_req_valid.value) & self.pool_ready
+        if requests:
+            tags, iterations = int(dut.pool_req_tag.value), int(dut.pool_req_iters.value)
+            for half in (0, 1):
+                if (requests >> half) & 1:
+                    self.pool_request(half, half_field(tags, half, TAG_W), half_field(iterations, half, ITER_W))
+
+        # Done pulses, both halves in one cycle allowed
+        done = int(dut.done_valid.value)
+        if done:
+            tags, iterations = int(dut.done_tag.value), int(dut.done_iters.value)
+            converged = int(dut.done_converged.value)
+            commits, slots = int(self.sched.hd_commit_valid.value), int(self.sched.hd_commit_slot.value)
+            for half in (0, 1):
+                if (done >> half) & 1:
+                    slot = (slots >> half) & 1 if (commits >> half) & 1 else None
+                    self.check_done(half, half_field(tags, half, TAG_W), half_field(iterations, half, ITER_W),
+                                    (converged >> half) & 1, slot)
 
         # Hard-decision beat
         if int(dut.m_hd_valid.value) and int(dut.m_hd_ready.value):
-            self.check_hd(int(dut.m_hd_data.value), int(dut.m_hd_last.value), int(dut.m_hd_result.value))
+            self.check_hd(int(dut.m_hd_data.value), int(dut.m_hd_last.value), int(dut.m_hd_result.value),
+                          int(dut.m_hd_half.value))
 
-    def check_done(self, tag, iters, converged, slot):
-        if not self.decoding:
-            self.fail(f"done for tag {tag:#06x} with no block decoding")
+    def pool_request(self, half, tag, iterations):
+        self.pool_request_count += 1
+        owner = self.running(half)
+        if owner is None or owner.tag != tag or not owner.pool_en:
+            self.fail(f"pool request of half {HALF_NAMES[half]} for tag {tag:#06x}, whose block has no pool")
+            owner = None
+        else:
+            owner.requests.append((self.cycle, iterations))
+            if iterations != owner.max_iter + owner.granted:
+                self.fail(f"{owner.describe()}: pool request after {iterations} iterations, "
+                          f"expected {owner.max_iter + owner.granted}")
+            if iterations >= owner.iter_cap:
+                self.fail(f"{owner.describe()}: pool request at the cap")
+        delay = self.rng.randint(*self.pool_delay)
+        self.pool_waiting[half].append((owner, self.cycle + 1 + delay))
+        self.log.info("%s: pool request of half %s after %d iterations, answer in %d cycles", self.name,
+                      HALF_NAMES[half], iterations, delay + 1)
+
+    def check_done(self, half, tag, iters, converged, slot):
+        queue = self.decoding[half]
+        if not queue:
+            self.fail(f"done in half {HALF_NAMES[half]} for tag {tag:#06x} with no block there")
             return
-        block = self.decoding.popleft()
-        self.output.append(block)
+        block = queue.popleft()
+        block.done_cycle = self.cycle
         self.done_count += 1
-        self.decode_cycles[block.tag] = self.cycle - self.last_load_cycle.get(block.tag, self.cycle)
-        want = block.expected
+        if tag != block.tag:
+            self.fail(f"done in half {HALF_NAMES[half]} carries tag {tag:#06x}, expected {block.describe()}")
         if block.aborted:
             return
-        if converged:
-            self.check_parity(block, slot, iters)
-        if (tag, iters, bool(converged)) != (block.tag, want["iterations"], want["converged"]):
-            self.fail(f"done of {block.describe()}: saw tag {tag:#06x} iters {iters} converged {converged}, "
+        want = block.expected
+        if slot is not None and block.slot is not None and slot != block.slot:
+            self.fail(f"{block.describe()}: committed from slot {slot}, written in slot {block.slot}")
+        if (iters, bool(converged)) != (want["iterations"], want["converged"]):
+            self.fail(f"done of {block.describe()}: saw iters {iters} converged {converged}, "
                       f"expected iters {want['iterations']} converged {int(want['converged'])}")
 
-    def check_hd(self, data, last, result):
-        if not self.output:
-            self.fail("hard-decision beat with no finished block")
+        # Every counted iteration writes every edge once, and a masked one writes nothing
+        counts = [block.iteration_writes.get(it, 0) for it in range(1, max(block.iteration_writes, default=0) + 1)]
+        if counts != [EDGES[block.bg]] * want["iterations"]:
+            self.fail(f"{block.describe()}: enabled writes per iteration {counts}, expected "
+                      f"{want['iterations']} of {EDGES[block.bg]}")
+        if converged:
+            self.check_parity(block)
+
+    def check_hd(self, data, last, result, half):
+        if not self.order:
+            self.fail("hard-decision beat with no block loaded")
             return
-        block = self.output[0]
+        block = self.order[0]
         tag = field(result, CBR_TAG)
         aborted = (result >> CBR_ABORTED) & 1
-        if tag != block.tag:
-            self.fail(f"hard decisions carry tag {tag:#06x}, expected {block.tag:#06x}")
-        if block.aborted:
+        if not self.hd_bits:
+            if block.done_cycle is None:
+                self.fail(f"hard decisions of {block.describe()} before its done pulse")
+            if tag != block.tag:
+                self.fail(f"hard decisions carry tag {tag:#06x}, expected {block.describe()}")
+            if half != block.half:
+                self.fail(f"hard decisions of {block.describe()} name half {HALF_NAMES[half]}, "
+                          f"loaded into half {HALF_NAMES[block.half]}")
+        if block.aborted or (block.late_abort and aborted and not self.hd_bits):
             if not (aborted and last):
                 self.fail(f"aborted {block.describe()} did not return one aborted beat")
-            self.output.popleft()
+            self.order.popleft()
             self.hd_count += 1
+            self.log.info("%s: block %d aborted, %s, %s", self.name, self.hd_count, block.describe(), block.where())
             return
         want = block.expected
         iters = field(result, CBR_ITERS)
@@ -443,15 +727,15 @@ class CoreBench:
             if want["converged"] and graph.syndrome(want["full_hard"], block.bg, block.zc).any():
                 self.fail(f"{block.describe()}: converged block breaks a parity check")
             self.hd_bits = []
-            self.output.popleft()
+            self.order.popleft()
             self.hd_count += 1
-            self.log.info("%s: block %d done, %s, %d iterations, converged %d, %d cycles after load, "
+            self.log.info("%s: block %d done, %s, %s, %d iterations, converged %d, %d cycles from load to done, "
                           "%d converged blocks checked against H", self.name, self.hd_count, block.describe(),
-                          want["iterations"], int(want["converged"]), self.decode_cycles.get(block.tag, 0),
-                          self.parity_checked)
+                          block.where(), want["iterations"], int(want["converged"]),
+                          (block.done_cycle or self.cycle) - block.load_end, self.parity_checked)
 
     def idle(self):
-        return not (self.pending or self.loading or self.decoding or self.output)
+        return not (self.pending or self.loading or self.decoding[0] or self.decoding[1] or self.order)
 
     async def step(self):
         offer = self.drive()
@@ -466,16 +750,58 @@ class CoreBench:
             await self.step()
             if self.cycle - start > limit:
                 raise AssertionError(f"{self.name}: blocks still outstanding after {limit} cycles")
+
+        # Wait for the stream to drain once every result is back
+        for _ in range(IDLE_BOUND):
+            if int(self.dut.core_idle.value):
+                break
+            await self.step()
+        else:
+            self.fail(f"core_idle still low {IDLE_BOUND} cycles after the last result")
+        self.check()
+
+    async def run_until(self, condition, limit=50000, what="condition"):
+        start = self.cycle
+        while not condition():
+            await self.step()
+            if self.cycle - start > limit:
+                raise AssertionError(f"{self.name}: {what} not reached within {limit} cycles")
+
+    def check(self):
         assert not self.errors, f"{self.name}: {len(self.errors)} mismatches, first: {self.errors[0]}"
 
+    def in_iteration(self, block, iteration, delay=0):
+        """Gate that opens once a block has been in its own iteration for some cycles."""
+        def ready():
+            start = block.iteration_start.get(iteration)
+            return start is not None and self.cycle >= start + delay
+        return ready
+
     async def abort(self, ring):
-        """Abort every outstanding block whose tag carries this ring."""
+        """Abort every block of this ring that is being loaded or decodes."""
         self.dut.abort_valid.value = 1
         self.dut.abort_ring.value = ring
-        for block in list(self.decoding) + list(self.output):
-            if block.tag >> 13 == ring:
+        held = list(self.decoding[0]) + list(self.decoding[1])
+        if self.loading is not None and self.beat > 0:
+            held.append(self.loading)
+        assert not (self.loading is not None and self.beat == 0 and self.load_held
+                    and self.loading.tag >> RING_SHIFT == ring), \
+            f"{self.name}: abort in the cycle that may take the first beat of {self.loading.describe()}"
+        for block in held:
+            if block.tag >> RING_SHIFT == ring and not block.aborted:
                 block.aborted = True
+                block.abort_cycle = self.cycle
+                self.log.info("%s: abort of ring %d at cycle %d reaches %s in %s, own iteration %d", self.name,
+                              ring, self.cycle, block.describe(), block.where() if block.load_end is not None
+                              else f"the load into half {HALF_NAMES[block.half]}", block.iteration)
+
+        # A block already finished may leave whole or aborted
+        for block in self.order:
+            if block.tag >> RING_SHIFT == ring and block.done_cycle is not None:
+                block.late_abort = True
+        self.start_blocked = True
         await self.step()
+        self.start_blocked = False
         self.dut.abort_valid.value = 0
 
     async def reset_now(self, cycles=5):
@@ -483,6 +809,8 @@ class CoreBench:
         dut = self.dut
         dut.rst_n.value = 0
         dut.s_load_valid.value = 0
+        dut.pool_grant_valid.value = 0
+        dut.abort_valid.value = 0
         for _ in range(cycles):
             await RisingEdge(self.clk)
             await ReadOnly()
@@ -495,16 +823,23 @@ class CoreBench:
         self.pending.clear()
         self.loading = None
         self.load_held = False
-        self.decoding.clear()
-        self.output.clear()
-        self.pool_requests.clear()
+        self.last_loaded = None
+        for half in (0, 1):
+            self.decoding[half].clear()
+            self.pool_waiting[half].clear()
+        self.order.clear()
         self.hd_bits = []
-        for writes in self.slot_writes:
-            writes.clear()
+        self.stream = None
+        self.load_end = [-1, -1]
 
         # Check the release cycle accepts nothing
         await ReadOnly()
         if int(dut.s_load_ready.value):
             self.fail("s_load_ready high in the cycle that releases reset")
+        self.log.info("%s: reset released at cycle %d, load_free %d, hd_free %d, core_idle %d", self.name,
+                      self.cycle, int(dut.load_free.value), int(dut.hd_free.value), int(dut.core_idle.value))
+
+        # Take both halves as free, because reset empties them, so that a load can start in the next cycle
+        self.free_seen = (3, 3, self.cycle)
         await RisingEdge(self.clk)
         self.cycle += 1

@@ -2,7 +2,8 @@
 import cocotb
 import numpy as np
 
-from dec_core_bench import CoreBench, decoder, graph
+import dec_core_cases as cases
+from dec_core_bench import CoreBench, decoder, graph, ring_tag
 
 SMALL_SIZES = (2, 3, 5, 7, 9, 11, 13, 15, 16, 36, 52, 64)
 
@@ -10,7 +11,7 @@ SMALL_SIZES = (2, 3, 5, 7, 9, 11, 13, 15, 16, 36, 52, 64)
 @cocotb.test()
 async def sweep(dut):
     """Both graphs over every lifting set with random noise, offsets, shifts and iteration limits."""
-    bench = CoreBench(dut, 101, "sweep", watchdog=400000)
+    bench = CoreBench(dut, 101, "sweep", watchdog=400000, policy="alternate")
     await bench.start()
     for index, zc in enumerate(SMALL_SIZES):
         for bg in (1, 2):
@@ -26,7 +27,7 @@ async def sweep(dut):
 @cocotb.test()
 async def fillers_at_shifts(dut):
     """Filler positions load as +31 at shift 0, 3 and 7."""
-    bench = CoreBench(dut, 202, "fillers_at_shifts")
+    bench = CoreBench(dut, 202, "fillers_at_shifts", policy="A")
     await bench.start()
     for shift in (0, 3, 7):
         bench.queue(bench.block(2, 16, shift=shift, fillers=64, noise=0.6, max_iter=6))
@@ -38,7 +39,7 @@ async def fillers_at_shifts(dut):
 @cocotb.test()
 async def rounding_at_shifts(dut):
     """LLRs on rounding ties and on the 8-bit edges at every shift, with fillers, against the model."""
-    bench = CoreBench(dut, 212, "rounding_at_shifts")
+    bench = CoreBench(dut, 212, "rounding_at_shifts", policy="B")
     await bench.start()
     for shift in range(8):
         ties = []
@@ -91,9 +92,9 @@ async def abort_ring(dut):
     """An abort ends the blocks of its ring and leaves the others alone."""
     bench = CoreBench(dut, 505, "abort_ring")
     await bench.start()
-    bench.queue(bench.block(1, 64, tag=(5 << 13) | 1, et_en=False, max_iter=8))
-    bench.queue(bench.block(2, 52, tag=(2 << 13) | 2, et_en=False, max_iter=3))
-    while not bench.decoding:
+    bench.queue(bench.block(1, 64, tag=ring_tag(5, 1), et_en=False, max_iter=8))
+    bench.queue(bench.block(2, 52, tag=ring_tag(2, 2), et_en=False, max_iter=3))
+    while not bench.order:
         await bench.step()
     for _ in range(300):
         await bench.step()
@@ -109,7 +110,7 @@ async def reset_mid_decode(dut):
     await bench.start()
     bench.queue(bench.block(1, 64, et_en=False, max_iter=8))
     bench.queue(bench.block(2, 32, et_en=False, max_iter=8))
-    while len(bench.decoding) < 1:
+    while not bench.order:
         await bench.step()
     for _ in range(500):
         await bench.step()
@@ -125,7 +126,7 @@ async def reset_mid_decode(dut):
 @cocotb.test()
 async def random_soak(dut):
     """Random blocks with random load gaps and output stalls."""
-    bench = CoreBench(dut, 808, "random_soak", watchdog=400000)
+    bench = CoreBench(dut, 808, "random_soak", watchdog=400000, policy="random")
     await bench.start()
     for _ in range(30):
         rng = bench.rng
@@ -177,7 +178,7 @@ async def offset_tables(dut):
 @cocotb.test()
 async def offset_saturation(dut):
     """Layer offsets that saturate at 0 and at 15, and one that takes every message magnitude to zero."""
-    bench = CoreBench(dut, 910, "offset_saturation")
+    bench = CoreBench(dut, 910, "offset_saturation", policy="alternate")
     await bench.start()
     rows = graph.ROWS
     try:
@@ -223,7 +224,7 @@ async def offset_saturation(dut):
 @cocotb.test()
 async def min1_correction(dut):
     """Layers on every branch of the min1 correction, at the offset limits, and with it off or mixed per graph."""
-    bench = CoreBench(dut, 920, "min1_correction", watchdog=400000)
+    bench = CoreBench(dut, 920, "min1_correction", watchdog=400000, policy="random")
     await bench.start()
     rows = graph.ROWS
 
@@ -260,3 +261,94 @@ async def min1_correction(dut):
         bench.log.info("min1 correction: BG1 %s, BG2 %s bit-exact, %d blocks", "on" if bg1 else "off",
                        "on" if bg2 else "off", bench.hd_count)
     bench.check_correction_reach()
+
+
+@cocotb.test()
+async def joins_running_stream(dut):
+    """Blocks join a running stream beside blocks in their 2nd, 3rd and 5th iteration, at Zc 64 and Zc 2."""
+    bench = CoreBench(dut, 1001, "joins_running_stream", watchdog=200000)
+    await bench.start()
+    for bg, zc, first_join in ((1, 64, 2), (1, 2, 3), (2, 64, 3), (2, 2, 2)):
+        await cases.join_chain(bench, bg, zc, first_join)
+    bench.log.info("joins: %d blocks bit-exact, %d joins beside a running block", bench.hd_count, len(bench.joins))
+
+
+@cocotb.test()
+async def stream_change_waits(dut):
+    """A block of another graph, then of another Zc, waits behind the running stream, early termination off and on."""
+    bench = CoreBench(dut, 1002, "stream_change_waits")
+    await bench.start()
+    await cases.stream_change(bench, (1, 64), (2, 52), et_en=False)
+    await cases.stream_change(bench, (2, 36), (2, 18), et_en=True)
+    await cases.stream_change(bench, (2, 64), (1, 2), et_en=False)
+    bench.log.info("stream change: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
+async def one_half_converges(dut):
+    """With early termination on, one half converges early and decodes more blocks while the other runs."""
+    bench = CoreBench(dut, 1003, "one_half_converges")
+    await bench.start()
+    await cases.early_convergence(bench, 1, 64, noisy_half=0)
+    await cases.early_convergence(bench, 2, 52, noisy_half=1)
+    bench.log.info("early convergence: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
+async def pool_waits(dut):
+    """Grants delayed by hundreds of cycles, for one half while the other runs and for both halves at once."""
+    bench = CoreBench(dut, 1004, "pool_waits", watchdog=300000)
+    await bench.start()
+    await cases.pool_one_waits(bench, 1, 64)
+    await cases.pool_one_waits(bench, 2, 24)
+    await cases.pool_both_wait(bench, 2, 52)
+    await cases.pool_both_wait(bench, 1, 16)
+    bench.log.info("pool waits: %d blocks bit-exact, %d requests answered", bench.hd_count,
+                   bench.pool_request_count)
+
+
+@cocotb.test()
+async def slots_full_backpressure(dut):
+    """Both slots of one half full under long output stalls while the other half goes on."""
+    bench = CoreBench(dut, 1005, "slots_full_backpressure", watchdog=300000)
+    await bench.start()
+    await cases.slots_full(bench, 1, 64)
+    await cases.slots_full(bench, 2, 7)
+    bench.log.info("slots full: %d blocks bit-exact", bench.hd_count)
+
+
+@cocotb.test()
+async def abort_halves(dut):
+    """Abort of one half during its load, in its first and in a later iteration, and of both halves."""
+    bench = CoreBench(dut, 1006, "abort_halves", watchdog=300000)
+    await bench.start()
+    for bg, zc, other in ((1, 64, (2, 40)), (2, 2, (1, 36))):
+        for ring, iteration, half in ((5, 0, 0), (5, 0, 1), (5, 1, 0), (4, 3, 1)):
+            await cases.abort_one_half(bench, bg, zc, ring, iteration, half)
+        await cases.abort_both_halves(bench, bg, zc, other)
+    bench.log.info("abort: %d blocks returned", bench.hd_count)
+
+
+@cocotb.test()
+async def reset_mid_stream(dut):
+    """Reset while both halves decode, a load in the first cycle after reset, then bit-exact decoding."""
+    bench = CoreBench(dut, 1007, "reset_mid_stream")
+    await bench.start()
+    await cases.reset_mid_stream(bench, 1, 64, after=(2, 40))
+    await cases.reset_mid_stream(bench, 2, 13, after=(1, 64))
+
+
+@cocotb.test()
+async def random_mix_1101(dut):
+    """Random mix of graphs, sizes, early termination, pool, backpressure and half policy, seed 1101."""
+    bench = CoreBench(dut, 1101, "random_mix_1101", watchdog=600000)
+    await bench.start()
+    await cases.random_mix(bench, SMALL_SIZES, phases=10)
+
+
+@cocotb.test()
+async def random_mix_1102(dut):
+    """Random mix of graphs, sizes, early termination, pool, backpressure and half policy, seed 1102."""
+    bench = CoreBench(dut, 1102, "random_mix_1102", watchdog=600000)
+    await bench.start()
+    await cases.random_mix(bench, SMALL_SIZES, phases=10)

@@ -3,7 +3,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from core_env import CBR_ABORTED, CBR_TAG, Block, CoreEnv, check_result, field, predicted
+from core_env import CBR_ABORTED, CBR_TAG, Block, CoreEnv, check_result, compare_stream, field
 from tb.clock import reset, start_clock, start_watchdog
 
 
@@ -14,6 +14,7 @@ async def setup(dut, seed, name, cycles, load_gap=0.3, hd_ready=0.7):
     env = CoreEnv(dut, clk, __import__("random").Random(seed), load_gap=load_gap, hd_ready=hd_ready)
     await reset(dut, clk)
     env.start()
+    dut._log.info("%s: seed %d", name, seed)
     return env, rng
 
 
@@ -69,6 +70,16 @@ async def wait_until(clk, condition, limit):
     raise AssertionError("condition not reached")
 
 
+def writing(env, block, iteration):
+    """Condition that holds once the newest write is the block's own write in the given iteration."""
+    def reached():
+        if block.half is None or block.load_end is None or not env.writes:
+            return False
+        cycle, enables, _, iterations, _ = env.writes[-1]
+        return cycle > block.load_end and (enables >> block.half) & 1 and iterations[block.half] == iteration
+    return reached
+
+
 @cocotb.test()
 async def small_pool(dut):
     """Unconverged blocks ask the pool once per extra iteration, and a zero grant stops them."""
@@ -93,7 +104,7 @@ async def small_pool(dut):
 async def small_abort(dut):
     """Abort drops the decoding block at a layer boundary and a block still in the input buffer."""
     env, rng = await setup(dut, 14, "small_abort", 80000)
-    sched = dut.u_sched
+    env.record_writes = True
     first = Block(rng, 1, 64, tag=ring_tag(1, 1), max_iter=8)
     second = Block(rng, 2, 48, tag=ring_tag(2, 2), max_iter=4, noise=50.0)
     third = Block(rng, 1, 64, tag=ring_tag(4, 3), max_iter=8, noise=40.0)
@@ -107,17 +118,15 @@ async def small_abort(dut):
     clk = env.clk
 
     # Abort ring 1 while its block is in iteration 2
-    await wait_until(clk, lambda: int(sched.u_issue.rd_iter_reg.value) == 2 and int(sched.u_block.cur_tag_reg.value) == first.tag,
-                     20000)
+    await wait_until(clk, writing(env, first, 2), 20000)
     dut.abort_valid.value = 1
     dut.abort_ring.value = 1
     await RisingEdge(clk)
     dut.abort_valid.value = 0
     dut._log.info("abort: ring 1 during iteration 2 at cycle %d", env.cycle)
 
-    # Abort ring 3 while its block waits in the input buffer
-    await wait_until(clk, lambda: int(sched.u_block.cur_tag_reg.value) == third.tag and int(dut.u_input.ib_valid.value)
-                     and int(sched.u_block.ib_held_reg.value) == 0, 40000)
+    # Abort ring 3 while its block waits behind the other graph's stream
+    await wait_until(clk, lambda: fourth.load_end is not None and writing(env, third, 2)(), 40000)
     dut.abort_valid.value = 1
     dut.abort_ring.value = 3
     await RisingEdge(clk)
@@ -125,9 +134,9 @@ async def small_abort(dut):
     dut._log.info("abort: ring 3 with its block in the input buffer at cycle %d", env.cycle)
 
     await env.wait_results(4, 40000)
-    order = [field(word, CBR_TAG) for word, _ in env.results]
+    order = [field(word, CBR_TAG) for word, _, _ in env.results]
     assert order == [first.tag, second.tag, third.tag, fourth.tag], f"results in order {order}"
-    for block, (word, words) in zip((first, fourth), (env.results[0], env.results[3])):
+    for block, (word, words, _) in zip((first, fourth), (env.results[0], env.results[3])):
         assert (word >> CBR_ABORTED) & 1, f"tag {block.tag} not aborted"
         assert len(words) == 1, f"aborted tag {block.tag} returned {len(words)} beats"
     check_result(dut._log, second, env.results[1])
@@ -139,10 +148,11 @@ async def small_abort(dut):
 async def small_reset(dut):
     """A reset in mid-decode leaves the core idle, and the next block decodes normally."""
     env, rng = await setup(dut, 15, "small_reset", 60000)
+    env.record_writes = True
     clk = env.clk
     block = Block(rng, 1, 64, tag=50, max_iter=8)
     task = cocotb.start_soon(env.load(block))
-    await wait_until(clk, lambda: int(dut.u_sched.u_issue.rd_iter_reg.value) == 3, 20000)
+    await wait_until(clk, writing(env, block, 3), 20000)
     task.cancel()
     dut._log.info("reset: asserted in iteration 3 at cycle %d", env.cycle)
     await reset(dut, clk, cycles=5)
@@ -157,23 +167,25 @@ async def small_reset(dut):
 
 
 async def cycles(dut, bg, seed):
-    """Every read issue and commit of three back-to-back blocks falls on the generator's cycle."""
+    """Every write of the stream of three back-to-back blocks falls on the generator's cycle."""
     env, rng = await setup(dut, seed, f"small_cycles_bg{bg}", 40000, load_gap=0.0, hd_ready=1.0)
-    env.record_fires = True
+    env.record_writes = True
     blocks = [Block(rng, bg, 64, tag=bg * 16 + i, max_iter=8, flips=10) for i in range(3)]
     await run_blocks(dut, env, blocks, 30000)
     for block, result in zip(blocks, env.results):
         check_result(dut._log, block, result)
-    reads, _, commits, _ = predicted(bg, 8, 3)
-    base = env.fires[0][0]
-    measured = [cycle - base for cycle, _, _ in env.fires]
-    assert len(measured) == len(reads), f"{len(measured)} reads issued, {len(reads)} predicted"
-    mismatch = [i for i, (m, p) in enumerate(zip(measured, reads)) if m != p]
-    assert not mismatch, f"read {mismatch[0]} issued at {measured[mismatch[0]]}, predicted {reads[mismatch[0]]}"
-    done = [d["cycle"] - base for d in env.done]
-    assert done == commits, f"commit cycles {done}, predicted {commits}"
-    dut._log.info("cycles: BG%d Zc 64, all %d reads and %d commits on the predicted cycles", bg, len(reads),
-                  len(done))
+    iterations = compare_stream(dut._log, bg, [write[0] for write in env.writes], f"BG{bg} Zc 64")
+
+    # Every block writes each edge once in each of its 8 iterations before its done pulse
+    edges = len(env.writes) // iterations
+    for block in blocks:
+        writes = env.block_writes(block)
+        counts = [sum(1 for _, it in writes if it == iteration) for iteration in range(1, 9)]
+        done = next(d["cycle"] for d in env.done if d["tag"] == block.tag)
+        dut._log.info("cycles: tag %d in half %s, own iterations %d to %d, done %d cycles after its last write",
+                      block.tag, "AB"[block.half], writes[0][1], writes[-1][1], done - writes[-1][0])
+        assert counts == [edges] * 8 and len(writes) == 8 * edges, f"tag {block.tag}: writes per iteration {counts}"
+    dut._log.info("cycles: BG%d Zc 64, %d stream iterations on the predicted cycles", bg, iterations)
 
 
 @cocotb.test()
