@@ -61,10 +61,27 @@ def read_units(in_ci_only=False):
     return units
 
 
-def candidates(path):
-    """Lines of logic that an operator of the list can change."""
+def changed_lines(path, since):
+    """Numbers of the lines of path that were added or changed after commit since."""
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", path], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "ls-files", "--error-unmatch", path], cwd=ROOT,
+                                   capture_output=True).returncode != 0:
+        return None
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def candidates(path, since=None):
+    """Lines of logic that an operator of the list can change, only those changed after since if given."""
+    changed = changed_lines(path, since) if since else None
     out = []
     for number, text in enumerate((ROOT / path).read_text().splitlines(), start=1):
+        if changed is not None and number not in changed:
+            continue
         code = text.split("//")[0]
         stripped = code.strip()
         if not stripped or stripped.startswith(("`", "module", "input", "output", "parameter", "localparam")):
@@ -98,14 +115,14 @@ def shuf(items, seed):
     return [items[int(index)] for index in result.stdout.split()]
 
 
-def draw(count, seed):
-    """Add count rows, half on control lines, spread over the units in turn."""
+def draw(count, seed, since=None):
+    """Add count rows, half on control lines, spread over the units in turn, on lines changed after since."""
     units = read_units()
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pools = {}
     for unit, (files, test) in units.items():
-        lines = [(unit, path, number, text, test) for path in files for number, text in candidates(path)]
+        lines = [(unit, path, number, text, test) for path in files for number, text in candidates(path, since)]
         pools[unit] = shuf(lines, f"{seed}-{unit}")
     added, want_control = [], count // 2
     last_id = max((int(row["id"][1:]) for row in rows), default=0)
@@ -360,6 +377,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=2026)
+    draw_parser.add_argument("--since", help="draw only on lines added or changed after this commit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--unit", action="append", default=[])
@@ -373,7 +391,7 @@ def main():
         rows = {row["id"]: row for row in read_table()}
         return 0 if all(prove(rows[row_id]) for row_id in args.ids) else 1
     if args.command == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.since)
         return 0
     return run(args.jobs, args.unit)
 

@@ -10,7 +10,7 @@ LANES ?= 16
 # Units of both tops, each synthesized on its own at 384 lanes. A flat
 # synthesis of a whole top (about two million cells) does not finish within
 # the 40-minute budget on a shared machine.
-UNITS_ALL := nrv_dec_cnu nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly \
+UNITS_ALL := nrv_dec_cnu nrv_dec_half nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly \
   nrv_enc_path nrv_dma nrv_job_queue nrv_regfile nrv_regfile_inline nrv_cmd_fifo nrv_inline_in \
   nrv_inline_out
 UNITS ?= $(UNITS_ALL)
@@ -33,7 +33,10 @@ filelist_nrv_ldpc_inline_top := rtl/inline.f
 module_nrv_sys_shell_inline := nrv_sys_shell
 params_nrv_sys_shell_inline := ENCODER 0 INLINE 1
 filelist_nrv_sys_shell_inline := rtl/inline.f
-blackboxes_nrv_dec_core := nrv_dec_cnu
+# A lane half takes the port copies that nrv_dec_core gives it at 384 lanes
+params_nrv_dec_half := POST_COPIES 4 QBUF_COPIES 4 MIN_COPIES 2 IB_COPIES 3 SIGN_COPIES 2
+blackboxes_nrv_dec_half := nrv_dec_cnu
+blackboxes_nrv_dec_core := nrv_dec_half
 blackboxes_nrv_dec_path := nrv_dispatch nrv_rx_front nrv_dec_core nrv_iter_pool nrv_reassembly
 blackboxes_nrv_sys_shell := nrv_regfile nrv_dma nrv_dec_path
 blackboxes_nrv_sys_shell_inline := nrv_regfile nrv_dma nrv_dec_path
@@ -81,7 +84,7 @@ $(SYNTH_WORK)/summary.rpt: $(foreach run,$(RUNS),$(call report,$(run))) FORCE
 	@cat $@
 
 # Glue levels need the models of their units
-$(foreach run,$(GLUE) nrv_dec_core,$(eval $(SYNTH_WORK)/$(run)_384_synth.rpt: \
+$(foreach run,$(GLUE) nrv_dec_half nrv_dec_core,$(eval $(SYNTH_WORK)/$(run)_384_synth.rpt: \
   $(foreach box,$(blackboxes_$(run)),$(MODELS)/$(call model_name,$(run),$(box)).lib)))
 
 # A model is written again only by a run named in UNITS or GLUE. Every other
