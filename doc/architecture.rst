@@ -26,8 +26,9 @@ Encode controller         ``nrv_enc_path``                            sequences 
 Rate recovery             ``nrv_rate_recover``                        de-interleave and de-select into the soft buffer
 HARQ combiner             ``nrv_harq_combine``                        HARQ fetch, add, write-back, stream into a core
 Cyclic shift network      ``nrv_cyclic_shift``                        rotation modulo Zc inside ``NRV_LANES`` lanes
-Decoder core              ``nrv_dec_core``, ``nrv_dec_input``,        layered offset min-sum decoding
-                          ``nrv_dec_output`` and the engine modules
+Decoder core              ``nrv_dec_core``, ``nrv_dec_half``,         layered offset min-sum decoding of two code
+                          ``nrv_dec_input``, ``nrv_dec_output`` and   blocks side by side, one in each lane half
+                          the engine modules
 Layer scheduler           ``nrv_layer_sched``, ``nrv_iter_pool``      layer and column orders, scoreboard, pool
 Dispatcher, reassembly    ``nrv_dispatch``, ``nrv_reassembly``        decode job control, code-block order, completion
 ========================  ==========================================  ===================================================
@@ -79,50 +80,73 @@ variables of a column into the lanes of the check rows.
 Decoder core
 ~~~~~~~~~~~~
 
-``nrv_dec_core #(LANES)`` decodes one code block at a time and holds up to two
-decoded blocks for reassembly.
+``nrv_dec_core #(LANES)`` has two lane halves, A and B, which decode one code
+block each, side by side. Each half holds up to two decoded code blocks for
+reassembly. A port of two bits carries half ``h`` at bit ``h``, and the wider
+pool and done ports carry it in field ``h`` (``done_tag[16 h + 15:16 h]``,
+for example).
 
 ==================  =====  ==============  ====================================================
 Port                Dir    Width           Meaning
 ==================  =====  ==============  ====================================================
 s_load_valid        in     1               load beat
-s_load_ready        out    1               input buffer free and accepting
+s_load_ready        out    1               the input buffer of the named half is free and
+                                           accepting
+s_load_half         in     1               half that takes the code block, 0 for A and 1 for
+                                           B, held for the whole load
 s_load_params       in     NRV_CBP_W       code-block parameters, stable for the whole load
 s_load_llr          in     512             64 combined LLRs, 8-bit, -127 to 127
 s_load_filler       in     64              bit ``i`` set when LLR ``i`` is a filler position
 s_load_last         in     1               last beat of the code block
-load_free           out    1               the input buffer can take a new code block
+load_free           out    2               the input buffer of the half can take a new code
+                                           block
+hd_free             out    2               the hard-decision slot that the next code block of
+                                           the half takes is free
+core_idle           out    1               no code block is held and no stream runs
+stream_bg2          out    1               base graph of the code block loaded last
+stream_zc           out    9               Zc of the code block loaded last
 offset_adj_bg1      in     NRV_ADJ_BG1_W   offset adjustment of BG1 row ``r`` in bits ``4r+3:4r``
 offset_adj_bg2      in     NRV_ADJ_BG2_W   offset adjustment of BG2 row ``r`` in bits ``4r+3:4r``
 min1_corr_en        in     2               min1 correction on, bit 0 for BG1 and bit 1 for BG2
 abort_valid         in     1               abort every code block of ``abort_ring``
 abort_ring          in     3
-pool_req_valid      out    1               a code block reached its maximum iterations
-pool_req_ready      in     1               unconverged with the pool enabled
-pool_req_tag        out    16
-pool_req_iters      out    5               iterations done so far
-pool_grant_valid    in     1               answer to the request
-pool_grant          in     1               one: run one more iteration; zero: stop
-done_valid          out    1               one-cycle pulse when a code block ends decoding
-done_tag            out    16
-done_iters          out    5
-done_converged      out    1
+pool_req_valid      out    2               the code block of the half reached its maximum
+                                           iterations unconverged with the pool enabled
+pool_req_ready      in     2
+pool_req_tag        out    2 x 16
+pool_req_iters      out    2 x 5           iterations done so far
+pool_grant_valid    in     2               answer to the request of the half
+pool_grant          in     2               high for one more iteration, low to stop
+done_valid          out    2               one-cycle pulse when the code block of the half
+                                           ends decoding
+done_tag            out    2 x 16
+done_iters          out    2 x 5
+done_converged      out    2
 m_hd_valid          out    1               hard-decision beat
 m_hd_ready          in     1
 m_hd_data           out    64              64 hard decisions in bit-stream order
 m_hd_last           out    1               last beat of the code block
 m_hd_result         out    NRV_CBR_W       iterations, converged, aborted and tag
+m_hd_half           out    1               half that the code block was loaded into
 ==================  =====  ==============  ====================================================
 
 Load beats carry the codeword in position order, 64 positions a beat starting
 with position 0, including the 2Zc punctured positions, up to position
 ``68*Zc-1`` (BG1) or ``52*Zc-1`` (BG2). Lanes beyond the last position in the
-final beat are ignored. The hard-decision stream carries the first K' bits of
-the decoded code block (``NRV_CBP_KPRIME``), ``ceil(K'/64)`` beats. A code
-block that was aborted returns one beat with ``m_hd_last`` and the aborted flag
-set. ``m_hd_result`` is valid on every beat. A request on the pool port is
-answered by exactly one grant, and while no pool is connected the grant is
-zero.
+final beat are ignored. A load is taken only into a half whose ``load_free``
+bit is set, and ``s_load_ready`` depends on ``s_load_half``, so the half must
+be presented with the first beat and held to the last. ``stream_bg2`` and
+``stream_zc`` tell the dispatcher which code blocks can join the running
+stream without a stream change.
+
+The hard-decision stream returns the code blocks of a core in load order,
+whichever half finishes first, and carries the first K' bits of each decoded
+code block (``NRV_CBP_KPRIME``), ``ceil(K'/64)`` beats. A code block that was
+aborted returns one beat with ``m_hd_last`` and the aborted flag set.
+``m_hd_result`` and ``m_hd_half`` are valid on every beat. The done pulses of
+both halves can come in one cycle. A request on the pool port of a half is
+answered by exactly one grant on the same half, and while no pool is connected
+the grant is zero.
 
 The adjustment entries are signed 4-bit values. The core registers both tables
 and does not synchronize them otherwise, so they must stay constant while the
@@ -267,11 +291,64 @@ and streams the code block towards the dispatcher in the decoder-core load
 format, with ``m_load_params`` carrying ``s_cmd_cbp``. A dropped command
 returns its status and no load beats.
 
+Decode units at the cores
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The dispatcher has one load port per core, the iteration pool one requester
+per half of each core, and reassembly one hard-decision input per core. In
+the names below ``N`` is the core number, 0 or 1.
+
+==================  =====  ==========  ====================================================
+Dispatcher port     Dir    Width       Meaning
+==================  =====  ==========  ====================================================
+m_loadN_valid       out    1           load beat for core ``N``
+m_loadN_ready       in     1
+m_loadN_half        out    1           half that takes the code block, held for the whole
+                                       load
+m_loadN_params      out    NRV_CBP_W   as ``s_load_params`` of the core, and likewise
+                                       ``m_loadN_llr``, ``m_loadN_filler`` and
+                                       ``m_loadN_last``
+loadN_free          in     2           ``load_free`` of core ``N``
+hdN_free            in     2           ``hd_free`` of core ``N``
+coreN_idle          in     1           ``core_idle`` of core ``N``
+streamN_bg2         in     1           ``stream_bg2`` of core ``N``
+streamN_zc          in     9           ``stream_zc`` of core ``N``
+==================  =====  ==========  ====================================================
+
+The ports of the pool carry requester ``2 c + h`` (half ``h`` of core ``c``)
+at bit ``2 c + h`` and in field ``2 c + h``. Each requester is wired to the
+pool and done ports of its half.
+
+==================  =====  ==========  ====================================================
+Pool port           Dir    Width       Meaning
+==================  =====  ==========  ====================================================
+pool_req_valid      in     4           request for one more iteration
+pool_req_ready      out    4
+pool_req_tag        in     4 x 16      code-block tag of the request
+pool_req_iters      in     4 x 5       iterations done so far
+pool_grant_valid    out    4           answer, one cycle after the request is taken
+pool_grant          out    4           high for one more iteration, low to stop
+done_valid          in     4           a code block ended decoding
+done_tag            in     4 x 16
+done_iters          in     4 x 5       iterations it used
+==================  =====  ==========  ====================================================
+
+==================  =====  ==========  ====================================================
+Reassembly port     Dir    Width       Meaning
+==================  =====  ==========  ====================================================
+s_hdN_valid         in     1           hard-decision beat of core ``N``
+s_hdN_ready         out    1
+s_hdN_data          in     64          as ``m_hd_data`` of the core
+s_hdN_last          in     1           last beat of the code block
+s_hdN_result        in     NRV_CBR_W   iterations, converged, aborted and tag
+s_hdN_half          in     1           ``m_hd_half`` of core ``N``
+==================  =====  ==========  ====================================================
+
 Reassembly and receive segmentation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The dispatcher writes one order entry per dispatched code block (its core) and
-one job marker per job, in dispatch order, into a FIFO that
+The dispatcher writes one order entry per dispatched code block (its core
+and half) and one job marker per job, in dispatch order, into a FIFO that
 ``nrv_reassembly`` reads. ``nrv_reassembly`` drives ``nrv_seg_rx``, the
 decoded-TB write client of the DMA engine and the decode completion port.
 
@@ -300,14 +377,18 @@ unit has no reset and no handshake.
 =====================  ======  ==============================================
 Instance               LANE_W  Use
 =====================  ======  ==============================================
-``nrv_dec_datapath``   9       posteriors into the frame of the check rows
-``nrv_dec_output``     1       hard decisions back into natural order
+``nrv_dec_datapath``   9       posteriors into the frame of the check rows,
+                               one per lane half
+``nrv_dec_output``     1       hard decisions back into natural order, one
+                               per core
 ``nrv_ldpc_encoder``   1       circulant products
 =====================  ======  ==============================================
 
 Decoder input stage
 ~~~~~~~~~~~~~~~~~~~
 
+Each lane half has its own input stage, and the core passes its load port
+to the stage of the half that ``s_load_half`` names.
 ``nrv_dec_input`` quantizes a load beat in the cycle it is accepted and
 registers it as 64 channel LLRs of 6 bits. The arithmetic right shift of
 each LLR is incremented when the bits shifted out exceed half a step, or
@@ -333,44 +414,65 @@ HELD       the code block is offered to the scheduler (``ib_valid``)
 =========  ==================================================================
 
 The buffer holds one code block. The scheduler pulses ``ib_release`` after
-the last read of iteration 1, or when the code block ends sooner, and the next
-code block can then load while the current one runs its remaining iterations.
-The load port stays closed in the first cycle after reset. An abort does not
-act on this stage. A code block of an aborted ring loads normally and is
-dropped by the scheduler instead of starting.
+the last read of the code block's own first iteration, or when the code block
+finishes sooner for any reason, and the next code block of that half can then
+load while the current one runs its remaining iterations. The load port stays
+closed in the first cycle after reset. An abort does not act on this stage. A
+code block of an aborted ring loads normally, and the scheduler finishes it
+as soon as its load is complete (section "Finishing and abort").
 
 ==================  ===========  ============================================
 Memory              Size         Contents
 ==================  ===========  ============================================
-Input buffer        68 x 2304    channel LLRs, one column a word (1R1W)
-Column registers    2 x 2304     columns under assembly
+Input buffer        68 x 2304    channel LLRs, one column a word (1R1W), one
+                                 per half
+Column registers    2 x 2304     columns under assembly, per half
 ==================  ===========  ============================================
 
 Decoder output stage
 ~~~~~~~~~~~~~~~~~~~~
 
-``nrv_dec_output`` keeps the hard decisions of up to two code blocks, one per
-slot, and streams them in the order in which the scheduler commits them. Each
-systematic write of the write phase stores a 384-bit column together with
-the 9-bit frame shift of the layer that wrote it. For the code block at the
-head of the commit order, a read pipeline reads the columns in turn, rotates
-each one by Zc minus its frame shift in a 1-bit shift network and pushes it
-into an 8-entry column queue. The rotator input, its amount and Zc are
-registered once per group of 16 lanes. A gearbox packs the Zc-bit columns
-into 64-bit words, clears the bits past K' and puts each byte most
-significant bit first.
+``nrv_dec_output`` serves both halves of a core. Each half has two slots in
+a slot RAM of its own, so the stage keeps the hard decisions of up to four
+code blocks. Each systematic write of the write phase stores a 384-bit column
+together with the 9-bit frame shift of the layer that wrote it. Both halves
+write the same column with the same frame shift in one cycle, each into the
+slot of its own code block, and a half whose write is off leaves its slot
+unchanged.
+
+The scheduler commits each finished code block to the stage. A half commits
+its code blocks in the order in which they started, and both halves can
+commit in the same cycle. The stage returns the code blocks of the core in
+load order. An 8-entry FIFO takes the half of every code block when its last
+load beat is taken, and its head names the half whose oldest committed code
+block leaves next. The stage waits at the head until that half has
+committed, so a younger code block that finished first in the other half
+stays in its slot. ``m_hd_half`` names the half of the code block on the
+stream.
+
+For the code block that leaves next, a read pipeline reads the columns in
+turn from the slot RAM of its half, rotates each one by Zc minus its frame
+shift in a 1-bit shift network and pushes it into an 8-entry column queue.
+The rotator input, its amount and Zc are registered once per group of 16
+lanes. A gearbox packs the Zc-bit columns into 64-bit words, clears the bits
+past K' and puts each byte most significant bit first.
 The loop from a column read to its pop is seven cycles, which the queue
 covers, so a word leaves each cycle when Zc is 64 or more. With a smaller
 Zc the stream carries Zc bits a cycle.
 
 An aborted code block leaves as one beat of zeros with ``m_hd_last`` and the
-aborted flag set. A slot is free again once its last beat has been accepted.
+aborted flag set. A slot is claimed by the first hard-decision write of its
+code block or by its commit, whichever comes first, and is free again once
+its last beat has been accepted. ``slot_free`` shows slot ``s`` of half ``h``
+at bit ``2 h + s``.
 
 ==================  ===========  ============================================
 Memory              Size         Contents
 ==================  ===========  ============================================
-Slot RAM            64 x 393     2 slots of 32 columns, decisions and shift
+Slot RAM            2 x 64 x     one per half, 2 slots of 32 columns,
+                    393          decisions and shift
 Column queue        8 x 384      rotated columns
+Load-order FIFO     8 x 1        half of each loaded code block
 ==================  ===========  ============================================
 
 Parameter derivation
@@ -688,7 +790,8 @@ Decode path and tops
 
 ``nrv_dec_path`` holds the decode units shared by both tops:
 ``nrv_dispatch``, ``nrv_rx_front``, two ``nrv_dec_core`` instances,
-``nrv_iter_pool`` and ``nrv_reassembly``. It feeds the statistics registers
+``nrv_iter_pool`` and ``nrv_reassembly``. It connects the two halves of
+each core to their own requesters of the pool. It feeds the statistics registers
 when the last hard-decision beat of a code block leaves a core. Aborted code
 blocks are not counted, and a code block that did not converge counts as
 failed.
@@ -820,17 +923,25 @@ len        in to out      4                   command tag with a length error
 Decoder core
 ~~~~~~~~~~~~
 
-``nrv_dec_core`` joins the input stage, the layer scheduler, the lane
-datapath (``nrv_dec_datapath`` with one ``nrv_dec_cnu`` per lane) and the
-output stage. The scheduler issues the edges of an iteration in the read
-order of the schedule table, one edge a cycle. ``nrv_layer_sched`` holds the
-schedule table (``nrv_sched_rom``) and three modules.
+``nrv_dec_core`` joins two lane halves, one layer scheduler and the output
+stage. A half (``nrv_dec_half``, instance ``g_half[0]`` for A and
+``g_half[1]`` for B) holds one input stage and one lane datapath
+(``nrv_dec_datapath`` with its own cyclic shift network and one
+``nrv_dec_cnu`` per lane), so synthesis and layout can treat it as a unit.
+Each half decodes one code block at a time, one circulant a cycle, so a core
+takes two circulants a cycle from two code blocks. The scheduler issues the
+edges of an iteration in the read order of the schedule table, one edge a
+cycle, and both halves receive the same edge in the same cycle.
+``nrv_layer_sched`` holds the schedule table (``nrv_sched_rom``) and three
+modules.
 
 ======================  =====================================================
 Module                  Work
 ======================  =====================================================
-``nrv_sched_block``     block and iteration control, slot contexts,
-                        convergence terms, commit and the pool request
+``nrv_sched_block``     stream control, joins and masks, with one
+                        ``nrv_sched_half`` for the code blocks of each half
+                        (slot contexts, iterations, convergence terms, the
+                        pool request and commits)
 ``nrv_sched_issue``     prefetch with ``nrv_bg_rom`` and
                         ``nrv_dec_shift_calc``, issue checks, scoreboard,
                         Q-buffer slots and the read pipeline
@@ -842,7 +953,7 @@ Every control that reaches all lanes (the shifter input select, the shift
 amount and Zc, the old-state load and zero, the row position, the r5 valid,
 first, last, position, offset and finalize select, the write-phase position
 and finalize select and the Q-buffer bypass) leaves the scheduler one stage
-early. The datapath registers it once per group of ``GROUP_LANES`` lanes (16
+early. Each datapath registers it once per group of ``GROUP_LANES`` lanes (16
 by default), and each copy drives only its own group with no logic after it.
 The shifter keeps one copy of its staged amounts per group in the same way.
 The parity and changed-sign reductions are split at the groups: each group
@@ -851,12 +962,20 @@ group registers, so the tree has one register level in the same stage as
 before. The copies carry the ``keep`` attribute so that synthesis does not
 merge them.
 
+Most of these controls are the same for both halves. Those that differ (the
+shifter input select and the shift amount, the forwarding selects, the
+old-state zero, the layer offsets and every write enable) are selected per
+half in the scheduler before the register that leaves it, so no logic
+follows a copy in either half. The parity and changed-sign results come back
+per half.
+
 The offset of a layer travels with its edges. At r1 the scheduler looks up
 the entry of the edge's base-graph row (the row field of the schedule table,
 not the position in the layer order) in the registered table of the graph of
-the edge's own code block, so a block that starts while the previous one of
-the other graph still drains keeps its own table. At r2 it adds the block's
-offset, saturates the sum to 0..15 and delivers it at r4 as ``r4_offset``.
+the edge's own stream, so the first edges of a new stream use their own table
+while the old stream of the other graph still drains. At r2 it adds the
+offset of the code block in each half, saturates each sum to 0..15 and
+delivers it at r4 as ``r4_offset``.
 The lookup adds no stage to the issue loop. From the saturated offset and the
 correction bit of the block's graph, r3 also forms the raised and lowered
 offsets of the min1 correction (``r4_offset_up`` and ``r4_offset_down``, equal to
@@ -877,11 +996,13 @@ copy of each port control per group of at most 16 macros, all loaded from the
 same next state as the register they replace. At 384 lanes the posterior
 memory (54 macros) and the Q buffer (60) have four copies of each port, the
 input buffer (36) three, and the minimum memory (23) and the sign memory (18,
-in three banks) two. The issue stage
+in three banks) two. The scheduler drives a full set of these copies for
+each half, the set of half B above that of half A in each port vector, so
+every copy still drives the macros of one group in one half. The issue stage
 itself carries a ``keep`` attribute, so that synthesis does not merge its
 column field into a port copy. No stage is added to the read path, so the
-read-to-forward loop stays at six cycles and the cycle figures below are
-unchanged.
+read-to-forward loop stays at six cycles and the cycles per iteration are
+those of a core with one half (section "Core performance").
 
 ==========  =================================================================
 Stage       Work
@@ -889,7 +1010,9 @@ Stage       Work
 Prefetch    seven stages ahead of issue. The schedule and base-graph tables
             give the edge, and ``nrv_dec_shift_calc`` forms ``V mod Zc`` and
             the difference to the column's previous edge, three reduction
-            steps a stage. The prefetch pipeline never stalls. An edge that
+            steps a stage. Both travel with the edge, together with a flag
+            on the first read of each column in an iteration. The prefetch
+            pipeline never stalls. An edge that
             arrives while the issue stage holds waits in an eight-entry
             queue, and at most eight edges are fetched ahead, so the issue
             decision loads only the issue stage and the queue pointers.
@@ -897,10 +1020,11 @@ r0          issue checks, then posterior and sign reads. The posterior,
             sign and input-buffer memories are read whenever the issue
             stage holds an edge, and a read that does not issue is
             repeated.
-r1          shifter input from the input buffer (first read in iteration 1),
-            from the write pipeline (a posterior formed or written in the
-            issue cycle) or from the posterior memory, and the minimum
-            memory read for the first edge of a layer
+r1          shifter input of each half from its input buffer (first read of
+            a column in the code block's own first iteration), from its
+            write pipeline (a posterior formed or written in the issue
+            cycle) or from its posterior memory, and the minimum memory
+            read for the first edge of a layer
 r2 to r4    cyclic shift. At r2 each lane selects the old message
             magnitude, for the first edge of a layer straight from the
             minimum memory output
@@ -912,74 +1036,239 @@ Layers wait in a four-entry layer record FIFO until their check-node state is
 final. The write sequencer then takes their edges in the write order of the
 schedule table: the Q read, ``P_new = sat(Q + R_new)``, the posterior and
 sign writes that also clear the scoreboard mark, and then the convergence
-terms and the hard decisions.
+terms and the hard decisions. Both halves form the write of an edge in the
+same cycle, each under its own write enable.
 
 A read is held at r0 for any of four reasons:
 
-* Its column is pending in the scoreboard, and the column's write is not
-  formed in this cycle.
+* Its column is pending in the scoreboard, whichever half's code block set
+  the mark, and the column's write is not formed in this cycle.
 * The next of the 64 Q-buffer slots, which are used in turn, still holds an
   edge that has not been written.
 * It is the last edge of a layer while more than five writes of older layers
   remain. Its final state would replace a check-node set that those writes
   still use, because each lane keeps only the running state and two final
   ones.
-* Its iteration is not allowed to start yet.
+* Its stream iteration is not allowed to start yet, or the stream is paused
+  (section "Masks").
 
 The minimum memory has one port. It is read in the cycle after the first
 edge of a layer issues, and a finalized layer is written in the next cycle
 without a layer read. Layer reads are at least three cycles apart, so the
 write waits one cycle at most. The port controls are computed from the issue
 decision and registered, so they reach the macros with no logic in between.
-A layer not yet written in the current code block reads as zero.
+A layer that the half's code block has not yet written reads as zero.
+
+==================  ===========  =========  =================================
+Memory              Size         Instances  Contents
+==================  ===========  =========  =================================
+Posterior memory    68 x 3456    per half   9-bit posteriors (1R1W)
+Sign memory         316 x 384    per half   signs of R per edge (1R1W)
+Minimum memory      46 x 5760    per half   min1, min2 and index per layer
+                                            (1RW)
+Q buffer            64 x 3840    per half   Q and the sign of the posterior
+                                            read (1R1W)
+Scoreboard          2 x 68       per core   pending columns per stream tag
+==================  ===========  =========  =================================
+
+Streams and joins
+~~~~~~~~~~~~~~~~~
+
+A core runs one issue stream at a time. A stream has one base graph and one
+Zc and counts its own iterations. Each half holds at most one code block,
+which counts its own iterations from the stream iteration at which it
+joined, so the two code blocks of a stream are usually in different
+iterations. The decoded result of a code block never depends on the code
+block in the other half, so the reference model, the layer order and the
+frame-error-rate figures are those of a core with one half.
+
+A code block whose load is complete joins its half at the first stream
+iteration that starts after the load, provided that the half is free and
+the stream has the code block's graph and Zc. Code blocks join a core in load order, and a later code
+block never joins ahead of one that waits. A code block of another graph or
+Zc waits until both halves have finished and then starts a new stream with
+its own graph and Zc, so the running stream drains first. When both halves
+are empty the stream stops, and the next code block starts a new stream. A
+half whose code block has finished is free from the first stream iteration
+that starts after its decision is known. A code block never waits for a
+partner, so a single code block, a TB with an odd number of code blocks and a
+stream change cost throughput only.
+
+The new stream starts in the cycle after the old one has been declared
+finished. When the last iteration of every code block of the old stream is
+known in advance, which is the case with early termination and the pool both
+off, the reads of the new stream start once the last edge of the old stream
+has issued, so they overlap the drain of its last layers. A third stream
+never starts before the first has drained.
+
+One scoreboard, one sequence of Q-buffer slots, one set of layer records and
+one schedule table serve both halves, because stalls depend only on the
+column sequence and the pipeline and never on data. Within a stream a read
+stalls on every pending mark of its column, whichever half's code block set
+it, because both halves read the column in the same cycle. A mark carries
+the tag of its stream and no code-block tag. The first reads of a new stream
+therefore pass the marks that the old stream leaves while it drains, and the
+code block that joins a half in the other slot still waits for the writes of
+the code block that left it.
+
+The shift of a first read differs between the halves. Each edge carries its
+own shift (``V mod Zc``), the difference to the shift of the column's
+previous edge and a flag on the first read of each column in an iteration.
+On a first read, a half whose code block is in its own first iteration reads
+its input buffer and rotates by the edge's own shift, and a half whose code
+block is in a later iteration reads its posterior memory and rotates by the
+difference. Every other read takes the difference in both halves.
+
+Forwarded posteriors, layer-written flags and convergence terms stay per half
+and per code block. A read takes a forwarded posterior only from a write of
+its own half that had its write enable on and that belongs to the same code
+block (the same hard-decision slot), and otherwise it reads the posterior
+memory. The layer-written flags are kept per half and per hard-decision
+slot, so the code block that joins a half reads the minimum memory of a layer
+as zero until it has written that layer itself, exactly as a code block that
+starts alone. The convergence terms are kept per half, per hard-decision slot
+and per iteration parity.
+
+Each half keeps the controls of its own code block. They are the
+hard-decision slot, the tag, the job offset, the maximum iterations, the
+iteration cap, the early-termination and pool enables, the convergence terms,
+the iterations used, the abort flag, and K' and Zc for the output stage. The
+per-row adjustment and the min1 correction come from the tables of the
+stream's graph. The input stage applies the LLR shift of each code block as
+it loads. While a half has a live code block, its control is in one of the
+states below.
 
 =============  ==============================================================
 State          Meaning
 =============  ==============================================================
-IDLE           waits for a held input buffer, a free output slot and a free
-               slot context
-RUN            issues reads
+RUN            the code block takes part in the next stream iteration
 WAIT           the allowed iterations are issued, the last decision is due
 POOL_REQ       asks the iteration pool for one more iteration
 POOL_WAIT      waits for the grant
-DRAIN          aborted, the pipeline empties
 =============  ==============================================================
 
-Each code block takes the other of two slot contexts, and the slot tags each
-scoreboard mark, forwarded posterior, layer-written flag and convergence term.
-The convergence terms are kept per slot and iteration parity, and the decision
-of an iteration follows its last write. Iteration t + 2 starts only after the
-decision of iteration t. With early termination and the pool both off, the
-next code block starts once the last edge of the last iteration has issued,
-so its reads overlap the drain of the current one. Otherwise it starts when
-the current code block has finished. Slots are committed to the output stage
-in start order, once the last hard decision of the slot has been written.
+Masks
+~~~~~
 
-A running code block of an aborted ring stops at its next layer boundary,
-drains and finishes with the aborted flag. A held code block that has not
-started goes straight to DRAIN. A maximum of zero iterations runs one
-iteration.
+A half is masked for a whole stream iteration when any of these holds:
+
+* the half is empty;
+* its code block has finished;
+* its code block waits for a grant of the iteration pool;
+* its code block has no free hard-decision slot.
+
+A masked half writes none of its memories, its hard-decision slot or its
+convergence terms, forwards no posterior and does not count the iteration.
+Its code block resumes in a later stream iteration from exactly the state it
+left.
+
+The decision of a stream iteration follows its last write, and stream
+iteration s + 2 starts only after the decision of iteration s. The reads of
+stream iteration s + 1 start while iteration s drains, before the decision
+of iteration s is known, so a mask can become known only after
+its iteration has started. A mask therefore acts on the write side, from the
+first write of the iteration on. The write sequencer holds that first write
+until the decisions of iteration s are known. It holds only when the mask of
+a half for s + 1 was not already known when the reads of s + 1 started, so
+early termination and the pool both off cost no cycle. The layers that a
+masked half has already read drain with its write enables off. They still
+clear their scoreboard marks and free their Q-buffer slots, and the half
+drops the read-side convergence terms of that iteration.
+
+When both halves are masked the stream pauses. The layers already issued
+drain with writes off, and the stream restarts at layer 0 of the same stream
+iteration when a grant, a free slot or a load arrives. A restart where the
+stream stopped would skip a number of layers that depends on the timing of
+the other core, and the restart at layer 0 keeps the result of a code block
+independent of when its grant came. The read pipeline is never cleared when
+one half finishes, because the other half goes on.
+
+Finishing and abort
+~~~~~~~~~~~~~~~~~~~
+
+A code block finishes when it has converged with early termination on, when
+it has run its maximum iterations and the pool gives it no more, or when its
+ring is aborted. The half commits it to the output stage once the last hard
+decision of the code block has been written, and the commits of a half keep
+the order in which its code blocks started. Every finish releases the input
+buffer of the half if the code block still holds it, so a code block that
+ends in its own first iteration frees the buffer too. A maximum of zero
+iterations runs one iteration.
+
+An abort acts on each code block of the aborted ring. A half whose code block
+belongs to that ring stops at its next layer boundary, is masked from then on
+and finishes with the aborted flag, while the other half goes on. A code
+block of that ring that has finished but is not yet committed is committed
+with the aborted flag as well. A code block whose ring is aborted while it
+is being loaded into its half loads to
+its last beat and then finishes at once as an empty code block with the
+aborted flag, whatever the stream is doing. Its order entry is therefore
+answered, and its half and input buffer are freed. It needs a free
+hard-decision slot of its half for the commit. A failed HARQ fetch does not
+end a load early, because a started code block runs to its end. A reset
+clears both halves and the stream.
+
+Core performance
+~~~~~~~~~~~~~~~~
+
+The budgets below hold at Zc 384 with 8 iterations and early termination off
+unless a row says otherwise. Check-node use is the number of edges of an
+iteration (316 for BG1, 197 for BG2) over the cycles of a stream iteration,
+and it holds for each half.
+
+===============================================  ===============================================
+Item                                             Budget
+===============================================  ===============================================
+BG1 stream iteration                             at most 371 cycles (85 % check-node use)
+BG2 stream iteration                             at most 231 cycles (85 %)
+BG1 code blocks back to back through one core,   at most 1,900 cycles per 8,448-bit code block
+both halves fed, steady state                    (2.0 Gb/s at 450 MHz)
+Read-to-forward loop                             at most 6 cycles including the three shifter
+                                                 stages
+Lookaside build, both cores, BG1 jobs with       at least 8.0 decoded information bits per cycle
+HARQ fetch and write-back, memory latency of     (3.6 Gb/s at 450 MHz)
+20 cycles
+The same with DDR-like memory latency            at least 4.0 decoded information bits per
+                                                 cycle (1.8 Gb/s), reported with the unit that
+                                                 limits it
+Clock                                            450 MHz at the slow corner
+Area                                             about twice that of a core with one half
+===============================================  ===============================================
+
+A core is expected to take about 1,350 cycles per BG1 code block back to
+back, because each half decodes one code block in 8 stream iterations of 336
+cycles. Rate recovery takes ``(E + N)/64`` cycles per code block and the
+soft-bit read the same number of beats, about 594 for the jobs of the
+lookaside row (E of 12,672), so the front end allows about 14 bits per cycle.
 
 The core performance cases (``perf_bg1`` and ``perf_bg2`` of
-``dv/tests/dec_core_perf``, run by ``dec_core`` test_dec_core_lanes384) measured the
-figures below at Zc 384 with 8 iterations and early termination off.
+``dv/tests/dec_core_perf``, run by ``dec_core`` test_dec_core_lanes384)
+measured the figures below. Each case times one code block alone and then
+code blocks back to back in both halves, and a code block beside another one
+takes as many cycles per iteration as one alone. The back-to-back figure is
+taken between the second and the last code block to finish.
 
-=======  ====================  ==================  ==========================
-Graph    Cycles per iteration  Edge utilization    Cycles per code block
-=======  ====================  ==================  ==========================
-BG1      336                   94.0 %              2,696
-BG2      229                   86.0 %              1,836
-=======  ====================  ==================  ==========================
+=======  ====================  ==================  ==============================
+Graph    Cycles per stream     Check-node use per  Cycles per code block, back to
+         iteration             half                back through one core
+=======  ====================  ==================  ==============================
+BG1      336                   94.0 %              1,344 (6.29 bits per cycle)
+BG2      229                   86.0 %              916 (4.19 bits per cycle)
+=======  ====================  ==================  ==============================
 
-==================  ===========  ============================================
-Memory              Size         Contents
-==================  ===========  ============================================
-Posterior memory    68 x 3456    9-bit posteriors (1R1W)
-Sign memory         316 x 384    signs of R per edge (1R1W)
-Minimum memory      46 x 5760    min1, min2 and index per layer (1RW)
-Q buffer            64 x 3840    Q and the sign of the posterior read (1R1W)
-Scoreboard          2 x 68       pending columns per slot
-==================  ===========  ============================================
+Two circulants of one layer per cycle were considered first and rejected,
+because they cannot reach 85 % check-node use. Every layer that reads a
+column waits for the write of that column by the previous layer that read
+it, which takes at least the six-cycle read-to-forward loop. Column 1 of BG2
+lies in 23 of its 42 rows, so a BG2 iteration takes at least 138 cycles
+whatever the read rate, while two circulants a cycle at 85 % allow 115.
+Column 0 of BG1 lies in 30 of its 46 rows, which bounds an iteration at 180
+cycles, under the 185 that BG1 allows. For BG1 the case therefore rests on
+the schedule generator's pipeline model. Changed to issue two edges of one
+layer a cycle, that model gave 255 cycles per iteration on BG1 (62 %) and 205
+on BG2 (48 %).
+The shift network cannot leave the read-to-forward loop, so the second
+circulant comes from a second code block instead.
 
 Iteration pool
 ~~~~~~~~~~~~~~
@@ -987,14 +1276,23 @@ Iteration pool
 ``nrv_iter_pool`` keeps a table of eight TBs, indexed by the low three bits
 of the job sequence number in the code-block tag. An entry holds the maximum
 iterations, the cap, the pool enable, an aborted flag, the next code block to
-absorb and the balance, and the dispatcher fills it when it starts a job. Each
-finished code block enters a four-entry pending list, and in each cycle one
+absorb and the balance, and the dispatcher fills it when it starts a job.
+The pool has four requesters, one for each half of each core, in the order
+core 0 half A, core 0 half B, core 1 half A and core 1 half B. Each has its
+own request, grant and done ports, and all four can report a finished code
+block in the same cycle. Each finished code block enters a 12-entry pending
+list, each one in a free entry of its own, and in each cycle one
 entry whose code block is the next of its TB is absorbed, adding the maximum
 minus the iterations used to the balance. A request is answered with a zero
 grant when the pool is off, the TB is aborted or the cap is reached.
 Otherwise it waits until all lower code blocks have been absorbed, and it is
 granted when the balance exceeds the iterations already run beyond the
 maximum. The grant follows the accepted request by one cycle.
+
+A code block waits only on lower-numbered code blocks of its own TB. Those
+were dispatched earlier and never wait on it, so no wait forms a cycle,
+across halves or across cores. A half that waits for a grant is masked, and
+the other half of its core goes on.
 
 Dispatcher
 ~~~~~~~~~~
@@ -1011,9 +1309,25 @@ adapter moves on to the next command. Per-ring counts of the jobs in parameter
 derivation let an abort reach them too.
 
 Load beats from the combiner belong to the job at the head of the table. At
-the first beat of a code block the dispatcher routes it to core 0 if that
-input buffer is free and to core 1 otherwise, and writes an order entry naming
-the core. The code blocks of an aborted job go to a sink that drops them. Once
+the first beat of a code block the dispatcher routes it to a half of a core
+whose ``load_free`` bit is set, holds that choice to the last beat of the
+code block and writes an order entry naming the core and the half. When no
+half is free, the code block waits. The choice follows this rule:
+
+1. A half of a core whose stream matches the code block is preferred. A
+   stream matches when the core is idle (``core_idle``) or when its
+   ``stream_bg2`` and ``stream_zc`` equal the graph and Zc of the code block.
+2. Among halves that are equal so far, one whose ``hd_free`` bit is set is
+   preferred.
+3. Among halves that are still equal, core 0 comes before core 1 and half A
+   before half B.
+
+The rule decides only throughput, because a code block decodes to the same
+result in any half. A code block of another stream waits in its half until
+both halves of that core have finished, and the later code blocks of that
+core wait behind it. A code block loaded into a half whose two hard-decision
+slots are full waits there in the same way. The code blocks of an aborted job
+go to a sink that drops them. Once
 the head job has issued its commands, received all combiner statuses and
 finished its read, a job marker is written and the head moves on. The marker
 status is aborted when the ring was aborted, and otherwise the error of the
@@ -1031,6 +1345,7 @@ Bits     Order entry
 =======  ====================================================================
 0        marker
 1        core of a code-block entry
+2        half of a code-block entry
 9:2      marker status
 13:10    marker phase
 20:14    marker count of code blocks sent to the cores
@@ -1061,7 +1376,13 @@ job-information FIFO. A job whose first order entry is its marker dispatched no
 code block and completes with the marker status and no output write. For any
 other job the unit requests the output write of A/8 bytes at once and starts
 ``nrv_seg_rx``. Each code-block entry then takes the hard-decision stream of
-the core it names. ``nrv_seg_rx`` folds each code block into the CRC24B engine
+the core it names. A core returns its code blocks in its own load order,
+which is the dispatch order of its code blocks, so the half of an entry
+selects no data. Reassembly compares it with ``s_hdN_half`` of the core it
+reads (``hd_half_ok``), and the bound checker ``nrv_reassembly_sva`` checks
+that every beat taken came from the half that its entry names. Code blocks that finish out of
+order across halves or cores wait in their hard-decision slots until their
+entry comes up. ``nrv_seg_rx`` folds each code block into the CRC24B engine
 and its payload bytes into the TB CRC engine, places the payload bytes into a
 72-byte buffer and emits 512-bit beats. One idle cycle after each code block
 gives the CRC result. An aborted code block marks the job incomplete. At the
@@ -1147,8 +1468,9 @@ Decoding algorithm
 
 The decoder is layered offset min-sum in the fixed-point formats below. The
 result of a code block depends only on its LLRs, its parameters and the layer
-order of its base graph, never on timing, because the column scoreboard makes
-the overlapped pipeline equal to processing the layers one after the other.
+order of its base graph, never on timing or on the code block in the other
+half, because the column scoreboard makes the overlapped pipeline equal to
+processing the layers one after the other.
 
 1. Each combined LLR ``x`` (-127 to 127) becomes a channel LLR ``L``. Its
    magnitude is ``(|x| + 2^(shift-1)) >> shift``, which rounds half away from
@@ -1523,9 +1845,34 @@ Test                                                  What it checks
                                                       until 16 reads and 16 writes are in flight, with CPL_HEAD held
                                                       until the B response and never more than 16 bursts each way
 ``top_wide_tests.Throughput``                         18 back-to-back BG1 Zc 384 jobs with HARQ fetch and write-back
-                                                      on both cores at 384 lanes, at least 4.0 decoded bits a cycle
-                                                      over the last 16
-``top_wide_tests.ThroughputDdr``                      the same with reads taking 100 to 200 cycles and ready 80 %
+                                                      on both cores at 384 lanes, at least 8.0 decoded bits a cycle
+                                                      over the last 16, with the busy fraction of each unit and the
+                                                      unit that limits the rate
+``top_wide_tests.ThroughputDdr``                      the same with reads taking 100 to 200 cycles and ready 80 %,
+                                                      at least 4.0 decoded bits a cycle
+``top_wide_tests.SingleBlockStream``                  12 such jobs with early termination on, so that code blocks
+                                                      leave the halves after different iterations, rate reported
+                                                      without a target
+``top_halves_tests.PairedSingleBlocks``               16 single-block jobs at Zc 64 on two rings with random
+                                                      iteration limits, shift, offset, K' and HARQ use, so that
+                                                      code blocks of different jobs decode side by side
+``top_halves_tests.MixedStreams``                     single-block jobs of both graphs and eight lifting sizes in
+                                                      runs of one to three, so that the cores change stream
+``top_halves_tests.HarqFetchErrorPaired``             a SLVERR and a DECERR on HARQ fetches among jobs that keep
+                                                      every half busy, the job behind each on its ring completing ok
+``top_halves_tests.AbortBesidePartner``               abort of a ring while each core decodes one of its code
+                                                      blocks beside one of another ring, which completes as without
+                                                      the abort, then a job on the aborted ring after enable
+``top_wide_halves_tests.MultiBlockBothCores``         TBs of four and five code blocks on two rings at 384 lanes,
+                                                      side by side in both halves of both cores, across a change of
+                                                      graph and with the pool on one TB
+``top_wide_halves_tests.AbortMultiBlockBesideRing``   abort of a ring while its TB of four code blocks decodes on
+                                                      both halves of both cores, a job of the other ring beside it
+                                                      completing equal to the model, then a TB on the aborted ring
+``inline_halves.*``                                   the single-block, mixed-stream, HARQ-error and abort cases in
+                                                      the inline build
+``inline_halves_wide.*``                              the multi-block and abort cases in the inline build at 384
+                                                      lanes (``make test-long``)
 ``top_wide_tests.ClientWrites``                       the write responses of the HARQ write-back, decoded-TB and
                                                       coded-bit clients held in turn at 384 lanes, 16 bursts in
                                                       flight for each

@@ -16,9 +16,10 @@ registers and the posterior saturation are settled by other sections of the
 specification and needed no change. A seventh reading covered the layout
 constraints of the decoder core units and the timing report of the core
 assembled from them (rows 34 to 38), from the requirements, the constraint
-file and the routed units. Each row gives
-the failing case, its severity, the fix made in the plan and the test or run
-that covers it.
+file and the routed units. An eighth reading covered two circulants per cycle
+in each decoder core (rows 39 to 42, in their own section below). Each row
+gives the failing case, its severity, the fix made in the plan and the test or
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -363,3 +364,83 @@ that covers it.
      - The constraint file and the synthesis notes say that OpenSTA keeps
        one reference pin per port.
      - ``make synth`` (ideal clock, unchanged budget before placement)
+
+Two circulants per cycle
+------------------------
+
+One reviewer who had no part in the change read the requirements and the plan
+with its section on two circulants per cycle, in which each decoder core
+decodes two code blocks side by side in two lane halves under one layer
+scheduler. The plan was fixed for each finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 39
+     - Code blocks of one TB back to back at BG1 Zc 384. Code block 1 joins
+       half B at stream iteration 3 while code block 0 is in its third
+       iteration. The first read of a column by code block 1 comes from its
+       input buffer and needs the edge's own shift, while that of code block
+       0 comes from posterior memory and needs the difference to the
+       previous edge. One shift for both halves rotates one of them wrongly
+       at every staggered join.
+     - high
+     - The edge carries both shifts and a first-read flag, and each half
+       selects by its own iteration.
+     - ``dec_core`` cases joins_running_stream (Zc 64 and 2, joins beside
+       code blocks in their second, third and fifth iteration) and
+       joins_full_size (Zc 384 and 2 in 384 lanes), ``top`` case
+       MultiBlockBothCores
+   * - 40
+     - Code block x of half A ends at stream iteration s, code block y joins
+       half A at s + 1 in the other slot of A, and code block b of half B
+       goes on. The mark on column c set in iteration s carries one slot
+       tag, so either b or y reads c before s writes it.
+     - high
+     - Within a stream a read stalls on every pending mark of its column.
+       Marks carry a stream tag only, which lets the first reads of a new
+       stream pass the marks of the old stream.
+     - ``dec_core`` cases joins_running_stream, stream_change_waits,
+       joins_full_size and halves_full_size with the scoreboard checker
+       bound, ``make formal`` (scoreboard.sby)
+   * - 41
+     - Core 1 holds only code block 2, with the pool on. Layer 0 of stream
+       iteration s + 1 is read before the decision of iteration s, which
+       then masks code block 2 for a grant. Restarting at layer 0 hits the
+       block's own uncleared marks and hangs, and resuming where the stream
+       stopped skips a number of layers that depends on the other core.
+     - high
+     - A mask acts from the first write of its iteration, which waits for the
+       previous decision. Issued layers drain with writes off, which clears
+       their marks and Q-buffer slots, the masked half drops the read-side
+       convergence terms of that iteration, and a paused stream restarts at
+       layer 0.
+     - ``dec_core`` cases pool_waits (grants delayed by hundreds of cycles
+       for one half and for both) and halves_full_size, ``top`` case
+       MultiBlockBothCores and ``inline`` case multi_block_both_cores (the
+       pool on one TB, iteration counts of the records)
+   * - 42
+     - The ring of a job with C = 2 is aborted while code block 0 loads into
+       half A. The load never completes, code block 0 never joins or
+       finishes, and reassembly waits for it forever. A code block aborted
+       in its own first iteration never releases its input buffer.
+     - high
+     - A code block whose load is cut short finishes at once as an empty
+       aborted code block, and every finish releases the input buffer.
+     - ``dec_core`` cases abort_halves (abort during the load, in the first
+       and in a later iteration, and of both halves) and abort_full_size
+       (during the load, in a later iteration and of both halves at Zc 384),
+       ``top`` cases
+       AbortBesidePartner and AbortMultiBlockBesideRing, ``inline`` cases
+       abort_all_halves and abort_multi_block
+
+The reviewer also found that the case against two circulants of one layer
+rests on the schedule model alone for BG1, whose column bound of 180 cycles
+lies under the 185 allowed, and that 85 % check-node use on BG2 allows 115
+cycles per iteration, not 116. The specification now says so.

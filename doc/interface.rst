@@ -583,6 +583,44 @@ set. The exception is a failed output write (phase 6), after which every HARQ
 buffer holds the combined LLRs. After a failed encode job its ``ceil(G/8)``
 output bytes are undefined, and it writes no other byte apart from its record.
 
+Code blocks in the decoder cores
+--------------------------------
+
+The decode path has two decoder cores, and each core decodes two code blocks
+side by side, one in each of its two lane halves. Every code block of a decode
+job is placed in one half of one core. The code blocks of one TB can decode
+side by side in one core or spread over both, and a code block can decode
+beside one of another job or another ring. The following orders are free and
+depend on the timing of the memory, of rate recovery and of the output:
+
+* which core and which half a code block is placed in;
+* when a code block starts decoding, and which code block decodes beside it;
+* the order in which code blocks finish decoding, within a core and across
+  the cores.
+
+None of these changes a decoded TB, an iteration count, a converged flag, a
+HARQ buffer or a completion record. A code block decodes from its own LLRs and
+parameters alone, with the layer order of its base graph, and never takes a
+value from the code block beside it. With pool_en set, a code block that has
+run max_iter iterations without converging may run further iterations, up to
+iter_cap, only from the credit that the lower-numbered code blocks of its own
+TB left. That credit is the sum of max_iter less the iterations used over
+those code blocks, and each extra iteration uses one. A code block that asks
+for more iterations waits until those code blocks have finished, and it never
+waits for a later one, so the iterations it runs do not depend on where or
+when any code block decodes.
+
+Code blocks that finish out of order wait in their core, and the decode path
+retires them in the order in which they were dispatched. Records therefore
+keep the order of their ring (section "Rings"), and inline commands end in
+the order in which they were pushed. The placement
+changes only throughput, and with it the time at which a record is written or
+a TLAST beat is presented.
+
+An abort ends the code blocks of its ring in whatever half holds them. A code
+block of another ring that decodes in the other half of the same core goes on,
+and its result is the same as without the abort.
+
 Where requests meet
 -------------------
 
