@@ -662,6 +662,7 @@ class InlineEnv:
     def __init__(self, dut, seed, soft_gap=0.2, dec_ready=0.7):
         self.dut = dut
         self.log = dut._log
+        self.seed = seed
         self.clk = start_clock(dut)
         dut.rst_n.value = 0
         self.axil = AxiLiteDriver(dut, self.clk)
@@ -707,7 +708,7 @@ class InlineEnv:
         assert ident == 0x4E52564C, f"ID reads {ident:#010x}"
         assert caps & 0x1FF == lanes, f"CAPS lane count {caps & 0x1FF}, expected {lanes}"
         assert caps >> 17 & 1, "CAPS does not report the inline variant"
-        self.log.info("reset done, CAPS %#010x", caps)
+        self.log.info("reset done, CAPS %#010x, seed %d", caps, self.seed)
 
     async def push(self, desc_word, wait_room=True):
         """Write the 16 command words and push them as one command."""

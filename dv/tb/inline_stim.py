@@ -3,7 +3,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 
 from nrv_model import job, params
-from tb.top_jobs import parity_problems
+from tb.top_jobs import coded_length, parity_problems
 
 LANES = 64
 ST_OK = 0
@@ -26,6 +26,13 @@ def command(tag, A, G, **fields):
     desc.update(fields)
     desc["tag"] &= 0xFFFF
     return desc
+
+
+def sized_command(tag, bg2, sizes, rate, rng, **fields):
+    """Decode command with a TB size drawn from sizes and G near the code rate."""
+    a = int(sizes[int(rng.integers(len(sizes)))])
+    g = coded_length(a, rate, fields.get("Qm", 2), fields.get("NL", 1))
+    return command(tag, a, g, bg2=bg2, **fields)
 
 
 def command_word(desc):

@@ -69,6 +69,34 @@ def coded_bits(desc, tb_bytes, lanes):
     return np.asarray(result["coded"], dtype=np.uint8)
 
 
+def sizes_at(bg2, zc, lanes, low=24, high=8424):
+    """TB sizes A from low to high whose TB is one code block at lifting size zc."""
+    found = []
+    for a in range(-(-low // 8) * 8, high + 1, 8):
+        sizes = model_params.code_block_sizes(a, bg2)
+        if sizes["c"] == 1 and sizes["zc"] == zc and zc <= lanes:
+            found.append(a)
+    return found
+
+
+def sizes_with_blocks(bg2, count, lanes):
+    """TB sizes A whose TB splits into count code blocks of one size, at a lifting size within the lane count."""
+    kcb = 3840 if bg2 else 8448
+    low = max(24, ((count - 1) * (kcb - 24) - 24) // 8 * 8)
+    found = []
+    for a in range(low, count * (kcb - 24) + 1, 8):
+        sizes = model_params.code_block_sizes(a, bg2)
+        if sizes["c"] == count and sizes["b"] % (8 * count) == 0 and sizes["zc"] <= lanes:
+            found.append(a)
+    return found
+
+
+def coded_length(a, rate, qm=2, nl=1):
+    """G for a TB of A bits at roughly the given code rate, a whole number of symbols on every layer."""
+    step = qm * nl
+    return max(step, round(a / rate / step) * step)
+
+
 def noisy_llrs(rng, bits, amplitude=24.0, sigma=12.0):
     """8-bit soft bits of BPSK or QPSK symbols with Gaussian noise, positive for a zero bit."""
     noise = np.array([rng.gauss(0.0, sigma) for _ in range(len(bits))])

@@ -14,17 +14,20 @@ BUILDS = {
     "dec_core/test_dec_core.py::test_dec_core_lanes384": "dec_core_384",
     "dec_core/test_dec_core.py::test_dec_core_lanes64": "dec_core_64",
     "top/test_top.py::test_top_lanes384": "top384",
+    "top/test_top.py::test_top_halves_lanes384": "top384",
     "top/test_top.py": "top64",
     "inline/test_inline.py::test_inline_multi_block": "inline_lanes384",
+    "inline/test_inline.py::test_inline_harq_wait_multi_block": "inline_lanes384",
+    "inline/test_inline.py::test_inline_halves_multi_block": "inline_lanes384",
     "inline/test_inline.py": "inline",
 }
 
 # Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first
 MINUTES = {
-    "top384": 14,
+    "top384": 16,
     "top64": 11,
     "inline": 10,
-    "inline_lanes384": 7,
+    "inline_lanes384": 8,
     "dec_core_384": 5,
     "dec_core_64": 2,
 }

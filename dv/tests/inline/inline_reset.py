@@ -43,11 +43,12 @@ async def output_backpressure(dut):
     await env.check(expected)
     assert env.harq.entry(descs[3]["tag"])["compared"], "HARQ buffer under backpressure not compared at TLAST"
 
-    # Hold TREADY low until the soft-bit stream stops
+    # Hold TREADY low until the soft-bit stream stops. The lane halves of both cores take many TBs before the
+    # stall reaches the stream, so a full command FIFO is sent.
     base = len(env.sink.done)
     env.sink.ready = 0.0
     more = []
-    for index in range(8):
+    for index in range(16):
         desc = command(tag + 8 + index, 1384, 3000, Qm=6)
         _, soft = transmit(desc, rng)
         more.append(expect_decode(desc, soft))

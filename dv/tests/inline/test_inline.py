@@ -70,6 +70,16 @@ def test_inline_harq_wait_multi_block():
     run_inline("inline_harq_wait", lanes=384)
 
 
+def test_inline_halves():
+    run_inline("inline_halves")
+
+
+# TBs of four and five code blocks need the full-width build, as above
+@pytest.mark.long
+def test_inline_halves_multi_block():
+    run_inline("inline_halves_wide", lanes=384)
+
+
 def test_inline_queue():
     run_inline("inline_queue_tests")
 

@@ -35,6 +35,14 @@ def test_top_lanes384():
     build("top384", 384, "top_wide_tests")
 
 
+def test_top_halves_lanes64():
+    build("top64", 64, "top_halves_tests")
+
+
+def test_top_halves_lanes384():
+    build("top384", 384, "top_wide_halves_tests")
+
+
 def test_top_queue_lanes64():
     build("top64", 64, "top_queue_tests")
 

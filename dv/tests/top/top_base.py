@@ -7,7 +7,8 @@ from pyuvm import uvm_test
 from nrv_model import params as model_params
 from tb.clock import reset, start_clock, start_watchdog
 from tb.top_env import REG_CAPS, REG_ID, TopEnv
-from tb.top_jobs import JobItem, coded_bits, decode_descriptor, encode_descriptor, noisy_llrs
+from tb.top_jobs import (JobItem, coded_bits, coded_length, decode_descriptor, encode_descriptor, noisy_llrs, sizes_at,
+                         sizes_with_blocks)
 
 
 class TopTest(uvm_test):
@@ -37,7 +38,7 @@ class TopTest(uvm_test):
         self.set_traffic(*self.memory_latency, self.memory_ready)
         self.env.registers.set_backpressure(self.register_pause)
         self.env.driver.start_service()
-        self.logger.info("%s: start at %d lanes", name, self.lanes)
+        self.logger.info("%s: start at %d lanes, seed %d", name, self.lanes, self.seed)
         await self.scenario()
         await self.env.settle()
         self.env.scoreboard.final_check()
@@ -111,6 +112,34 @@ class TopTest(uvm_test):
             if not model_params.derive(decode_descriptor(0, bg2, a, g, qm=qm, nl=nl), self.lanes, 1)["ERR"]:
                 return a, g
         raise AssertionError(f"no valid TB size for BG{2 if bg2 else 1} in {low}..{high}")
+
+    def block_job(self, ring, bg2, zc, rate, name="block", **fields):
+        """A single-block decode job at lifting size zc, with a random TB size of that size and G near rate."""
+        a = self.rng.choice(sizes_at(bg2, zc, self.lanes))
+        item = self.decode_job(ring, bg2, a, coded_length(a, rate, fields.get("qm", 2), fields.get("nl", 1)),
+                               name=name, **fields)
+        tbp = item.tbp
+        assert not tbp["ERR"] and (tbp["ZC"], tbp["C"]) == (zc, 1), f"{item}: derived {tbp}"
+        return item
+
+    def split_job(self, ring, bg2, count, rate, name="split", **fields):
+        """A decode job whose TB splits into count code blocks, with a random TB size and G near rate."""
+        a = self.rng.choice(sizes_with_blocks(bg2, count, self.lanes))
+        item = self.decode_job(ring, bg2, a, coded_length(a, rate, fields.get("qm", 2), fields.get("nl", 1)),
+                               name=name, **fields)
+        tbp = item.tbp
+        assert not tbp["ERR"] and tbp["C"] == count, f"{item}: derived {tbp}"
+        return item
+
+    def zero_buffers(self, bg2, a, g, **fields):
+        """HARQ buffers of zeros for a job of this size, so that its code blocks decode as with new data."""
+        tbp = model_params.derive(decode_descriptor(0, bg2, a, g, **fields), self.lanes, 1)
+        stride = model_params.harq_stride(tbp["NCB"])
+        base = self.env.memory.allocate(tbp["C"] * stride)
+        for r in range(tbp["C"]):
+            self.env.memory.memory.write(base + r * stride, bytes(tbp["NCB"]))
+            self.env.predictor.buffers[base + r * stride] = bytes(tbp["NCB"])
+        return base
 
     async def run_and_wait(self, items):
         await self.env.run_jobs(items)

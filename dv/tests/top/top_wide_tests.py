@@ -12,14 +12,16 @@ from cocotb.triggers import ClockCycles
 from nrv_model import params as model_params
 from tb.axi_mem import BEAT, DECERR, SLVERR
 from tb.top_env import CTRL_ABORT, RING_CTRL, STATE_STOPPED, ring_register
-from tb.top_jobs import (MAY_FAIL, PH_HARQ_RD, PH_OUT_WR, ST_ABORTED, ST_RD_ERR, ST_WR_ERR, decode_descriptor,
-                         noisy_llrs, py3gpp_encode)
+from tb.top_jobs import MAY_FAIL, PH_HARQ_RD, PH_OUT_WR, ST_ABORTED, ST_RD_ERR, ST_WR_ERR, noisy_llrs, py3gpp_encode
+from tb.top_traffic import UNITS, TrafficLog, limiter
 from top_base import TopTest
 from top_cover_tests import MAX_BURSTS, WRITE_CLIENTS, CoverTest
 
 DECODE_RING, SECOND_RING, ENCODE_RING = 0, 1, 4
 BG1, BG2 = 0, 1
-TARGET_BITS_PER_CYCLE = 4.0
+# Steady-state decoded bits per cycle on the 20-cycle memory and on the DDR-like one
+TARGET_BITS_PER_CYCLE = 8.0
+DDR_TARGET_BITS_PER_CYCLE = 4.0
 
 
 @pyuvm.test()
@@ -90,33 +92,48 @@ class Throughput(TopTest):
     watchdog_cycles = 600_000
     memory_name = "memory of 20 cycles"
     jobs = 18
+    early_termination = 0
+    target = TARGET_BITS_PER_CYCLE
 
     async def scenario(self):
         env = self.env
         await env.configure_ring(DECODE_RING, size_log2=4)
         await env.configure_ring(SECOND_RING, size_log2=4)
+        traffic = TrafficLog(env.memory.model)
         a, g = 8424, 12672
         items = []
         for number in range(self.jobs):
             ring = (DECODE_RING, SECOND_RING)[number % 2]
-            items.append(self.decode_job(ring, BG1, a, g, name=f"rate{number}", et_en=0, max_iter=8, harq_en=1,
-                                         new_data=0, sigma=11.0))
+
+            # Fetch zeros with early termination on, so that the blocks converge as with new data
+            harq = dict(harq_addr=self.zero_buffers(BG1, a, g)) if self.early_termination else {}
+            items.append(self.decode_job(ring, BG1, a, g, name=f"rate{number}", et_en=self.early_termination,
+                                         max_iter=8, harq_en=1, new_data=0, sigma=11.0, **harq))
         start = env.memory.model.cycle
         await self.run_and_wait(items)
         done = sorted(item.result_cycle for item in items)
         total = done[-1] - start
         blocks = sum(item.result["C"] for item in items)
+        iterations = sum(item.result["iter_sum"] for item in items)
 
         # Measure from the first pair of records to leave out the pipeline fill
         steady_bits = a * (len(items) - 2)
         steady = steady_bits / (done[-1] - done[1])
-        self.logger.info("throughput, %s: %d code blocks in %d cycles, %.0f cycles per code block",
-                         self.memory_name, blocks, total, total / blocks)
+        self.logger.info("throughput, %s: %d code blocks in %d cycles, %.0f cycles per code block, %.1f iterations "
+                         "per code block", self.memory_name, blocks, total, total / blocks, iterations / blocks)
         self.logger.info("throughput, %s: %.2f decoded bits per cycle over all jobs, %.2f over the last %d jobs "
-                         "(%.2f Gb/s at 450 MHz), target %.1f", self.memory_name, a * len(items) / total, steady,
-                         len(items) - 2, steady * 0.45, TARGET_BITS_PER_CYCLE)
-        assert steady >= TARGET_BITS_PER_CYCLE, \
-            f"{steady:.2f} decoded bits per cycle in steady state, target {TARGET_BITS_PER_CYCLE}"
+                         "(%.2f Gb/s at 450 MHz), target %s", self.memory_name, a * len(items) / total, steady,
+                         len(items) - 2, steady * 0.45, "none" if self.target is None else f"{self.target:.1f}")
+
+        # Report how busy each unit was over the same window, from the requests at the memory port
+        load = traffic.unit_load(items, done[1], done[-1])
+        self.logger.info("throughput, %s: busy fraction %s, %.2f code blocks held by the cores on average, soft bits "
+                         "read at %.2f beats per busy cycle", self.memory_name,
+                         ", ".join(f"{unit} {load[unit]:.2f}" for unit in UNITS), load["code blocks held"],
+                         load["soft-bit beats per busy cycle"])
+        self.logger.info("throughput, %s: limited by %s", self.memory_name, limiter(load))
+        if self.target is not None:
+            assert steady >= self.target, f"{steady:.2f} decoded bits per cycle in steady state, target {self.target}"
 
 
 @pyuvm.test()
@@ -127,6 +144,18 @@ class ThroughputDdr(Throughput):
     memory_latency = ((100, 200), (4, 40))
     memory_ready = 0.8
     memory_name = "DDR-like memory"
+    target = DDR_TARGET_BITS_PER_CYCLE
+
+
+@pyuvm.test()
+class SingleBlockStream(Throughput):
+    """Single-block jobs with early termination on, so that blocks leave the halves after different iterations."""
+
+    seed = 7
+    memory_name = "single-block stream"
+    jobs = 12
+    early_termination = 1
+    target = None
 
 
 @pyuvm.test()
@@ -256,16 +285,6 @@ class FailedMultiBlockHarq(TopTest):
         if first_reads and last_writes and first_reads[0][0] <= max(burst["b_cycle"] for burst in last_writes):
             env.scoreboard.fail(f"{output_failed}: HARQ fetch before the last write response of {fetch_failed}")
         await env.scoreboard.check_counters()
-
-    def zero_buffers(self, bg2, a, g, **fields):
-        """HARQ buffers of zeros for a job of this size, so that its code blocks decode as with new data."""
-        tbp = model_params.derive(decode_descriptor(0, bg2, a, g, **fields), self.lanes, 1)
-        stride = model_params.harq_stride(tbp["NCB"])
-        base = self.env.memory.allocate(tbp["C"] * stride)
-        for r in range(tbp["C"]):
-            self.env.memory.memory.write(base + r * stride, bytes(tbp["NCB"]))
-            self.env.predictor.buffers[base + r * stride] = bytes(tbp["NCB"])
-        return base
 
     def expect_status(self, item, status, phase, resp):
         seen = tuple(item.result[name] for name in ("status", "phase", "resp"))
