@@ -696,9 +696,8 @@ async def wait_stream_stopped(env, cycles):
 
 @cocotb.test()
 async def flush_busy_dispatcher(dut):
-    """A flush while both cores decode long code blocks and the soft-bit adapter pads a TB that ended early ends the
-    command whose TB is presented right behind it, because CMD_STATUS still counts it, and drops that TB as an older
-    tag."""
+    """A flush while the decode path is full and the soft-bit adapter pads a TB that ended early ends the command
+    whose TB is presented right behind it, because CMD_STATUS still counts it, and drops that TB as an older tag."""
     env = InlineEnv(dut, seed=72, soft_gap=0.0, dec_ready=1.0)
     start_watchdog(env.clk, 400_000, "flush_busy_dispatcher")
     rng = np.random.default_rng(72)
@@ -706,16 +705,27 @@ async def flush_busy_dispatcher(dut):
     watch = PortWatch(env)
     tag = 0x1200
 
-    # Keep both cores and the rate recovery busy, then end a TB early and queue two short TBs right behind it
-    busy = [command(tag + n, 1000, 2400, Qm=4, et_en=0, max_iter=15) for n in range(5)]
-    short = command(tag + 5, 1000, 2400, Qm=4)
-    racing, queued, later = (command(tag + n, **SMALL) for n in (6, 7, 8))
-    commands = busy + [short, racing, queued]
-    streams = [transmit(desc, rng)[1] for desc in commands + [later]]
-    for desc in commands:
+    # Start a long stream in each core and queue five blocks of a third stream behind them. Four of those wait in
+    # the input buffers of the four halves until their core drains, and the fifth holds the soft buffer, so the
+    # short TB is the eighth job in flight and its padding stalls. Eight long blocks of one stream cannot do this,
+    # because the halves and their input buffers take all eight jobs that the path starts ahead of a completion.
+    long = [command(tag, 1000, 2400, Qm=4, et_en=0, max_iter=15),
+            command(tag + 1, 400, 2400, Qm=4, et_en=0, max_iter=15, bg2=1)]
+    waiting = [command(tag + n, **SMALL) for n in range(2, 7)]
+    busy = long + waiting
+    short = command(tag + 7, 1000, 2400, Qm=4)
+    racing, queued, later = (command(tag + n, **SMALL) for n in (8, 9, 10))
+    busy_soft = [transmit(desc, rng)[1] for desc in busy]
+    short_soft, racing_soft, queued_soft, later_soft = (transmit(desc, rng)[1]
+                                                         for desc in (short, racing, queued, later))
+
+    # End the short TB early and queue the racing TB right behind it
+    for desc in busy + [short, racing, queued]:
         await env.push(command_word(desc))
-    for desc, soft in zip(commands[:7], streams):
-        env.source.send(desc["tag"], soft[:128] if desc is short else soft)
+    for desc, soft in zip(busy, busy_soft):
+        env.source.send(desc["tag"], soft)
+    env.source.send(short["tag"], short_soft[:128])
+    env.source.send(racing["tag"], racing_soft)
 
     # The racing TB must be presented and its command counted while the path is busy
     sent = await wait_stream_stopped(env, 500)
@@ -731,12 +741,12 @@ async def flush_busy_dispatcher(dut):
     dut._log.info("flush accepted in cycle %d, %d cycles after the racing TB was presented", watch.written[-1],
                   watch.written[-1] - watch.first_offered[racing["tag"]])
     await env.push(command_word(later))
-    env.source.send(queued["tag"], streams[7])
-    env.source.send(later["tag"], streams[8])
-    expected = [expect_decode(desc, soft) for desc, soft in zip(busy, streams)]
-    expected.append(expect_decode(short, padded(streams[5], 128, short["G"]), status=ST_LEN_ERR))
+    env.source.send(queued["tag"], queued_soft)
+    env.source.send(later["tag"], later_soft)
+    expected = [expect_decode(desc, soft) for desc, soft in zip(busy, busy_soft)]
+    expected.append(expect_decode(short, padded(short_soft, 128, short["G"]), status=ST_LEN_ERR))
     expected += [expect_empty(racing["tag"], ST_FLUSHED, C=0), expect_empty(queued["tag"], ST_FLUSHED, C=0),
-                 expect_decode(later, streams[8])]
+                 expect_decode(later, later_soft)]
     await env.check(expected, cycles=200_000)
     assert await command_status(env) == (0, 0), "commands left after the flush"
     dut._log.info("flush with the path busy ended the presented and the queued command, dropped their TBs, and the "
