@@ -419,7 +419,8 @@ finishes sooner for any reason, and the next code block of that half can then
 load while the current one runs its remaining iterations. The load port stays
 closed in the first cycle after reset. An abort does not act on this stage. A
 code block of an aborted ring loads normally, and the scheduler finishes it
-as soon as its load is complete (section "Finishing and abort").
+as soon as its load is complete and the next hard-decision slot of its half
+is free (section "Finishing and abort").
 
 ==================  ===========  ============================================
 Memory              Size         Contents
@@ -932,18 +933,21 @@ Each half decodes one code block at a time, one circulant a cycle, so a core
 takes two circulants a cycle from two code blocks. The scheduler issues the
 edges of an iteration in the read order of the schedule table, one edge a
 cycle, and both halves receive the same edge in the same cycle.
-``nrv_layer_sched`` holds the schedule table (``nrv_sched_rom``) and three
-modules.
+``nrv_layer_sched`` holds the schedule table (``nrv_sched_rom``) and the
+modules below.
 
 ======================  =====================================================
 Module                  Work
 ======================  =====================================================
-``nrv_sched_block``     stream control, joins and masks, with one
-                        ``nrv_sched_half`` for the code blocks of each half
-                        (slot contexts, iterations, convergence terms, the
-                        pool request and commits)
+``nrv_sched_block``     stream control, joins in load order and the offer of
+                        the next stream iteration, with one
+                        ``nrv_sched_half`` per half
+``nrv_sched_half``      code-block control of one lane half: input-buffer
+                        hand-over, slot contexts, iterations, convergence
+                        terms, pool request, finish, abort and commits
 ``nrv_sched_issue``     prefetch with ``nrv_bg_rom`` and
                         ``nrv_dec_shift_calc``, issue checks, scoreboard,
+                        layer-written flags, layers in flight per slot,
                         Q-buffer slots and the read pipeline
 ``nrv_sched_write``     layer records, write sequencer, minimum-memory write,
                         hard-decision writes and the decision of an iteration
@@ -1032,30 +1036,39 @@ r5          ``Q = sat(P - R_old)``, check-node update, Q written to its slot
 r6          parity of the signs the layer has read
 ==========  =================================================================
 
-Layers wait in a four-entry layer record FIFO until their check-node state is
-final. The write sequencer then takes their edges in the write order of the
-schedule table: the Q read, ``P_new = sat(Q + R_new)``, the posterior and
+Layers wait in a four-entry layer record FIFO. The write sequencer can start
+a layer in the cycle in which its last edge is at r4. The check node forms the
+final state at r5, and the first write stage that uses it comes two cycles
+after the start. The sequencer takes the edges of a layer in the write order
+of the schedule table: the Q read, ``P_new = sat(Q + R_new)``, the posterior and
 sign writes that also clear the scoreboard mark, and then the convergence
 terms and the hard decisions. Both halves form the write of an edge in the
 same cycle, each under its own write enable.
 
-A read is held at r0 for any of four reasons:
+A read is held at r0 for any of five reasons:
 
-* Its column is pending in the scoreboard, whichever half's code block set
-  the mark, and the column's write is not formed in this cycle.
+* Its column is pending in the scoreboard of its stream, whichever half's
+  code block set the mark, and the column's write is not formed in this
+  cycle. A first read from the input buffer waits in the same way.
 * The next of the 64 Q-buffer slots, which are used in turn, still holds an
   edge that has not been written.
 * It is the last edge of a layer while more than five writes of older layers
-  remain. Its final state would replace a check-node set that those writes
-  still use, because each lane keeps only the running state and two final
-  ones.
-* Its stream iteration is not allowed to start yet, or the stream is paused
-  (section "Masks").
+  remain, or while the layer two places before it is the first layer of a
+  stream iteration whose writes wait for a decision. Its final state would
+  replace a check-node set that those writes still use, because each lane
+  keeps only the running state and two final ones.
+* It is the first edge of a stream iteration that no half is offered for, or
+  two earlier stream iterations still wait for their decisions.
+* It is the first edge of a layer while the stream stops (section "Masks").
 
 The minimum memory has one port. It is read in the cycle after the first
-edge of a layer issues, and a finalized layer is written in the next cycle
-without a layer read. Layer reads are at least three cycles apart, so the
-write waits one cycle at most. The port controls are computed from the issue
+edge of a layer issues. The final state of a layer is written in the first
+cycle without a layer read, counted from the second cycle after the layer's
+first write. A layer can start writing while its final state is still being
+formed, and the second cycle is the first that sees it. The write is made
+under the layer's write mask, so a masked half writes nothing into its
+minimum memory. Layer reads are at least three cycles apart, so the write
+waits one cycle at most. The port controls are computed from the issue
 decision and registered, so they reach the macros with no logic in between.
 A layer that the half's code block has not yet written reads as zero.
 
@@ -1075,41 +1088,57 @@ Streams and joins
 ~~~~~~~~~~~~~~~~~
 
 A core runs one issue stream at a time. A stream has one base graph and one
-Zc and counts its own iterations. Each half holds at most one code block,
-which counts its own iterations from the stream iteration at which it
-joined, so the two code blocks of a stream are usually in different
+Zc and keeps no iteration count. Each half holds at most one code block,
+which counts its own iterations at the first read of every stream iteration
+it takes part in, starting at 1 in the stream iteration at which it joined.
+The two code blocks of a stream are therefore usually in different
 iterations. The decoded result of a code block never depends on the code
 block in the other half, so the reference model, the layer order and the
 frame-error-rate figures are those of a core with one half.
 
 A code block whose load is complete joins its half at the first stream
-iteration that starts after the load, provided that the half is free and
-the stream has the code block's graph and Zc. Code blocks join a core in load order, and a later code
-block never joins ahead of one that waits. A code block of another graph or
-Zc waits until both halves have finished and then starts a new stream with
-its own graph and Zc, so the running stream drains first. When both halves
-are empty the stream stops, and the next code block starts a new stream. A
-half whose code block has finished is free from the first stream iteration
-that starts after its decision is known. A code block never waits for a
-partner, so a single code block, a TB with an odd number of code blocks and a
-stream change cost throughput only.
+iteration that starts after the load when all of these hold:
+
+* the half has no code block that still takes part in stream iterations;
+* the stream has the code block's graph and Zc;
+* the hard-decision slot that the code block takes, the other slot of the
+  half, is free;
+* no layer of that slot's previous code block is still in flight. A counter
+  per half and slot counts the layers issued for the slot's code block that
+  have not yet been written back.
+
+Code blocks join a core in load order, and a later code block never joins
+ahead of one that waits. A code block of another graph or Zc waits until
+both halves have finished and then starts a new stream with its own graph
+and Zc, so the running stream drains first. When both halves are empty the
+stream stops, and the next code block starts a new stream. A half whose code
+block has finished is free from the first stream iteration that starts after
+its decision is known. When the last iteration of a code block is known in
+advance, which is the case with early termination and the pool both off,
+the half is free from the stream iteration after that last one, and the next
+code block joins while the last iteration of the previous one still writes.
+A code block never waits for a partner, so a single code block, a TB with an
+odd number of code blocks and a stream change cost throughput only.
 
 The new stream starts in the cycle after the old one has been declared
 finished. When the last iteration of every code block of the old stream is
-known in advance, which is the case with early termination and the pool both
-off, the reads of the new stream start once the last edge of the old stream
-has issued, so they overlap the drain of its last layers. A third stream
-never starts before the first has drained.
+known in advance, the reads of the new stream start once the last edge of
+the old stream has issued, so they overlap the drain of its last layers. A
+new stream takes the stream tag that the stream before the old one used, and
+it starts only when no mark of that tag is left, so a third stream never
+starts before the first has drained.
 
 One scoreboard, one sequence of Q-buffer slots, one set of layer records and
 one schedule table serve both halves, because stalls depend only on the
 column sequence and the pipeline and never on data. Within a stream a read
 stalls on every pending mark of its column, whichever half's code block set
-it, because both halves read the column in the same cycle. A mark carries
-the tag of its stream and no code-block tag. The first reads of a new stream
-therefore pass the marks that the old stream leaves while it drains, and the
-code block that joins a half in the other slot still waits for the writes of
-the code block that left it.
+it, because both halves read the column in the same cycle. A first read from
+the input buffer waits for the marks too, so no read of a stream passes a
+mark of the same stream. A mark carries the tag of its stream and no
+code-block tag. Only a new stream passes marks, those that the old stream
+leaves while it drains, by their tag. The code block that joins a half in the
+other slot therefore still waits for the writes of the code block that left
+it.
 
 The shift of a first read differs between the halves. Each edge carries its
 own shift (``V mod Zc``), the difference to the shift of the column's
@@ -1123,16 +1152,20 @@ Forwarded posteriors, layer-written flags and convergence terms stay per half
 and per code block. A read takes a forwarded posterior only from a write of
 its own half that had its write enable on and that belongs to the same code
 block (the same hard-decision slot), and otherwise it reads the posterior
-memory. The layer-written flags are kept per half and per hard-decision
-slot, so the code block that joins a half reads the minimum memory of a layer
-as zero until it has written that layer itself, exactly as a code block that
-starts alone. The convergence terms are kept per half, per hard-decision slot
-and per iteration parity.
+memory. The layer-written flags are kept per half and per hard-decision slot,
+and a flag is set by the minimum-memory write of its layer under the half's
+mask. The flags of a joining code block are cleared as its first edge issues,
+and that edge reads zero. The code block therefore reads the minimum memory of
+a layer as zero until it has written that layer itself, exactly as a code
+block that starts alone. The convergence terms are kept per half, per
+hard-decision slot and per iteration parity.
 
 Each half keeps the controls of its own code block. They are the
 hard-decision slot, the tag, the job offset, the maximum iterations, the
 iteration cap, the early-termination and pool enables, the convergence terms,
 the iterations used, the abort flag, and K' and Zc for the output stage. The
+tag, offset, K', Zc, convergence terms and result are kept per slot, so a
+finished code block keeps them until its commit while the next one runs. The
 per-row adjustment and the min1 correction come from the tables of the
 stream's graph. The input stage applies the LLR shift of each code block as
 it loads. While a half has a live code block, its control is in one of the
@@ -1142,7 +1175,7 @@ states below.
 State          Meaning
 =============  ==============================================================
 RUN            the code block takes part in the next stream iteration
-WAIT           the allowed iterations are issued, the last decision is due
+WAIT           the allowed iterations are issued and the last decision is due
 POOL_REQ       asks the iteration pool for one more iteration
 POOL_WAIT      waits for the grant
 =============  ==============================================================
@@ -1152,10 +1185,11 @@ Masks
 
 A half is masked for a whole stream iteration when any of these holds:
 
-* the half is empty;
-* its code block has finished;
-* its code block waits for a grant of the iteration pool;
-* its code block has no free hard-decision slot.
+* the half is empty, which includes a loaded code block that cannot join yet
+  because its hard-decision slot is not free or still has layers in flight;
+* its code block has finished or has been aborted;
+* its code block has issued its allowed iterations and waits for the last
+  decision or for a grant of the iteration pool.
 
 A masked half writes none of its memories, its hard-decision slot or its
 convergence terms, forwards no posterior and does not count the iteration.
@@ -1164,16 +1198,18 @@ left.
 
 The decision of a stream iteration follows its last write, and stream
 iteration s + 2 starts only after the decision of iteration s. The reads of
-stream iteration s + 1 start while iteration s drains, before the decision
-of iteration s is known, so a mask can become known only after
-its iteration has started. A mask therefore acts on the write side, from the
-first write of the iteration on. The write sequencer holds that first write
-until the decisions of iteration s are known. It holds only when the mask of
-a half for s + 1 was not already known when the reads of s + 1 started, so
-early termination and the pool both off cost no cycle. The layers that a
-masked half has already read drain with its write enables off. They still
-clear their scoreboard marks and free their Q-buffer slots, and the half
-drops the read-side convergence terms of that iteration.
+stream iteration s + 1 start while iteration s drains, before the decision of
+iteration s is known, so a mask can become known only after its iteration has
+started. A mask therefore acts on the write side. Every layer takes its write
+mask at its first write, and a half writes the layer only while the code block
+that read it has neither finished nor been aborted. The write sequencer holds
+the first write of stream iteration s + 1 until the decisions of iteration s
+are known. It holds only when the mask of a half for s + 1 was not already
+known when the reads of s + 1 started, which needs early termination on in
+that half, so with early termination off the hold costs no cycle. The layers that a masked half has already read drain with
+its write enables off. They still clear their scoreboard marks and free their
+Q-buffer slots, and the half drops the read-side convergence terms of that
+iteration.
 
 When both halves are masked the stream pauses. The layers already issued
 drain with writes off, and the stream restarts at layer 0 of the same stream
@@ -1190,23 +1226,27 @@ A code block finishes when it has converged with early termination on, when
 it has run its maximum iterations and the pool gives it no more, or when its
 ring is aborted. The half commits it to the output stage once the last hard
 decision of the code block has been written, and the commits of a half keep
-the order in which its code blocks started. Every finish releases the input
+the order in which its code blocks started. The done pulse to the iteration
+pool comes in the cycle of the commit. Every finish releases the input
 buffer of the half if the code block still holds it, so a code block that
 ends in its own first iteration frees the buffer too. A maximum of zero
 iterations runs one iteration.
 
 An abort acts on each code block of the aborted ring. A half whose code block
-belongs to that ring stops at its next layer boundary, is masked from then on
-and finishes with the aborted flag, while the other half goes on. A code
-block of that ring that has finished but is not yet committed is committed
-with the aborted flag as well. A code block whose ring is aborted while it
-is being loaded into its half loads to
-its last beat and then finishes at once as an empty code block with the
-aborted flag, whatever the stream is doing. Its order entry is therefore
-answered, and its half and input buffer are freed. It needs a free
-hard-decision slot of its half for the commit. A failed HARQ fetch does not
-end a load early, because a started code block runs to its end. A reset
-clears both halves and the stream.
+belongs to that ring is masked from the next layer that starts writing, and
+the code block finishes with the aborted flag at the next layer boundary of
+the write side, while the other half goes on. A code block that waits for a
+grant of the iteration pool finishes with the aborted flag when its grant
+arrives, because a request is always answered. A code block that has finished
+but has not yet sent its done pulse returns the aborted result, and this
+includes an abort in the cycle of that pulse. A code block whose ring is
+aborted while it is being loaded into its half, or while it waits there to
+join, loads to its last beat and then finishes at once as an empty code block
+with the aborted flag, whatever the stream is doing. Its order entry is
+therefore answered, and its half and input buffer are freed. It takes the next
+hard-decision slot of its half, so it waits until that slot is free. A failed
+HARQ fetch does not end a load early, because a started code block runs to its
+end. A reset clears both halves and the stream.
 
 Core performance
 ~~~~~~~~~~~~~~~~
@@ -1235,15 +1275,16 @@ Clock                                            450 MHz at the slow corner
 Area                                             about twice that of a core with one half
 ===============================================  ===============================================
 
-A core is expected to take about 1,350 cycles per BG1 code block back to
-back, because each half decodes one code block in 8 stream iterations of 336
-cycles. Rate recovery takes ``(E + N)/64`` cycles per code block and the
-soft-bit read the same number of beats, about 594 for the jobs of the
-lookaside row (E of 12,672), so the front end allows about 14 bits per cycle.
+Each half decodes a BG1 code block in 8 stream iterations of 336 cycles, so
+a core with both halves fed completes one every 1,344 cycles. Rate recovery
+takes ``(E + N)/64`` cycles per code block and the soft-bit read the same
+number of beats, about 594 for the jobs of the lookaside row (E of 12,672),
+so the front end allows about 14 bits per cycle.
 
-The core performance cases (``perf_bg1`` and ``perf_bg2`` of
-``dv/tests/dec_core_perf``, run by ``dec_core`` test_dec_core_lanes384)
-measured the figures below. Each case times one code block alone and then
+The core performance cases ``core_perf_tests.perf_bg1`` and
+``core_perf_tests.perf_bg2`` (``dv/tests/dec_core_perf``, run by
+``dv/tests/dec_core/test_dec_core.py::test_dec_core_lanes384``) measured the
+figures below at 384 lanes. Each case times one code block alone and then
 code blocks back to back in both halves, and a code block beside another one
 takes as many cycles per iteration as one alone. The back-to-back figure is
 taken between the second and the last code block to finish.
@@ -1255,6 +1296,21 @@ Graph    Cycles per stream     Check-node use per  Cycles per code block, back t
 BG1      336                   94.0 %              1,344 (6.29 bits per cycle)
 BG2      229                   86.0 %              916 (4.19 bits per cycle)
 =======  ====================  ==================  ==============================
+
+The throughput cases of ``top_wide_tests`` (run by
+``dv/tests/top/test_top.py::test_top_lanes384``) measured the lookaside build
+at 384 lanes. Each rate is taken over the jobs after the first two, and each
+case reports the unit that limits it from the busy fraction of every unit.
+
+=====================  ===========  ============  ===================================
+Case                   Decoded      Target        Limited by
+                       bits per
+                       cycle
+=====================  ===========  ============  ===================================
+``Throughput``         12.21        at least 8.0  the cores
+``ThroughputDdr``      4.89         at least 4.0  the soft-bit read and rate recovery
+``SingleBlockStream``  13.90        none          the read channel
+=====================  ===========  ============  ===================================
 
 Two circulants of one layer per cycle were considered first and rejected,
 because they cannot reach 85 % check-node use. Every layer that reads a
