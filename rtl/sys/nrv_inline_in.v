@@ -61,6 +61,7 @@ module nrv_inline_in (
   reg [15:0] job_index_reg;
   reg [5:0] last_byte_reg;
   reg abort_job_reg;
+  reg beat_held_reg;
 
   // Compare the stream tag with the oldest command
   wire [TAG_W-1:0] head_tag = s_cmd_data[`NRV_D_TAG];
@@ -100,9 +101,11 @@ module nrv_inline_in (
     end
   endgenerate
 
-  // Serve the dispatcher's soft-bit read from the stream, or with zeros once the job is aborted
-  wire serving = (state_reg == ST_SERVE) && !abort_job_reg;
-  wire padding = (state_reg == ST_PAD) || ((state_reg == ST_SERVE) && abort_job_reg);
+  // Serve the dispatcher's soft-bit read from the stream, or with zeros once the job is aborted.
+  // A stream beat on offer when the abort comes is served until taken, because rate recovery
+  // requires valid and data to hold while ready is low.
+  wire serving = (state_reg == ST_SERVE) && (!abort_job_reg || beat_held_reg);
+  wire padding = (state_reg == ST_PAD) || ((state_reg == ST_SERVE) && !serving);
   wire final_beat = (beats_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
 
   assign s_rd_req_ready = (state_reg == ST_WAIT_REQ);
@@ -123,6 +126,12 @@ module nrv_inline_in (
   wire [5:0] request_last = s_rd_req_len[5:0] - 1'b1;
   wire short_final = !s_axis_tkeep[last_byte_reg];
   wire [BEATS_W-1:0] request_beats = s_rd_req_len[BEATS_W+5:6] + {{(BEATS_W - 1) {1'b0}}, |s_rd_req_len[5:0]};
+
+  // Note a stream beat offered and not taken
+  always @(posedge clk) begin
+    if (!rst_n) beat_held_reg <= 1'b0;
+    else beat_held_reg <= serving && s_axis_tvalid && !m_rd_ready;
+  end
 
   // Mark the job in flight when a CMD_CTRL abort covers it, including one issued in that cycle
   always @(posedge clk) begin
@@ -163,7 +172,7 @@ module nrv_inline_in (
         end
 
         ST_SERVE: begin
-          if (abort_job_reg) begin
+          if (padding) begin
             if (m_rd_ready) begin
               beats_left_reg <= beats_left_reg - 1'b1;
               if (final_beat) state_reg <= ST_DROP_OLD;

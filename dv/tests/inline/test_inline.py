@@ -86,3 +86,7 @@ def test_inline_queue():
 
 def test_inline_harq_order():
     run_inline("inline_harq_order")
+
+
+def test_inline_abort_stream():
+    run_inline("inline_abort_stream")
