@@ -869,7 +869,9 @@ HEAD          ends a cancelled head command as flushed or aborted. Otherwise
               sequence error.
 WAIT_REQ      waits for the soft-bit read of the decode path, or for
               ``soft_skip`` when the command reads no soft bits
-SERVE         passes the requested beats
+SERVE         passes the requested beats. After an abort it pads with zero
+              beats, but only once a stream beat already on offer has been
+              taken, so the data never changes under valid
 PAD           TLAST came early, zero beats up to the requested count
 DROP_EXTRA    the count was reached without TLAST, beats are dropped up to it
 DROP_OLD      drops the rest of a TB with an older tag
