@@ -504,6 +504,10 @@ module nrv_dec_core_sva #(
       post_rd_en[POST_COPIES] == post_rd_en[0] &&
       (!post_rd_en[0] || post_rd_col[POST_COPIES*7+:7] == post_rd_col[6:0]));
 
+  // Keep a stream iteration inside a running stream
+  a_pass_in_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_active |-> stream_run);
+
   // Test plan cover points of the core
   cover_scoreboard_stall :
   cover property (@(posedge clk) disable iff (!rst_n) read_valid && read_stall);
