@@ -22,8 +22,8 @@ export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 all: lint test elab
 
 # Everything the per-landing CI runs. The proofs start first and run beside the other targets,
-# because the scoreboard proof alone keeps one core busy for about ten minutes. Each step reports its
-# processor time, which stays meaningful on a shared machine.
+# because the three scoreboard proofs keep a core busy for five to seven minutes each. Each step
+# reports its processor time, which stays meaningful on a shared machine.
 CI_STEPS := lint test coverage elab mutants
 CI_TIME = TIMEFORMAT="ci: $(1) took %0R s of wall time, %0U s user and %0S s system processor time"
 
@@ -88,8 +88,8 @@ FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
 # Run the proofs side by side, longest first, each in its own folder
 formal:
-	@$(MAKE) --no-print-directory -j $(CORES) $(addprefix formal-,scoreboard scoreboard_cover \
-	  $(filter-out scoreboard scoreboard_cover,$(FORMAL_JOBS)))
+	@$(MAKE) --no-print-directory -j $(CORES) $(addprefix formal-,scoreboard_cover scoreboard_stream scoreboard \
+	  $(filter-out scoreboard scoreboard_cover scoreboard_stream,$(FORMAL_JOBS)))
 	@echo "formal: passed"
 
 formal-%:

@@ -9,6 +9,7 @@ module nrv_reassembly_props (
     input wire                   env_push,
     input wire                   env_marker,
     input wire                   env_core,
+    input wire                   env_half,
     input wire [`NRV_RING_W-1:0] env_ring,
     input wire                   env_multi,
     input wire [            1:0] hd_offer,
@@ -38,7 +39,9 @@ module nrv_reassembly_props (
   reg init_reg = 1'b1;
   always @(posedge clk) init_reg <= 1'b0;
   always @* assume (rst_n == !init_reg);
-  always @* if (fair) assume ((hd_offer == 2'b11) && req_ready && wr_ready && resp_offer && cpl_ready);
+  always @*
+    if (fair)
+      assume ((hd_offer == 2'b11) && req_ready && wr_ready && resp_offer && cpl_ready);
 
   // Dispatcher stand-in: job information first, then block entries and one marker
   reg job_open_reg;
@@ -53,7 +56,6 @@ module nrv_reassembly_props (
   wire info_valid;
   wire info_ready;
   wire [INFO_W-1:0] info_data;
-  wire [2:0] order_level;
   wire [1:0] info_level;
   wire [1:0] core_room;
 
@@ -62,7 +64,7 @@ module nrv_reassembly_props (
   wire block_push = job_open_reg && env_push && !env_marker && order_s_ready && (job_blocks_reg < MAX_BLOCKS) &&
                     core_room[env_core];
 
-  wire [ORDER_W-1:0] block_entry = {21'd0, env_core, 1'b0};
+  wire [ORDER_W-1:0] block_entry = {20'd0, env_half, env_core, 1'b0};
   wire [ORDER_W-1:0] marker_entry = {7'd0, job_blocks_reg, 4'd0, 8'd0, 1'b0, 1'b1};
 
   // One-beat code blocks (K' of 40 bits) and three payload bytes
@@ -96,21 +98,41 @@ module nrv_reassembly_props (
     end
   end
 
-  nrv_fifo #(
-      .WIDTH (ORDER_W),
-      .DEPTH (ORDER_DEPTH),
-      .ADDR_W(2)
-  ) u_order (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(marker_push || block_push),
-      .s_ready(order_s_ready),
-      .s_data (marker_push ? marker_entry : block_entry),
-      .m_valid(order_valid),
-      .m_ready(order_ready),
-      .m_data (order_data),
-      .level  (order_level)
-  );
+  // Order FIFO of the dispatcher stand-in, with the dispatch number of each code block beside
+  // its entry
+  localparam SEQ_W = 3;
+
+  reg [ORDER_W-1:0] order_mem_reg[0:ORDER_DEPTH-1];
+  reg [SEQ_W-1:0] order_seq_reg[0:ORDER_DEPTH-1];
+  reg [1:0] order_rd_reg;
+  reg [1:0] order_wr_reg;
+  reg [2:0] order_count_reg;
+  reg [SEQ_W-1:0] dispatch_seq_reg;
+
+  wire order_push = marker_push || block_push;
+  wire order_pop = order_valid && order_ready;
+
+  assign order_s_ready = (order_count_reg != ORDER_DEPTH);
+  assign order_valid = (order_count_reg != 3'd0);
+  assign order_data = order_mem_reg[order_rd_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_rd_reg     <= 2'd0;
+      order_wr_reg     <= 2'd0;
+      order_count_reg  <= 3'd0;
+      dispatch_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      if (order_push) order_wr_reg <= order_wr_reg + 2'd1;
+      if (order_pop) order_rd_reg <= order_rd_reg + 2'd1;
+      order_count_reg <= order_count_reg + {2'd0, order_push} - {2'd0, order_pop};
+      if (block_push) dispatch_seq_reg <= dispatch_seq_reg + 1'b1;
+    end
+    if (order_push) begin
+      order_mem_reg[order_wr_reg] <= marker_push ? marker_entry : block_entry;
+      order_seq_reg[order_wr_reg] <= dispatch_seq_reg;
+    end
+  end
 
   nrv_fifo #(
       .WIDTH (INFO_W),
@@ -128,45 +150,58 @@ module nrv_reassembly_props (
       .level  (info_level)
   );
 
-  // Core stand-ins return their blocks in load order, so a block taken from the
-  // core named by the order entry is that entry's block
-  wire [1:0] hd_valid;
+  // Core stand-ins keep their code blocks in load order, each with its half and its dispatch
+  // number, and return them in that order with the half on the stream
+  reg [2:0] core_count_reg[0:1];
+  reg [1:0] core_rd_reg[0:1];
+  reg [1:0] core_wr_reg[0:1];
+  reg [CORE_DEPTH-1:0] core_half_reg[0:1];
+  reg [SEQ_W-1:0] core_seq_reg[0:1][0:CORE_DEPTH-1];
+  reg [1:0] hd_valid_reg;
+  reg [1:0] hd_aborted_reg;
+  reg [1:0] hd_converged_reg;
+
+  wire [1:0] hd_valid = hd_valid_reg;
   wire [1:0] hd_ready;
+  wire [1:0] hd_half = {core_half_reg[1][core_rd_reg[1]], core_half_reg[0][core_rd_reg[0]]};
+  wire [SEQ_W-1:0] hd_seq[0:1];
   wire [`NRV_CBR_W-1:0] hd_result[0:1];
 
-  genvar core;
-  generate
-    for (core = 0; core < 2; core = core + 1) begin : g_core
-      reg [2:0] count_reg;
-      reg valid_reg;
-      reg aborted_reg;
-      reg converged_reg;
+  assign core_room = {core_count_reg[1] != CORE_DEPTH, core_count_reg[0] != CORE_DEPTH};
+  assign hd_seq[0] = core_seq_reg[0][core_rd_reg[0]];
+  assign hd_seq[1] = core_seq_reg[1][core_rd_reg[1]];
+  assign hd_result[0] = {16'd0, hd_aborted_reg[0], hd_converged_reg[0], 5'd3};
+  assign hd_result[1] = {16'd0, hd_aborted_reg[1], hd_converged_reg[1], 5'd3};
 
-      wire push = block_push && (env_core == core);
-      wire pop = valid_reg && hd_ready[core];
-
-      assign core_room[core] = (count_reg != CORE_DEPTH);
-      assign hd_valid[core]  = valid_reg;
-      assign hd_result[core] = {16'd0, aborted_reg, converged_reg, 5'd3};
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          count_reg     <= 3'd0;
-          valid_reg     <= 1'b0;
-          aborted_reg   <= 1'b0;
-          converged_reg <= 1'b0;
-        end else begin
-          count_reg <= count_reg + {2'd0, push} - {2'd0, pop};
-          if (pop) valid_reg <= 1'b0;
-          else if (!valid_reg && (count_reg != 3'd0) && hd_offer[core]) begin
-            valid_reg     <= 1'b1;
-            aborted_reg   <= hd_aborted[core];
-            converged_reg <= hd_converged[core];
-          end
+  integer core;
+  always @(posedge clk) begin
+    for (core = 0; core < 2; core = core + 1) begin
+      if (!rst_n) begin
+        core_count_reg[core]   <= 3'd0;
+        core_rd_reg[core]      <= 2'd0;
+        core_wr_reg[core]      <= 2'd0;
+        hd_valid_reg[core]     <= 1'b0;
+        hd_aborted_reg[core]   <= 1'b0;
+        hd_converged_reg[core] <= 1'b0;
+      end else begin
+        core_count_reg[core] <= core_count_reg[core] +
+            {2'd0, block_push && (env_core == core)} - {2'd0, hd_valid_reg[core] && hd_ready[core]};
+        if (block_push && (env_core == core)) core_wr_reg[core] <= core_wr_reg[core] + 2'd1;
+        if (hd_valid_reg[core] && hd_ready[core]) begin
+          core_rd_reg[core]  <= core_rd_reg[core] + 2'd1;
+          hd_valid_reg[core] <= 1'b0;
+        end else if (!hd_valid_reg[core] && (core_count_reg[core] != 3'd0) && hd_offer[core]) begin
+          hd_valid_reg[core]     <= 1'b1;
+          hd_aborted_reg[core]   <= hd_aborted[core];
+          hd_converged_reg[core] <= hd_converged[core];
         end
       end
+      if (block_push && (env_core == core)) begin
+        core_half_reg[core][core_wr_reg[core]] <= env_half;
+        core_seq_reg[core][core_wr_reg[core]]  <= dispatch_seq_reg;
+      end
     end
-  endgenerate
+  end
 
   // Output writes and their responses
   wire req_valid;
@@ -215,11 +250,13 @@ module nrv_reassembly_props (
       .s_hd0_data         (hd_data),
       .s_hd0_last         (1'b1),
       .s_hd0_result       (hd_result[0]),
+      .s_hd0_half         (hd_half[0]),
       .s_hd1_valid        (hd_valid[1]),
       .s_hd1_ready        (hd_ready[1]),
       .s_hd1_data         (hd_data),
       .s_hd1_last         (1'b1),
       .s_hd1_result       (hd_result[1]),
+      .s_hd1_half         (hd_half[1]),
       .m_out_wr_req_valid (req_valid),
       .m_out_wr_req_ready (req_ready),
       .m_out_wr_req_addr  (),
@@ -240,6 +277,7 @@ module nrv_reassembly_props (
   reg [3:0] retire_job_reg;
   reg [1:0] retire_cb_reg;
   reg [3:0] record_job_reg;
+  reg [SEQ_W-1:0] retire_seq_reg;
   reg [7:0] stall_reg;
 
   wire [1:0] hd_take = hd_valid & hd_ready;
@@ -253,9 +291,13 @@ module nrv_reassembly_props (
       retire_job_reg <= 4'd0;
       retire_cb_reg  <= 2'd0;
       record_job_reg <= 4'd0;
+      retire_seq_reg <= {SEQ_W{1'b0}};
       stall_reg      <= 8'd0;
     end else begin
-      if (hd_take != 2'b00) retire_cb_reg <= retire_cb_reg + 2'd1;
+      if (hd_take != 2'b00) begin
+        retire_cb_reg  <= retire_cb_reg + 2'd1;
+        retire_seq_reg <= retire_seq_reg + 1'b1;
+      end
       if (marker_pop) begin
         retire_job_reg <= retire_job_reg + 4'd1;
         retire_cb_reg  <= 2'd0;
@@ -265,9 +307,70 @@ module nrv_reassembly_props (
     end
   end
 
+`ifdef NRV_ORDER
+  // Strengthening of the order proof: the code-block entries of the order FIFO and the entries of
+  // the stand-in cores are the same code blocks, in the same order per core, numbered on from the
+  // next one to retire
+  reg order_ok;
+  reg [2:0] seen_all;
+  reg [2:0] seen_core[0:1];
+  reg [1:0] entry_index;
+  reg [1:0] core_index;
+  reg [ORDER_W-1:0] entry;
+  integer position;
+
+  always @* begin
+    order_ok = 1'b1;
+    seen_all = 3'd0;
+    seen_core[0] = 3'd0;
+    seen_core[1] = 3'd0;
+    for (position = 0; position < ORDER_DEPTH; position = position + 1) begin
+      entry_index = order_rd_reg + position[1:0];
+      entry = order_mem_reg[entry_index];
+      core_index = core_rd_reg[entry[1]] + seen_core[entry[1]][1:0];
+      if ((position < order_count_reg) && !entry[0]) begin
+        if (order_seq_reg[entry_index] != retire_seq_reg + seen_all) order_ok = 1'b0;
+        if (core_half_reg[entry[1]][core_index] != entry[2]) order_ok = 1'b0;
+        if (core_seq_reg[entry[1]][core_index] != order_seq_reg[entry_index]) order_ok = 1'b0;
+        seen_core[entry[1]] = seen_core[entry[1]] + 3'd1;
+        seen_all = seen_all + 3'd1;
+      end
+    end
+    if ((core_count_reg[0] != seen_core[0]) || (core_count_reg[1] != seen_core[1])) order_ok = 1'b0;
+    if (dispatch_seq_reg != retire_seq_reg + seen_all) order_ok = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !init_reg) begin
+      assert (order_ok);
+      assert (order_count_reg <= ORDER_DEPTH);
+      assert (order_wr_reg == order_rd_reg + order_count_reg[1:0]);
+      assert ((core_count_reg[0] <= CORE_DEPTH) && (core_count_reg[1] <= CORE_DEPTH));
+      assert (core_wr_reg[0] == core_rd_reg[0] + core_count_reg[0][1:0]);
+      assert (core_wr_reg[1] == core_rd_reg[1] + core_count_reg[1][1:0]);
+      if (hd_valid_reg[0]) assert (core_count_reg[0] != 3'd0);
+      if (hd_valid_reg[1]) assert (core_count_reg[1] != 3'd0);
+    end
+  end
+`endif
+
   // Properties
   always @(posedge clk) begin
     if (rst_n && !init_reg) begin
+`ifdef NRV_ORDER
+      // Retirement as reassembly_retire.sby proves it: one core at a time, one block per block
+      // entry, from the core the entry names
+      assume (hd_take != 2'b11);
+      assume (block_pop == (hd_take != 2'b00));
+      if (hd_take != 2'b00) assume (!order_data[0] && (order_data[1] == core_sel));
+
+      // Every code block taken comes from the half its entry names, and code blocks retire
+      // strictly in dispatch order, each exactly once
+      if (hd_take != 2'b00) begin
+        assert (hd_half[core_sel] == order_data[2]);
+        assert (hd_seq[core_sel] == retire_seq_reg);
+      end
+`else
       // Each block entry retires exactly one block, from the core it names
       assert (hd_take != 2'b11);
       assert (block_pop == (hd_take != 2'b00));
@@ -285,6 +388,7 @@ module nrv_reassembly_props (
 
       // Progress within a bound when every peer is ready
       if (fair) assert (stall_reg < BOUND);
+`endif
 `endif
     end
   end

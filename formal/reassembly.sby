@@ -1,7 +1,10 @@
-# Bounded proof of the reassembly order: order FIFO depth 4, two cores, up to
-# two code blocks per job, 20 cycles from reset. The receive segmentation
-# (nrv_seg_rx and its CRC units) is the real one. The dispatcher and the cores
-# are stand-ins that follow their handshakes.
+# Bounded proof of the reassembly records: order FIFO depth 4, two cores, up to two code blocks
+# per job, 20 cycles from reset. The receive segmentation (nrv_seg_rx and its CRC units) is the
+# real one. The dispatcher and the cores are stand-ins that follow their handshakes: order entries
+# name a core and a half, and each core returns its code blocks in its own load order with the
+# half on the stream. Proved to this depth: a marker closes its job only once every code block of
+# the job has retired, records leave in job order, one per job, and something moves within 24
+# cycles while every peer is ready, beside the properties of reassembly_retire.sby.
 [options]
 mode bmc
 depth 20

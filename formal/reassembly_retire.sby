@@ -1,5 +1,6 @@
-# Unbounded proof that every order entry retires exactly one code block from the
-# core it names and that no record overtakes its job's marker.
+# Unbounded proof that every order entry retires exactly one code block from the core it names,
+# one core at a time, and that no record overtakes its job's marker, with the stand-ins of
+# reassembly.sby. reassembly_order.sby builds on these properties. The proof takes seconds.
 [options]
 mode prove
 

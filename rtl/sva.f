@@ -2,6 +2,7 @@ rtl/sva/nrv_dec_core_sva.sv
 rtl/sva/nrv_dec_input_sva.sv
 rtl/sva/nrv_dec_output_sva.sv
 rtl/sva/nrv_dec_scoreboard_sva.sv
+rtl/sva/nrv_dec_stream_props_sva.sv
 rtl/sva/nrv_dispatch_sva.sv
 rtl/sva/nrv_dma_rd_chan_sva.sv
 rtl/sva/nrv_dma_sva.sv

@@ -10,7 +10,8 @@ from nrv_sim import run  # noqa: E402
 # the scheduler's observation points and the posterior write of each half's datapath.
 PERF = HERE.parent / "dec_core_perf"
 CHECKERS = ["rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_dec_core_sva.sv",
-            "rtl/sva/nrv_dec_input_sva.sv", "rtl/sva/nrv_dec_output_sva.sv", "rtl/sva/nrv_dec_scoreboard_sva.sv"]
+            "rtl/sva/nrv_dec_input_sva.sv", "rtl/sva/nrv_dec_output_sva.sv", "rtl/sva/nrv_dec_scoreboard_sva.sv",
+            "rtl/sva/nrv_dec_stream_props_sva.sv"]
 
 
 def core(lanes, modules):

@@ -1,0 +1,43 @@
+# Bounded proof of the stream, join and write-mask rules of nrv_layer_sched at depth 40 (40 cycles
+# from reset).
+#
+# Same model and abstraction as scoreboard.sby. Proved to this depth: every read of a half belongs
+# to the code block that joined its slot last, in the running stream and with its graph and
+# lifting size; joins happen only at a stream iteration's first read, from a held input buffer, in
+# load order; the halves of a stream iteration stay fixed for all its reads; a stream starts only
+# when every code block of the stream before it has issued its known last iteration or has been
+# decided; a half's write mask is taken at the first write of a stream iteration and lasts for it
+# (an abort masks from the next layer); a code block with early termination writes an iteration
+# only after the decision of the previous one; and no posterior, sign, minimum-memory or
+# hard-decision write enable of a masked half.
+#
+# 40 cycles hold a stream change after a code block of the other graph or lifting size waited
+# (step 25 in scoreboard_cover.sby), a join in stream iteration 2 (step 29) and a first write held
+# for a decision (step 31), with room for the writes that follow.
+#
+# The AIG engine reaches depth 40 in about 6 processor minutes.
+[options]
+mode bmc
+depth 40
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL -D NRV_STREAM -I. nrv_sched_rom_small.v nrv_bg_rom.v nrv_dec_shift_calc.v nrv_sched_half.v nrv_sched_block.v nrv_sched_issue.v nrv_sched_write.v nrv_layer_sched.v nrv_scoreboard_props.sv --top nrv_scoreboard_props
+prep -top nrv_scoreboard_props
+memory_map
+opt -fast
+
+[files]
+rtl/common/nrv_defs.vh
+formal/nrv_props_env.vh
+formal/nrv_sched_rom_small.v
+rtl/core/nrv_bg_rom.v
+rtl/core/nrv_dec_shift_calc.v
+rtl/core/nrv_sched_half.v
+rtl/core/nrv_sched_block.v
+rtl/core/nrv_sched_issue.v
+rtl/core/nrv_sched_write.v
+rtl/core/nrv_layer_sched.v
+formal/nrv_scoreboard_props.sv
