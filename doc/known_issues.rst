@@ -27,11 +27,29 @@ data corruption or hang.
        microarchitecture, section "Frame error rate". This is the best figure
        after two attempts at the check node (a scale, then the correction
        with the layer order).
+   * - Layout and netlist checks of the two-half core
+     - ``make pnr`` and ``make gate`` still describe the one-stream core of
+       release 1.0. The input stage and the lane datapath are unchanged and
+       are now instantiated once per half inside ``nrv_dec_half``, but the
+       scheduler (``nrv_layer_sched`` with ``nrv_sched_half``) and the output
+       stage (``nrv_dec_output``) are new, so their 1.0 layouts no longer
+       match the RTL. The core assembly in ``syn/Makefile`` does not yet
+       compose two halves, and the gate-level bench in ``dv/gate`` drives
+       the old core ports. Neither target was run on this tree, so the tree
+       is not a release.
+   * - Issue decision fanout
+     - Every memory port copy of the scheduler is doubled, one set per
+       half, so the issue decision now loads about 205 copy registers
+       instead of about 138. Synthesis at 384 lanes gives the core glue
+       +561.4 ps before placement, but no layout of the new scheduler exists
+       yet to show what buffering that net costs.
    * - Decoder core timing, full size
-     - ``make synth`` gives the 384-lane core +545.3 ps of setup slack at
+     - ``make synth`` gives the 384-lane lane half ``nrv_dec_half``
+       +734.4 ps and the core glue of two halves +561.4 ps of setup slack at
        the slow corner before placement, with no slew or capacitance
-       violation, and every other run of both tops positive slack. The
-       full-size core is never placed, so that figure holds no wire delay. The original
+       violation, and every other run positive slack. The shells and tops
+       above the decode path were not timed again with its new model. The
+       full-size core is never placed, so these figures hold no wire delay. The original
        registers that share a next state with their per-group copies (for
        example the write-back and Q-buffer read controls) are merged by
        synthesis into one kept copy, which then carries their logic loads as
@@ -102,9 +120,12 @@ data corruption or hang.
    * - Abort of one TB on both cores
      - The 64-lane top-level builds cannot decode a TB of two or more code
        blocks (Zc of 192 or more), so ``top_queue_abort_tests.AbortPhases``
-       aborts two single-block jobs of one ring, one on each core. A
-       multi-block TB aborted while on both cores is covered only by the
-       384-lane ``top`` case AbortWhileDecoding.
+       aborts two single-block jobs of one ring, one on each core, and
+       ``top_halves_tests.AbortBesidePartner`` aborts single-block jobs with
+       a job of another ring in the other half of each core. A multi-block
+       TB aborted while on both halves of both cores is covered by the
+       384-lane ``top`` cases AbortOnBothCores and AbortMultiBlockBesideRing, and for the inline top
+       only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
      - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
        empty ``HOME`` and compiler cache) ran ``make ci`` in 56.9 minutes
@@ -137,7 +158,11 @@ data corruption or hang.
        M03 is equivalent only from reset, which eqy's partition proofs cannot
        assume, and the observation wrapper tried for M05 did not close by
        induction. M01 and M15 left the table because the core rework rewrote
-       their lines, and M31 and M32 were drawn in their place.
+       their lines, and M31 and M32 were drawn in their place. The two-half
+       rework moved M04 (its line was formatted again) and M18 (now in
+       ``nrv_sched_half.v``), whose old case no longer reached a third block
+       in one half, so M18 now names ``sweep``. M35 to M40 were drawn on the
+       lines that the two-half rework changed.
    * - Hard-decision output rate
      - For Zc below 64 the output stage of a core sends Zc bits a cycle, and
        it idles about nine cycles between code blocks. Neither limits the

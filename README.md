@@ -23,10 +23,14 @@ Verilog-2005 on one 450 MHz clock, with ASAP7 as the reference flow.
                  +-----+-----+         | matcher |                     |
                        | order         +---------+          +----------+--------+
                        v                                    v                   v
-                 +------------+    hard decisions    +------------+     +------------+
-                 | reassembly |<---------------------| core 0     |     | core 1     |
-                 | and CRC    |<---------------------+------------+-----+------------+
-                 +------------+                        layered min-sum, iteration pool
+                 +------------+    hard decisions    +-------------+     +-------------+
+                 | reassembly |<---------------------| core 0      |     | core 1      |
+                 | and CRC    |<--------------+      | half | half |     | half | half |
+                 +------------+               |      |  A   |  B   |     |  A   |  B   |
+                                              |      +-------------+     +------+------+
+                                              |                                 |
+                                              +---------------------------------+
+                      layered min-sum, one scheduler and two lane halves per core
 ```
 
 ## Features
@@ -43,6 +47,9 @@ The status of each unit is listed under Results, and every gap is in
 - Both base graphs and all 51 lifting sizes, segmentation with CRC24A, CRC16
   and CRC24B, fillers, limited-buffer rate matching, every redundancy version
   and Qm of 1, 2, 4, 6 and 8.
+- Two circulants per cycle in each decoder core: two code blocks decode side
+  by side in two lane halves under one layer scheduler, one circulant of
+  each per cycle.
 - Decoder cores with 6-bit channel LLRs, 9-bit posteriors, a programmable
   shift and offset, an offset adjustment per base-graph row, a min1
   correction that can be switched off per base graph, early termination and
@@ -51,9 +58,13 @@ The status of each unit is listed under Results, and every gap is in
 
 ## Release 1.0
 
-This tree is release 1.0, and its VERSION register reads 0x00010000. Every
-feature listed above is in the RTL and tested at the top level, and no known
-fault corrupts data or hangs. The release checks and their results:
+Release 1.0 has every feature of the requirements' first part in the RTL and
+tested at the top level, and its VERSION register reads 0x00010000. This tree
+adds the first item of the later work, two circulants per cycle in each
+decoder core, with its tests, proofs and synthesis. Its layout and netlist
+checks (`make pnr` and `make gate` on a core of two halves) have not been
+run yet, so the tree still reports VERSION 0x00010000 and is not a release.
+The release 1.0 checks and their results, measured on the 1.0 tree:
 
 | Check | Result | Run by |
 | --- | --- | --- |
@@ -87,8 +98,8 @@ make ci
 ```
 
 It runs lint, test, coverage, elab, formal and mutants. The proofs start first and run
-beside the other steps, because the bounded scoreboard proof alone keeps one
-core busy for about ten minutes. Each step reports its wall and processor time.
+beside the other steps, because the three scoreboard proofs keep one core
+busy for five to seven minutes each. Each step reports its wall and processor time.
 It needs Verilator, slang, Yosys, SymbiYosys and eqy on the path and the Python
 packages of `dv/requirements.txt`, which `.ci/run` installs (with make and
 ccache) before it runs the command. Test builds that share a top and a lane
@@ -135,11 +146,13 @@ those of the requirements.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Core, BG1 Zc 384, cycles per iteration | 336 (94.0 % check-node use) | at most 371 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg1 |
-| Core, BG2 Zc 384, cycles per iteration | 229 (86.0 %), core rows last | at most 231 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg2 |
-| Core, BG1 Zc 384, 8 iterations, back to back | 2,696 cycles per 8,448-bit block, 1.41 Gb/s at 450 MHz | at most 3,800 cycles, 1.0 Gb/s | `dec_core` test_dec_core_lanes384, perf_bg1 |
-| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations, 20-cycle memory | 6.25 bits per cycle over the last 16 of 18 back-to-back jobs (2.81 Gb/s at 450 MHz), 5.85 over the run | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, Throughput |
-| The same with DDR-like memory (reads 100 to 200 cycles, ready 80 %) | 4.73 bits per cycle over the last 16 jobs (2.13 Gb/s), 4.17 over the run | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, ThroughputDdr |
+| Core, BG1 Zc 384, cycles per stream iteration, both halves decoding | 336 (94.0 % check-node use in each half) | at most 371 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg1 |
+| Core, BG2 Zc 384, cycles per stream iteration, both halves decoding | 229 (86.0 % in each half), core rows last | at most 231 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg2 |
+| Core, BG1 Zc 384, 8 iterations, early termination off, blocks back to back in both halves | 1,344 cycles per 8,448-bit block in steady state, 2.83 Gb/s at 450 MHz | at most 1,900 cycles (2.0 Gb/s) | `dec_core` test_dec_core_lanes384, perf_bg1 |
+| Core, BG2 Zc 384, the same | 916 cycles per block | | `dec_core` test_dec_core_lanes384, perf_bg2 |
+| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations, 20-cycle memory | 12.21 bits per cycle in steady state (5.49 Gb/s at 450 MHz), limited by the cores | at least 8.0 (3.6 Gb/s) | `top` test_top_lanes384, Throughput |
+| The same with DDR-like memory (reads 100 to 200 cycles, ready 80 %) | 4.89 bits per cycle in steady state (2.20 Gb/s), limited by the soft-bit read | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, ThroughputDdr |
+| Lookaside decode of single-block jobs back to back, BG1 Zc 384, HARQ on with zeroed buffers, early termination on, 20-cycle memory | 13.90 bits per cycle, limited by the read channel | | `top` test_top_lanes384, SingleBlockStream |
 | Rate recovery and combine, BG1 Zc 384, E = Ncb, HARQ on | 818 cycles per code block | about (E + N)/64 plus two latencies (832) | `rx_front` throughput_bg1_zc384 |
 | Encoder, BG1 Zc 384 | 322 cycles per code block | one circulant a cycle | `encoder` |
 | Rate matcher, E = 25,344, Qm 2 | 411 cycles per code block | | `rate_match` |
@@ -149,13 +162,14 @@ those of the requirements.
 | Coverage of `make test` | 99.7 % of lines, 99.2 % of branches, 44 of 49 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
-| Decoder core at 384 lanes before placement, slow corner | +545.3 ps slack, total negative slack 0, 328,426 cells and 198 macros, no slew or capacitance violation; its check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget | 2,222 ps | `make synth` |
-| Every other unit at 384 lanes, and the glue of the decode path, both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,026.4 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` |
-| Layer scheduler `nrv_layer_sched` on its own at 384 lanes, before placement, slow corner | +517.8 ps slack, 27,159 cells, no slew or capacitance violation | 2,222 ps | `make synth UNITS=nrv_layer_sched GLUE=` |
+| Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +734.4 ps (256,534 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +561.4 ps (78,106 cells, 14 macros, both halves as timing models), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget. Release 1.0's one-stream core: +545.3 ps, 328,426 cells and 198 macros | 2,222 ps | `make synth UNITS="nrv_dec_cnu nrv_dec_half nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly" GLUE=nrv_dec_path` |
+| Decode-path units changed by the two halves and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +400.3 ps, `nrv_rx_front` +314.9 ps, `nrv_dec_path` +400.3 ps, total negative slack 0 | 2,222 ps | the same run |
+| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner, on release 1.0's RTL | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,026.4 ps (`nrv_regfile` of the inline build), total negative slack 0; the shells and tops were not timed again with the new decode-path model | 2,222 ps | `make synth` |
+| Layer scheduler `nrv_layer_sched` on its own at 384 lanes, before placement, slow corner, release 1.0's one-stream scheduler | +517.8 ps slack, 27,159 cells, no slew or capacitance violation | 2,222 ps | `make synth UNITS=nrv_layer_sched GLUE=` |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros, on an earlier version's RTL (before the min1 correction) | 2,222 ps | `make synth` flow with `LANES=64` |
-| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
-| Decoder core at 16 lanes assembled from its routed units | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
-| Core tests on the four routed netlists from X | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
+| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output), release 1.0's one-stream core | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
+| Decoder core at 16 lanes assembled from its routed units, release 1.0's one-stream core | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
+| Core tests on the four routed netlists from X, release 1.0's one-stream core | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | 3 passed in 1,083 s on four cores beside the pinned CI run | pass | `make test-long` |
 | CI on two cores | 56.9 minutes for `make ci`: lint 291 s, test 2,187 s (100 passed), coverage 4 s, elab 207 s, mutants 720 s (29 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,184 s) beside them, while `make synth`, the 384-lane top tests and `make test-long` used the other six cores | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
@@ -163,10 +177,13 @@ those of the requirements.
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
 each under 27,000 cells) from the same configuration and constraints as the
 full design, because the whole 16-lane core (about 68,000 cells) ran out of
-memory in detailed routing. On this version all four units are routed with
-no violation and meet setup and hold at both corners, the core assembled from
-them meets setup and hold at both corners, and `make gate` passes on their
-netlists from X. `make synth` synthesizes each unit at 384 lanes and then
+memory in detailed routing. On release 1.0 all four units were routed with
+no violation and met setup and hold at both corners, the core assembled from
+them met setup and hold at both corners, and `make gate` passed on their
+netlists from X. The two-half core keeps the input stage and the lane
+datapath unchanged, one of each per half, but its scheduler and output stage
+are new, and `make pnr` and `make gate` have not yet been brought to a core
+of two halves or run on it (see the known issues). `make synth` synthesizes each unit at 384 lanes and then
 the glue levels with the units as timing models, because a flat run of a
 whole top does not finish in reasonable time. The frame-error-rate gap on
 BG2 rate 1/5, the thin hold margin between the core units and the other open
