@@ -1773,49 +1773,75 @@ Formal proofs
 SymbiYosys proves the column scoreboard and the reassembly order at small
 sizes. ``make formal`` runs every proof in ``formal/`` side by side, one core
 each, and fails unless every one passes. Each proof reads the RTL unchanged
-into a harness module that drives the free inputs, watches one slot and column
-(or one order entry) chosen freely after reset, and keeps its own count of the
-reads still waiting for their write. The scoreboard properties also run as
-SVA in simulation, in the bound checker ``nrv_dec_scoreboard_sva``.
+into a harness module that drives the free inputs, watches one stream tag and
+column (or one order entry) chosen freely after reset, and keeps its own count
+of the reads still waiting for their write. Each property also runs as SVA in
+simulation, in the bound checkers ``nrv_dec_scoreboard_sva``,
+``nrv_dec_core_sva``, ``nrv_dec_stream_props_sva`` and
+``nrv_reassembly_sva``.
 
-The scoreboard proofs replace the generated schedule with the two-layer tables
-of ``formal/nrv_sched_rom_small.v``: 13 edges per iteration for BG1 (layers of
-3 and 10 edges) and 5 for BG2 (2 and 3 edges). The datapath is cut away, and
-its parity and sign-change results, the block parameters, the load, abort and
-slot-free inputs and the pool answers are free inputs. A pool grant only
-follows a request.
+The scoreboard proofs take the whole scheduler with both halves and replace
+the generated schedule with the two-layer tables of
+``formal/nrv_sched_rom_small.v``: 13 edges per iteration for BG1 (layers of 3
+and 10 edges) and 5 for BG2 (2 and 3 edges). The datapath is cut away, and its
+parity and sign-change results, the block parameters, the abort and slot-free
+inputs and the pool answers are free inputs. A small model of each half's
+input buffer stands in for the load side, so a code block is offered to a
+half only after its load, and a pool grant only follows a request.
 
 ======================  ==================  ==============================================  ===========
 Proof                   Method              Properties                                      Time
 ======================  ==================  ==============================================  ===========
-``scoreboard_issue``    k-induction, depth  a mark is set exactly while a read waits for    2 min
-                        20                  its write, no column is read twice before its
-                                            write, an input-buffer read finds no mark, and
-                                            the forwarding selects pick the write of the
-                                            read's own slot and column
-``scoreboard``          bounded, 46 cycles  every write answers a read, a mark is cleared   10 min
-                                            by its own write within 32 cycles, a new block
-                                            finds its slot clean, the other slot is idle
-                                            at a finish, and the properties above
-``scoreboard_cover``    cover, 46 cycles    reachability of a stalled read, both            7 min
-                                            forwarding paths, a block start and a read
-                                            while the other slot holds marks, and a stall
-                                            on the old block's write
+``scoreboard_issue``    k-induction, depth  the read side: a mark is set exactly while a    under 1 min
+                        20                  read waits for its write, no column is read
+                                            twice before its write, the halves of a
+                                            stream iteration stay fixed, and joins happen
+                                            only at its first read
+``scoreboard``          bounded, 46 cycles  no read passes a pending mark of its own        5 min
+                                            stream unless it takes the write formed in
+                                            that cycle, every write answers a read, a mark
+                                            is cleared by its own write within 24 cycles,
+                                            a new stream starts on a tag with no marks,
+                                            each half forwards only its own code block's
+                                            enabled write, and an iteration is decided
+                                            only after its last read
+``scoreboard_stream``   bounded, 40 cycles  every read of a half belongs to the code block  5 min
+                                            that last joined its slot, in the stream's
+                                            tag, graph and Zc, joins come in load order
+                                            from a held input buffer, a new stream starts
+                                            only when the old one's code blocks are done
+                                            with their reads, a mask lasts the whole
+                                            iteration except after an abort, and a masked
+                                            half enables no posterior, sign, minimum or
+                                            hard-decision write
+``scoreboard_cover``    cover, 46 cycles    reachability of a stall, both forwarding        7 min
+                                            paths, a stall on the other half's mark, a
+                                            layer drained with writes off, a restart at
+                                            layer 0, a stream change after a waiting code
+                                            block, a join in stream iteration 2, a first
+                                            write held for a decision, and a new stream's
+                                            read passing an old mark
 ``reassembly``          bounded, 20 cycles  record order, marker count and progress         1 min
 ``reassembly_retire``   PDR, unbounded      every order entry retires exactly one code      under 1 min
                                             block from the core it names, and no record
                                             overtakes its job's marker
+``reassembly_order``    k-induction, depth  every code block comes from the half its        under 1 min
+                        4                   record names, and code blocks retire strictly
+                                            in record order, each exactly once, assuming
+                                            what ``reassembly_retire`` proves
 ======================  ==================  ==============================================  ===========
 
 Times are processor time on one core. The read-issue proof cuts the write
 pipeline away and assumes that a write is formed only for a read that still
 waits for it. The bounded ``scoreboard`` proof checks that assumption on the
-real write pipeline. Its 46 cycles hold a BG1 block of one iteration and the
-first layers of a BG2 block that starts while the last BG1 layer still writes,
-which is where the slot tags matter. The write side is therefore proved only
-to that depth. A k-induction run of the whole scheduler, with invariants over
-the layer records, the Q-buffer slots and the write pipeline, was tried and
-did not finish within the time that CI allows.
+real write pipeline. Its 46 cycles hold a stream change with a code block
+waiting and a join in stream iteration 2, as the cover proof shows, which is
+where the stream tags and the per-half selects matter. The write side is
+therefore proved only to that depth, and the stream properties to 40 cycles.
+A k-induction run of the whole scheduler, with invariants over the layer
+records, the Q-buffer slots and the write pipeline, was tried on the
+one-stream scheduler of release 1.0 and did not finish within the time that
+CI allows.
 
 Test plan
 ---------

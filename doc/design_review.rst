@@ -408,7 +408,8 @@ scheduler. The plan was fixed for each finding.
        stream pass the marks of the old stream.
      - ``dec_core`` cases joins_running_stream, stream_change_waits,
        joins_full_size and halves_full_size with the scoreboard checker
-       bound, ``make formal`` (scoreboard.sby)
+       bound, ``make formal`` (scoreboard.sby, scoreboard_stream.sby and
+       scoreboard_cover.sby)
    * - 41
      - Core 1 holds only code block 2, with the pool on. Layer 0 of stream
        iteration s + 1 is read before the decision of iteration s, which
@@ -422,7 +423,9 @@ scheduler. The plan was fixed for each finding.
        convergence terms of that iteration, and a paused stream restarts at
        layer 0.
      - ``dec_core`` cases pool_waits (grants delayed by hundreds of cycles
-       for one half and for both) and halves_full_size, ``top`` case
+       for one half and for both) and halves_full_size, ``make formal``
+       (scoreboard_stream.sby, and the restart at layer 0 in
+       scoreboard_cover.sby), ``top`` case
        MultiBlockBothCores and ``inline`` case multi_block_both_cores (the
        pool on one TB, iteration counts of the records)
    * - 42

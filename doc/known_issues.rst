@@ -99,19 +99,25 @@ data corruption or hang.
        built from flip-flops, so no netlist check reads its full-size macro
        from X. The netlists are simulated with zero delay.
    * - Scoreboard proof depth
-     - ``formal/scoreboard_issue.sby`` proves the read-issue scoreboard
-       unbounded by k-induction, with the write pipeline cut away and its
-       answer assumed. That assumption and the write-side properties,
-       including the 32-cycle bound on a mark, are proved only to depth 46 by
-       ``formal/scoreboard.sby`` (abc bmc3, 8 to 11 processor minutes, over
-       the five-minute aim). A k-induction proof of the whole scheduler with
-       invariants over the layer records, Q-buffer slots and write pipeline
-       did not finish: its base case passed, and yices gave no answer for the
-       induction step at depth 4 in over ten minutes.
+     - ``formal/scoreboard_issue.sby`` proves the read side of the two-half
+       scheduler unbounded by k-induction, with the write pipeline cut away
+       and its answer assumed. That assumption and the write-side properties,
+       including the 24-cycle bound on a mark, are proved only to depth 46 by
+       ``formal/scoreboard.sby``, and the stream, join and mask properties
+       only to depth 40 by ``formal/scoreboard_stream.sby`` (abc bmc3, about
+       4.5 processor minutes each). Both depths reach a stream change with a
+       code block waiting and a join in stream iteration 2. A k-induction
+       proof of the whole scheduler did not finish on release 1.0's
+       scheduler and was not tried again.
    * - Reassembly proof depth
-     - ``formal/reassembly.sby`` proves record order, marker count and
+     - ``formal/reassembly.sby`` proves marker count, record order and
        progress bounded at depth 20, with the real receive segmentation.
-       ``formal/reassembly_retire.sby`` proves the retire order unbounded.
+       ``formal/reassembly_retire.sby`` proves the retire order unbounded,
+       and ``formal/reassembly_order.sby`` proves by k-induction that every
+       code block comes from the half its record names, on the assumption of
+       what ``reassembly_retire`` proves. The half check was moved out of the
+       bounded proof because it took that proof from under a minute to over
+       seven.
    * - Ring index wrap run time
      - ``top_queue_wrap_tests.IndexWrap`` wraps HEAD, TAIL and CPL_HEAD
        through 0xFFFF with two flushes of 32,760 descriptors, about 0.9

@@ -164,6 +164,7 @@ those of the requirements.
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
 | Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +734.4 ps (256,534 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +561.4 ps (78,106 cells, 14 macros, both halves as timing models), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget. Release 1.0's one-stream core: +545.3 ps, 328,426 cells and 198 macros | 2,222 ps | `make synth UNITS="nrv_dec_cnu nrv_dec_half nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly" GLUE=nrv_dec_path` |
 | Decode-path units changed by the two halves and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +400.3 ps, `nrv_rx_front` +314.9 ps, `nrv_dec_path` +400.3 ps, total negative slack 0 | 2,222 ps | the same run |
+| Inline soft-bit adapter `nrv_inline_in` at 384 lanes after its abort fix, before placement, slow corner | +345.7 ps, 2,045 cells | 2,222 ps | `make synth UNITS=nrv_inline_in GLUE=` |
 | Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner, on release 1.0's RTL | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,026.4 ps (`nrv_regfile` of the inline build), total negative slack 0; the shells and tops were not timed again with the new decode-path model | 2,222 ps | `make synth` |
 | Layer scheduler `nrv_layer_sched` on its own at 384 lanes, before placement, slow corner, release 1.0's one-stream scheduler | +517.8 ps slack, 27,159 cells, no slew or capacitance violation | 2,222 ps | `make synth UNITS=nrv_layer_sched GLUE=` |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros, on an earlier version's RTL (before the min1 correction) | 2,222 ps | `make synth` flow with `LANES=64` |
