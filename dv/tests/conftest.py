@@ -24,12 +24,12 @@ BUILDS = {
 
 # Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first
 MINUTES = {
-    "top384": 16,
-    "top64": 11,
-    "inline": 10,
+    "dec_core_384": 11,
+    "top384": 11,
+    "top64": 9,
     "inline_lanes384": 8,
-    "dec_core_384": 5,
-    "dec_core_64": 2,
+    "inline": 6,
+    "dec_core_64": 3,
 }
 DEFAULT_MINUTES = 2
 
