@@ -134,14 +134,14 @@ data corruption or hang.
        only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
      - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
-       empty ``HOME`` and compiler cache) ran ``make ci`` in 56.9 minutes
-       (3,412 s: lint 291 s, test 2,187 s, coverage 4 s, elab 207 s, mutants
-       720 s, with the proofs taking 1,184 s beside them), within the hour
-       set for a two-core machine but over the half-hour aim. A full
-       ``make synth``, the 384-lane top tests and ``make test-long`` filled
-       the other six cores at the time, so the figure depends on what else
-       the machine runs. No step was shortened for it. The ring index wrap
-       test and the inline multi-block cases run only in ``make test-long``.
+       empty ``HOME`` and compiler cache) ran ``make ci`` in 46.5 minutes
+       (2,791 s: lint 397 s, test 1,810 s, coverage 2 s, elab 206 s, mutants
+       373 s, with the proofs taking 1,004 s beside them), within the hour
+       set for a two-core machine but over the half-hour aim. A second pinned
+       CI run used two of the other cores at the time, so the figure depends
+       on what else the machine runs. No step was shortened for it. The ring
+       index wrap test and the inline 384-lane multi-block cases run only in
+       ``make test-long``.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps
