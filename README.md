@@ -171,7 +171,7 @@ those of the requirements.
 | Decoder core units at 16 lanes after layout (input, scheduler, datapath, output), release 1.0's one-stream core | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
 | Decoder core at 16 lanes assembled from its routed units, release 1.0's one-stream core | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists from X, release 1.0's one-stream core | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
-| Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | 3 passed in 1,083 s on four cores beside the pinned CI run | pass | `make test-long` |
+| Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | on this tree the three inline 384-lane multi-block cases passed in 396 s (`pytest -m long dv/tests/inline/test_inline.py`); the ring index wrap, whose queue RTL this feature does not touch, was not run again and passed on release 1.0 | pass | `make test-long` |
 | CI on two cores | 46.5 minutes for `make ci` (2,791 s): lint 397 s, test 1,810 s (104 passed), coverage 2 s (99.7 % lines, 99.4 % branches, 64 of 69 cover points, 5 waived), elab 206 s, mutants 373 s (35 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,004 s) beside them, while another pinned CI run used two of the other cores | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
