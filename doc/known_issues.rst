@@ -133,13 +133,13 @@ data corruption or hang.
        384-lane ``top`` cases AbortOnBothCores and AbortMultiBlockBesideRing, and for the inline top
        only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
-     - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
-       empty ``HOME`` and compiler cache) ran ``make ci`` in 46.5 minutes
-       (2,791 s: lint 397 s, test 1,810 s, coverage 2 s, elab 206 s, mutants
-       373 s, with the proofs taking 1,004 s beside them), within the hour
+     - ``.ci/run`` pinned to two cores (``taskset -c 2,3``, clean clone,
+       empty ``HOME`` and compiler cache) ran ``make ci`` in 47.0 minutes
+       (2,821 s: lint 434 s, test 1,834 s, coverage 2 s, elab 183 s, mutants
+       365 s, with the proofs taking 1,129 s beside them), within the hour
        set for a two-core machine but over the half-hour aim. A second pinned
-       CI run used two of the other cores at the time, so the figure depends
-       on what else the machine runs. No step was shortened for it. The ring
+       CI run used two of the other cores for most of that time, so the
+       figure depends on what else the machine runs. No step was shortened for it. The ring
        index wrap test and the inline 384-lane multi-block cases run only in
        ``make test-long``.
    * - Coverage

@@ -117,12 +117,10 @@ test named in its row of `dv/mutants/mutants.tsv`.
 
 The CI figure under Results comes from `bash .ci/run` in a clean clone with an
 empty `HOME` and compiler cache, pinned with `taskset` to two cores while a
-second pinned run of the same kind used two of the other cores, so the time
-depends on the load beside it. The packages were already installed on that
-machine, so a fresh one adds the time of `apt-get` and `pip`. That run was
-made on the tree before the build order of the tests was updated to the
-measured processor minutes of the two-half cores, which changes only the
-order in which the builds start.
+second pinned run of the same kind used two of the other cores for most of
+the time, so the time depends on the load beside it. The packages were
+already installed on that machine, so a fresh one adds the time of `apt-get`
+and `pip`.
 
 | Target | What it runs |
 | --- | --- |
@@ -172,7 +170,7 @@ those of the requirements.
 | Decoder core at 16 lanes assembled from its routed units, release 1.0's one-stream core | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists from X, release 1.0's one-stream core | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | on this tree the three inline 384-lane multi-block cases passed in 396 s (`pytest -m long dv/tests/inline/test_inline.py`); the ring index wrap, whose queue RTL this feature does not touch, was not run again and passed on release 1.0 | pass | `make test-long` |
-| CI on two cores | 46.5 minutes for `make ci` (2,791 s): lint 397 s, test 1,810 s (104 passed), coverage 2 s (99.7 % lines, 99.4 % branches, 64 of 69 cover points, 5 waived), elab 206 s, mutants 373 s (35 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,004 s) beside them, while another pinned CI run used two of the other cores | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores | 47.0 minutes for `make ci` (2,821 s): lint 434 s, test 1,834 s (104 passed), coverage 2 s (99.7 % lines, 99.4 % branches, 64 of 69 cover points, 5 waived), elab 183 s, mutants 365 s (38 rows: 35 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,129 s) beside them; an earlier run of the same kind on the tree before the last test-order change took 46.5 minutes | half an hour, and at most an hour on two cores | `taskset -c 2,3 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
