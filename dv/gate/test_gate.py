@@ -15,6 +15,10 @@ LANES = int(os.environ.get("NRV_GATE_LANES", "16"))
 FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
 CELL_MODELS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
 
+# RTL glue of the core and of a lane half, and the units laid out below them
+GLUE = [ROOT / "rtl" / "core" / name for name in ("nrv_dec_core.v", "nrv_dec_half.v")]
+UNITS = ("nrv_dec_input", "nrv_layer_sched", "nrv_dec_datapath", "nrv_dec_output")
+
 
 def test_core_rtl():
     """The same tests on the RTL at the lane count of the layout"""
@@ -24,26 +28,30 @@ def test_core_rtl():
 
 
 def glue_parameters(unit):
-    """Names of the parameters that the core glue passes to a unit."""
-    glue = (ROOT / "rtl" / "core" / "nrv_dec_core.v").read_text()
-    instance = re.search(rf"^\s*{unit}\s*#\((.*?)\)\s*u_\w+\s*\(", glue, re.S | re.M)
-    return re.findall(r"\.(\w+)\s*\(", instance.group(1)) if instance else []
+    """Names of the parameters that the glue file instantiating a unit passes to it."""
+    for glue in GLUE:
+        text = glue.read_text()
+        instance = re.search(rf"^\s*{unit}\s*#\((.*?)\)\s*u_\w+\s*\(", text, re.S | re.M)
+        if instance:
+            return glue.name, re.findall(r"\.(\w+)\s*\(", instance.group(1))
+    raise AssertionError(f"no core glue file instantiates {unit}")
 
 
 def lane_netlist(netlist, build_dir):
-    """Copy a unit netlist and declare the parameters that the core glue passes to the unit.
+    """Copy a unit netlist and declare the parameters that its glue passes to the unit.
 
     The netlist no longer has them, and their values are unused. Each unit was built with its own defaults, one
-    port copy, which is what the glue passes at the lane counts of the layout.
+    port copy, which is what the glue passes at the lane counts of the layout. Both halves instantiate the one
+    input and datapath module that the netlist declares.
     """
     text = netlist.read_text()
     header = re.search(r"^module (\w+)\s*\(.*?\);", text, re.S | re.M)
     assert header, f"no module header in {netlist}"
-    names = glue_parameters(header.group(1))
+    glue, names = glue_parameters(header.group(1))
     declared = "".join(f"  parameter {name} = {LANES if name == 'LANES' else 1};\n" for name in names)
     copy = build_dir / f"{header.group(1)}.v"
     copy.write_text(f"{text[:header.end()]}\n{declared}{text[header.end():]}")
-    print(f"gate: {header.group(1)} declares {', '.join(names) or 'no parameters'} for the glue", flush=True)
+    print(f"gate: {header.group(1)} declares {', '.join(names) or 'no parameters'} for {glue}", flush=True)
     return header.group(1), copy
 
 
@@ -61,11 +69,13 @@ def test_core_netlist():
     build_dir = ROOT / "build" / "gate" / f"dec_core_{LANES}"
     build_dir.mkdir(parents=True, exist_ok=True)
     units = dict(lane_netlist(netlist, build_dir) for netlist in netlists)
+    missing = [unit for unit in UNITS if unit not in units]
+    assert not missing, f"no netlist of {', '.join(missing)} in NRV_NETLISTS"
+    assert len(units) == len(netlists), "two netlists declare the same unit"
     print(f"gate: units {', '.join(units)} from routed netlists, {len(cells)} cell libraries, "
           f"{len(models)} macro and flip-flop models", flush=True)
     runner = get_runner("icarus")
-    runner.build(sources=[ROOT / "rtl" / "core" / "nrv_dec_core.v", *units.values(), *cells, CELL_MODELS / "empty.v",
-                          *models],
+    runner.build(sources=[*GLUE, *units.values(), *cells, CELL_MODELS / "empty.v", *models],
                  includes=[ROOT / "rtl" / "common"], defines={"NRV_LANES": LANES}, parameters={"LANES": LANES},
                  hdl_toplevel="nrv_dec_core", build_dir=build_dir, timescale=("1ns", "1ps"), always=True)
     results_xml = build_dir / "results.xml"

@@ -234,7 +234,8 @@ def posterior_signs(word, zc):
 class CoreBench:
     """Drives the load port and checks every port that carries a result, for both halves."""
 
-    def __init__(self, dut, seed, name, watchdog=200000, policy="dispatch"):
+    def __init__(self, dut, seed, name, watchdog=200000, policy="dispatch", watch=True):
+        """watch: follow the posterior writes inside the core, which a netlist of its units does not name."""
         assert policy in POLICIES, policy
         self.dut = dut
         self.log = dut._log
@@ -244,7 +245,8 @@ class CoreBench:
         self.clk = start_clock(dut)
         start_watchdog(self.clk, watchdog, name)
         self.sched = dut.u_sched
-        self.posts = [datapath(dut, half).wb_post for half in (0, 1)]
+        self.watch = watch
+        self.posts = [datapath(dut, half).wb_post for half in (0, 1)] if watch else None
         self.policy = policy
         self.next_alternate = 0
 
@@ -588,7 +590,8 @@ class CoreBench:
 
     def sample(self, offer):
         dut = self.dut
-        self.watch_writes()
+        if self.watch:
+            self.watch_writes()
 
         # Load handshake
         if self.loading is not None and self.beat == 0 and not self.stream_checked:
@@ -679,6 +682,8 @@ class CoreBench:
                       f"expected iters {want['iterations']} converged {int(want['converged'])}")
 
         # Every counted iteration writes every edge once, and a masked one writes nothing
+        if not self.watch:
+            return
         counts = [block.iteration_writes.get(it, 0) for it in range(1, max(block.iteration_writes, default=0) + 1)]
         if counts != [EDGES[block.bg]] * want["iterations"]:
             self.fail(f"{block.describe()}: enabled writes per iteration {counts}, expected "
