@@ -34,12 +34,15 @@ SKIPPED = ("the write order and write count of every iteration, the bench's join
            "datapath's posterior nets inside the netlists")
 
 
-def new_bench(dut, seed, name, watchdog):
+async def start_bench(dut, seed, name, watchdog):
+    """Start a core bench out of reset, with the control outputs watched for unknowns."""
     bench = CoreBench(dut, seed, name, watchdog=watchdog, watch=not NETLIST)
     if NETLIST:
         bench.log.info("%s: netlist run, %s. Every block is checked bit-exact against the model by its hard "
                        "decisions, its done tag, iterations and convergence, m_hd_result and m_hd_half", name,
                        SKIPPED)
+    await bench.start()
+    cocotb.start_soon(watch_controls(dut, bench.clk, bench))
     return bench
 
 
@@ -152,9 +155,7 @@ async def reset_from_x(dut):
 @cocotb.test()
 async def blocks(dut):
     """Blocks that change graph, Zc, shift and fillers, back to back and with output stalls."""
-    bench = new_bench(dut, 909, "gate_blocks", watchdog=60000)
-    await bench.start()
-    cocotb.start_soon(watch_controls(dut, bench.clk, bench))
+    bench = await start_bench(dut, 909, "gate_blocks", watchdog=60000)
 
     # Queue blocks up to the lane count of the build
     plan = [(1, 16, False, 0, 0), (2, 13, False, 3, 20), (2, 2, True, 0, 0), (1, 9, True, 7, 30)]
@@ -176,9 +177,7 @@ async def blocks(dut):
 @cocotb.test()
 async def joins(dut):
     """Blocks join a running stream in stream iteration 2 and later, on both graphs."""
-    bench = new_bench(dut, 910, "gate_joins", watchdog=20000)
-    await bench.start()
-    cocotb.start_soon(watch_controls(dut, bench.clk, bench))
+    bench = await start_bench(dut, 910, "gate_joins", watchdog=20000)
     bench.load_probability = 1.0
 
     # Load the joiner in the middle of the stream iteration before its join
@@ -202,9 +201,7 @@ async def joins(dut):
 @cocotb.test()
 async def stream_changes(dut):
     """A block of another graph, then one of another Zc, waits in the free half for the running stream to end."""
-    bench = new_bench(dut, 911, "gate_stream_changes", watchdog=20000)
-    await bench.start()
-    cocotb.start_soon(watch_controls(dut, bench.clk, bench))
+    bench = await start_bench(dut, 911, "gate_stream_changes", watchdog=20000)
     bench.load_probability = 1.0
 
     # Change the graph while half A decodes, then the Zc while half B decodes
