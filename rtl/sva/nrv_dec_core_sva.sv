@@ -530,6 +530,9 @@ module nrv_dec_core_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) hd_commit_valid == 2'b11);
   cover_new_tag :
   cover property (@(posedge clk) disable iff (!rst_n) pf_start && !stream_run && stream_tag);
+  // A load cut short by an abort finishes at once in its half
+  cover_load_cut_short :
+  cover property (@(posedge clk) disable iff (!rst_n) (block_start & start_abort) != 2'b00);
 
 endmodule
 
