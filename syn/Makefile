@@ -125,15 +125,21 @@ unit_report = $(if $(filter final,$(2)),NRV_STAGE=nets NRV_RESULTS=$(call pnr_re
   NRV_REPORT=$(PNR_WORK)/$(1)_$(LANES)_nets.txt openroad -no_splash -exit sta_report.tcl && ) \
   NRV_NETS=$(PNR_WORK)/$(1)_$(LANES)_nets.txt $(call sta_report,$(2),$(PNR_WORK),$(1),$(LANES))
 
-# Time the core assembled from its glue and the routed units, with the
-# parameter overrides of the unit instances stripped for OpenSTA
+# Time the core assembled from its glue and the routed units. The glue, with
+# both lane halves flattened into it, is mapped to cells with the units as
+# black boxes, whose parameter overrides are stripped for OpenSTA. Each unit's
+# clock pin then gets a chain of balance cells, so that the registers of every
+# unit see the clock at the latency of the latest unit.
 PNR_GLUE = $(PNR_WORK)/nrv_dec_core_$(LANES)_glue.v
 PNR_CORE = $(PNR_WORK)/nrv_dec_core_$(LANES)_core.rpt
 define core_report
-cd $(NRV_ROOT) && yosys -q -p "read_slang -Irtl/common -DNRV_LANES=$(LANES) -f rtl/core.f --top nrv_dec_core \
-  $(foreach unit,$(PNR_UNITS),--blackboxed-module $(unit)); write_verilog -noattr $(PNR_GLUE).raw"
+rm -rf $(PNR_WORK)/*/asap7/nrv_dec_core_$(LANES)
+$(ORFS) WORK_HOME=$(PNR_WORK) TOP=nrv_dec_core NICKNAME=nrv_dec_core FILELIST=rtl/core.f \
+  BLACKBOXES="$(PNR_UNITS)" LANES=$(LANES) $(call pnr_results,nrv_dec_core)/1_2_yosys.v
 awk '/^  [A-Za-z0-9_$$]+ #\($$/ {name = $$1; skip = 1; next} \
-  skip && /^  \) / {sub(/^  \) /, "  " name " "); skip = 0} !skip {print}' $(PNR_GLUE).raw > $(PNR_GLUE)
+  skip && /^  \) / {sub(/^  \) /, "  " name " "); skip = 0} !skip {print}' \
+  $(call pnr_results,nrv_dec_core)/1_2_yosys.v > $(PNR_GLUE).flat
+python3 core_clock.py glue $(PNR_GLUE).flat $(PNR_GLUE) $(pnr_reports)
 NRV_STAGE=core NRV_TOP=nrv_dec_core NRV_GLUE=$(PNR_GLUE) NRV_SDC=constraint.sdc NRV_REPORT=$(PNR_CORE) \
   NRV_RESULTS="$(foreach unit,$(PNR_UNITS),$(call pnr_results,$(unit)))" \
   WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" sta -no_splash -exit sta_report.tcl

@@ -67,3 +67,9 @@ export HOLD_SLACK_MARGIN ?= 10
 ifeq ($(TOP),nrv_dec_input)
 export HOLD_SLACK_MARGIN = 40
 endif
+
+# The scheduler's pipeline registers came out of routing at +9.1 ps, short of
+# the 10 ps that the assembled core keeps, so the scheduler repairs with 20 ps
+ifeq ($(TOP),nrv_layer_sched)
+export HOLD_SLACK_MARGIN = 20
+endif

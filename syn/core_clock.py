@@ -1,8 +1,82 @@
 #!/usr/bin/env python3
-# Core clock net from unit parasitics
+# Clock tree of the assembled core
 
 import re
 import sys
+
+# Balance cell and its delay at the fast corner when it drives another of its
+# kind or a unit's first clock buffer (ASAP7 Liberty, 10.7 ps to 11.9 ps)
+BALANCE_CELL = 'BUFx2_ASAP7_75t_R'
+BALANCE_STEP_PS = 11.0
+
+LATENCY_LINE = re.compile(r'^(\S+): clock latency at \d+ register and macro pins, BC median (-?[0-9.]+) ps')
+
+
+def unit_latencies(reports):
+    """Return the fast-corner median clock latency of every laid-out unit."""
+    latencies = {}
+    for path in reports:
+        with open(path) as report:
+            found = [LATENCY_LINE.match(line) for line in report]
+        found = [match for match in found if match]
+        if len(found) != 1:
+            sys.exit(f"core_clock: {path} has {len(found)} clock latency lines, expected one")
+        latencies[found[0].group(1)] = float(found[0].group(2))
+    return latencies
+
+
+def balance_glue(source, target, reports):
+    """Rename the unit instances of a flattened core glue and give each a delay chain on its clock.
+
+    Every unit's clock is delayed to the latency of the latest unit, so that the
+    registers of every unit see the clock at one latency target.
+    """
+    latencies = unit_latencies(reports)
+    latest = max(latencies.values())
+    with open(source) as glue:
+        lines = glue.read().split('\n')
+
+    header = re.compile(r'^  (\w+) (\\\S+|\w+)\s*\($')
+    chains = []
+    current = None
+    for number, line in enumerate(lines):
+        match = header.match(line)
+        if match and match.group(1) in latencies:
+            module, name = match.groups()
+            name = re.sub(r'^\\g_half\[(\d+)\]\.u_half\.', r'half\1_', name)
+            length = round((latest - latencies[module]) / BALANCE_STEP_PS)
+            lines[number] = f"  {module} {name} ("
+            current = (module, name, length, [])
+            chains.append(current)
+        elif current and line.strip() in ('.clk(clk),', '.clk(clk)'):
+            module, name, length, hits = current
+            hits.append(number)
+            if length:
+                lines[number] = line.replace('.clk(clk)', f'.clk({name}_clk)')
+        elif current and line.strip() == ');':
+            current = None
+
+    # Write the chains before the end of the module
+    cells = []
+    for module, name, length, hits in chains:
+        if len(hits) != 1:
+            sys.exit(f"core_clock: instance {name} of {module} has {len(hits)} clock connections to clk")
+        nets = ['clk'] + [f"{name}_clk_{stage}" for stage in range(1, length)] + [f"{name}_clk"]
+        for stage in range(length):
+            cells.append(f"  wire {nets[stage + 1]};")
+        for stage in range(length):
+            cells.append(f"  {BALANCE_CELL} {name}_clk_buf{stage} (.A({nets[stage]}), .Y({nets[stage + 1]}));")
+        print(f"core_clock: {name} ({module}) at {latencies[module]:.1f} ps, {length} balance buffers "
+              f"to {latest:.1f} ps")
+    if not chains:
+        sys.exit(f"core_clock: no unit instance in {source}")
+    for module in latencies:
+        if not any(chain[0] == module for chain in chains):
+            sys.exit(f"core_clock: no instance of {module} in {source}")
+    end = max(number for number, line in enumerate(lines) if line.startswith('endmodule'))
+    lines[end:end] = cells
+    with open(target, 'w') as glue:
+        glue.write('\n'.join(lines))
 
 
 def read_clock_net(path, clock):
@@ -40,35 +114,41 @@ def read_clock_net(path, clock):
                 else:
                     net[part].append(fields)
     if net is None:
-        sys.exit(f"clock_spef: no net {clock} in {path}")
+        sys.exit(f"core_clock: no net {clock} in {path}")
     return header, names, net
 
 
-def main():
-    output, design, clock = sys.argv[1:4]
-    units = [argument.split('=', 1) for argument in sys.argv[4:]]
-    if not units:
-        sys.exit("clock_spef: no unit given")
-    loads, caps, resistors = [], {}, []
+def join_spef(output, design, clock, units):
+    """Write the clock nets of the core from the units' parasitics.
 
-    for number, (instance, path) in enumerate(units, 1):
+    Each unit's clock port net joins the core net that reaches its clock pin:
+    the core clock port, or the last cell of its balance chain. The chains' first
+    cells are loads of the core clock port.
+    """
+    if not units:
+        sys.exit("core_clock: no unit given")
+    nets = {}
+    header = None
+    for number, (instance, path, net_name, driver) in enumerate(units, 1):
         header, names, net = read_clock_net(path, clock)
         internal = net['index'] + ':'
         pins = {entry[1] for entry in net['conn']}
+        root = driver.replace('/', ':') if driver else clock
+        joined = nets.setdefault(net_name, {'driver': driver, 'loads': [], 'caps': {}, 'res': []})
 
-        # Move a node into the core's name space, keeping the port node shared
+        # Move a node into the core's name space, with the port node on the driver
         def node(name):
             if name == clock:
-                return clock
+                return root
             if name.startswith(internal):
-                return f"{clock}:{number * 1000000 + int(name[len(internal):])}"
+                return f"{net_name}:{number * 1000000 + int(name[len(internal):])}"
             owner, _, pin = name.partition(':')
             return f"{instance}/{names.get(owner, owner)}:{pin}"
 
-        # Collect the buffers that the port drives
         for entry in net['conn']:
             if entry[0] != '*P':
-                loads.append(' '.join(['*I', node(entry[1])] + entry[2:]))
+                joined['loads'].append(' '.join(['*I', node(entry[1])] + entry[2:]))
+
         # Ground coupling capacitance on the clock side, as the reader does by default
         for entry in net['cap']:
             if len(entry) == 3:
@@ -77,25 +157,54 @@ def main():
                 name = entry[1]
             else:
                 name = entry[2]
-            caps[node(name)] = caps.get(node(name), 0.0) + float(entry[-1])
+            joined['caps'][node(name)] = joined['caps'].get(node(name), 0.0) + float(entry[-1])
         for entry in net['res']:
-            resistors.append((node(entry[1]), node(entry[2]), entry[3]))
+            joined['res'].append((node(entry[1]), node(entry[2]), entry[3]))
 
-    # Write one net with every unit's tree below the core's clock port
+    # Hang the first cell of every chain on the core clock port
+    port = nets.setdefault(clock, {'driver': '', 'loads': [], 'caps': {}, 'res': []})
+    for net_name, joined in nets.items():
+        if net_name != clock:
+            first = joined['driver'].rsplit('_clk_buf', 1)[0] + '_clk_buf0:A'
+            port['loads'].append(f"*I {first} I *D {BALANCE_CELL}")
+            port['res'].append((clock, first, '0.001'))
+
     with open(output, 'w') as spef:
         for line in header:
             spef.write(f'*DESIGN "{design}"\n' if line.startswith('*DESIGN ') else line)
-        spef.write(f"\n*D_NET {clock} {sum(caps.values()):.6g}\n*CONN\n*P {clock} I\n")
-        spef.writelines(f"{load}\n" for load in loads)
-        spef.write("*CAP\n")
-        spef.writelines(f"{count} {name} {value:.6g}\n"
-                        for count, (name, value) in enumerate(sorted(caps.items()), 1))
-        spef.write("*RES\n")
-        spef.writelines(f"{count} {first} {second} {value}\n"
-                        for count, (first, second, value) in enumerate(resistors, 1))
-        spef.write("*END\n")
-    print(f"clock_spef: {clock} joined from {len(units)} units, {len(loads)} loads, "
-          f"{sum(caps.values()) * 1000:.2f} fF")
+        for net_name, joined in nets.items():
+            total = sum(joined['caps'].values())
+            spef.write(f"\n*D_NET {net_name} {total:.6g}\n*CONN\n")
+            if joined['driver']:
+                spef.write(f"*I {joined['driver'].replace('/', ':')} O *D {BALANCE_CELL}\n")
+            else:
+                spef.write(f"*P {clock} I\n")
+            spef.writelines(f"{load}\n" for load in joined['loads'])
+            spef.write("*CAP\n")
+            spef.writelines(f"{count} {name} {value:.6g}\n"
+                            for count, (name, value) in enumerate(sorted(joined['caps'].items()), 1))
+            spef.write("*RES\n")
+            spef.writelines(f"{count} {first} {second} {value}\n"
+                            for count, (first, second, value) in enumerate(joined['res'], 1))
+            spef.write("*END\n")
+            print(f"core_clock: {net_name} joined, {len(joined['loads'])} loads, {total * 1000:.2f} fF")
+
+
+def main():
+    command = sys.argv[1:2]
+    if command == ['glue'] and len(sys.argv) > 4:
+        balance_glue(sys.argv[2], sys.argv[3], sys.argv[4:])
+    elif command == ['spef'] and len(sys.argv) > 5:
+        units = []
+        for argument in sys.argv[5:]:
+            fields = argument.split('=')
+            if len(fields) != 4:
+                sys.exit(f"core_clock: unit argument {argument} is not INSTANCE=SPEF=NET=DRIVER")
+            units.append(fields)
+        join_spef(sys.argv[2], sys.argv[3], sys.argv[4], units)
+    else:
+        sys.exit("usage: core_clock.py glue GLUE_IN GLUE_OUT UNIT_REPORT...\n"
+                 "       core_clock.py spef SPEF_OUT DESIGN CLOCK INSTANCE=SPEF=NET=DRIVER...")
 
 
 main()

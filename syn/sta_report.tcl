@@ -106,9 +106,12 @@ if {$stage == "pnr-summary"} {
     wc_hold "^\\S+ WC hold: worst $number ps, total $number ps, " \
     bc_setup "^\\S+ BC setup: worst $number ps, total $number ps, " \
     bc_hold "^\\S+ BC hold: worst $number ps, total $number ps, " \
+    clock "^\\S+: clock latency at (\\d+) register and macro pins, BC median $number ps \\($number to $number\\), WC median $number ps \\($number to $number\\)\$" \
     route "^\\S+: routed wire length $number um, (\\d+) router DRC violations\$" \
     nets {^\S+: (\d+) of (\d+) signal nets routed, (\d+) unrouted$} \
     run "^\\S+: peak memory (\\d+) MB in (\\S+), run time $number min over (\\d+) stages\$"]
+  # Hold slack kept in the assembled core against the skew between unit clock pins
+  set core_hold_margin 10.0
   set rows {}
   set violations {}
   foreach path $::env(NRV_REPORTS) {
@@ -122,7 +125,7 @@ if {$stage == "pnr-summary"} {
     set core [string match *_core.rpt $path]
     set sections $patterns
     if {$core} {
-      set sections [lrange $patterns 0 11]
+      set sections [lrange $patterns 0 13]
     }
     foreach {section pattern} $sections {
       if {[gets $in line] < 0} {
@@ -157,25 +160,31 @@ if {$stage == "pnr-summary"} {
       lassign $value($check) worst total
       if {$worst < 0} {
         lappend violations "$run: [string map {_ { }} $check] worst slack $worst ps"
+      } elseif {$core && [string match *_hold $check] && $worst < $core_hold_margin} {
+        lappend violations "$run: [string map {_ { }} $check] worst slack $worst ps, under the\
+          $core_hold_margin ps that the assembled core keeps"
       }
       lappend slacks $worst $total
     }
+    lassign $value(clock) sinks latency latency_min latency_max
     if {!$core} {
       set wire [format %.0f $wire]
       set memory [format %d $memory]
       set minutes [format %.1f $minutes]
     }
-    lappend rows [format "%-24s %7d %3d %9.1f %9s %4s %5s %8.1f %9.1f %7.1f %7.1f %8.1f %9.1f %7.1f %7.1f %6s %6s" \
-      $run $cells $macros $area $wire $drc $unrouted {*}$slacks $memory $minutes]
+    lappend rows [format "%-24s %7d %3d %9.1f %9s %4s %5s %8.1f %9.1f %7.1f %7.1f %8.1f %9.1f %7.1f %7.1f %6.1f %6.1f %6s %6s" \
+      $run $cells $macros $area $wire $drc $unrouted {*}$slacks $latency [expr {$latency_max - $latency_min}] \
+      $memory $minutes]
   }
   set out [open $report w]
-  puts $out [format "%-24s %7s %3s %9s %9s %4s %5s %8s %9s %7s %7s %8s %9s %7s %7s %6s %6s" \
+  puts $out [format "%-24s %7s %3s %9s %9s %4s %5s %8s %9s %7s %7s %8s %9s %7s %7s %6s %6s %6s %6s" \
     run cells mac "area um2" "wire um" drc open "WC setup" "TNS" "WC hold" "TNS" "BC setup" "TNS" \
-    "BC hold" "TNS" "MB" "min"]
+    "BC hold" "TNS" "clk" "spread" "MB" "min"]
   foreach row $rows {
     puts $out $row
   }
-  puts $out "Slack and total negative slack in ps, peak memory of the worst stage in MB, run time in minutes."
+  puts $out "Slack and total negative slack in ps, median clock latency at the register and macro pins and its spread at\
+    the fast corner in ps, peak memory of the worst stage in MB, run time in minutes."
   foreach violation $violations {
     puts $out "violation: $violation"
   }
@@ -192,16 +201,39 @@ set top $::env(NRV_TOP)
 # Describe the worst path of one corner in a line
 proc worst_path {corner min_max} {
   set path_end [lindex [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1] 0]
-  set pins [[$path_end path] pins]
+  return [describe_path $path_end]
+}
 
-  # Find the launching pin, past any clock network
-  set start_index [expr {[llength $pins] - 1}]
+# Find the launching pin in the pins of a path, past any clock network
+proc launch_index {pins} {
   for {set index 0} {$index < [llength $pins]} {incr index} {
     if {[get_property [lindex $pins $index] is_register_clock]} {
-      set start_index $index
-      break
+      return $index
     }
   }
+  return [expr {[llength $pins] - 1}]
+}
+
+# Give the slack and description of the worst path of one corner that leaves
+# one unit instance and enters another, among the four worst paths of every
+# endpoint
+proc worst_between_units {corner min_max instances} {
+  foreach path_end [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 100000 \
+      -endpoint_path_count 4 -sort_by_slack] {
+    set pins [[$path_end path] pins]
+    set from [lindex [split [get_full_name [lindex $pins [launch_index $pins]]] /] 0]
+    set to [lindex [split [get_full_name [$path_end pin]] /] 0]
+    if {$from != $to && [lsearch -exact $instances $from] >= 0 && [lsearch -exact $instances $to] >= 0} {
+      return [list [expr {[$path_end slack] * 1e12}] [describe_path $path_end]]
+    }
+  }
+  fail "no path between units at corner $corner"
+}
+
+# Describe a path by its launching pin, endpoint and logic depth
+proc describe_path {path_end} {
+  set pins [[$path_end path] pins]
+  set start_index [launch_index $pins]
   set start_pin [lindex $pins $start_index]
 
   # Count cell outputs after the launching register
@@ -216,6 +248,30 @@ proc worst_path {corner min_max} {
   }
   return [format "from %s to %s, %d logic levels" \
     [get_full_name $start_pin] [get_full_name [$path_end pin]] $levels]
+}
+
+# Collect the capture clock latency in ps of every register and macro check at
+# one corner, by the top-level instance that holds it
+proc clock_latencies {corner min_max} {
+  set latencies [dict create]
+  foreach path_end [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 100000000 \
+      -endpoint_path_count 1] {
+    if {[$path_end is_check]} {
+      set owner [lindex [split [get_full_name [$path_end pin]] /] 0]
+      dict lappend latencies $owner [expr {[$path_end target_clk_delay] * 1e12}]
+    }
+  }
+  return $latencies
+}
+
+# Give the count, median, least and greatest of a list of latencies
+proc spread {values} {
+  if {[llength $values] == 0} {
+    fail "no register clock pin to measure"
+  }
+  set sorted [lsort -real $values]
+  return [list [llength $sorted] [lindex $sorted [expr {[llength $sorted] / 2}]] [lindex $sorted 0] \
+    [lindex $sorted end]]
 }
 
 # Read libraries per corner
@@ -257,24 +313,39 @@ if {$stage == "core"} {
   read_sdc $::env(NRV_SDC)
   set_propagated_clock [all_clocks]
   set clock_pieces {}
+  set unit_instances {}
   foreach unit_results $results {
     set module [regsub {_\d+$} [file tail [file dirname $unit_results]] {}]
     set instances [get_cells -filter "ref_name == $module" *]
-    if {[llength $instances] != 1} {
-      fail "expected one instance of $module in $top, found [llength $instances]"
+    if {[llength $instances] == 0} {
+      fail "no instance of $module in $top"
     }
-    set instance [get_full_name [lindex $instances 0]]
-    read_spef -path $instance $unit_results/6_final.spef
-    lappend clock_pieces $instance=$unit_results/6_final.spef
+    foreach cell $instances {
+      set instance [get_full_name $cell]
+      read_spef -path $instance $unit_results/6_final.spef
+
+      # Find the core net on the unit's clock pin and the balance cell that drives it
+      set clock_net [get_full_name [get_nets -of_objects [get_pins $instance/clk]]]
+      set driver ""
+      if {$clock_net != "clk"} {
+        set drivers [sta::net_driver_pins [get_nets $clock_net]]
+        if {[llength $drivers] != 1} {
+          fail "clock net $clock_net of $instance has [llength $drivers] drivers"
+        }
+        set driver [get_full_name [lindex $drivers 0]]
+      }
+      lappend clock_pieces $instance=$unit_results/6_final.spef=$clock_net=$driver
+      lappend unit_instances $instance
+    }
   }
 
-  # Join the units' clock port nets into the core's clock net at its port.
-  # Read with a path, a net that reaches a unit port loses its wire, and the
-  # clock would reach every unit about 20 ps early by a different amount.
+  # Join the units' clock port nets into the core's clock nets. Read with a
+  # path, a net that reaches a unit port loses its wire, and the clock would
+  # reach every unit about 20 ps early by a different amount.
   set clock_spef [file rootname $report]_clock.spef
-  if {[catch {exec python3 [file dirname [info script]]/clock_spef.py $clock_spef $top clk \
+  if {[catch {exec python3 [file dirname [info script]]/core_clock.py spef $clock_spef $top clk \
         {*}$clock_pieces} message]} {
-    fail "clock net not joined: $message"
+    fail "clock nets not joined: $message"
   }
   puts $message
   read_spef $clock_spef
@@ -353,6 +424,32 @@ foreach corner $corners {
     }
     lappend lines [format "%s %s %s: worst %.1f ps, total %.1f ps, %s" $top $corner $check \
       $worst [total_negative_slack -corner $corner -$min_max] [worst_path $corner $min_max]]
+  }
+}
+
+# Report the clock latency at the register and macro pins, and in the core that of
+# every unit with the balance cells ahead of it
+if {$stage == "final" || $stage == "core"} {
+  set fast [clock_latencies BC min]
+  set slow [clock_latencies WC max]
+  set all_fast [concat {*}[dict values $fast]]
+  set all_slow [concat {*}[dict values $slow]]
+  lappend lines [format "%s: clock latency at %d register and macro pins, BC median %.1f ps (%.1f to\
+    %.1f), WC median %.1f ps (%.1f to %.1f)" $top {*}[spread $all_fast] {*}[lrange [spread $all_slow] 1 end]]
+  if {$stage == "core"} {
+    foreach instance $unit_instances {
+      if {![dict exists $fast $instance] || ![dict exists $slow $instance]} {
+        fail "no register clock pin of $instance timed"
+      }
+      set balance [llength [get_cells -quiet ${instance}_clk_buf*]]
+      lappend lines [format "%s: %s clock after %d balance cells at %d register and macro pins, BC median %.1f ps\
+        (%.1f to %.1f), WC median %.1f ps (%.1f to %.1f)" $top $instance $balance \
+        {*}[spread [dict get $fast $instance]] {*}[lrange [spread [dict get $slow $instance]] 1 end]]
+    }
+    foreach corner $corners {
+      lappend lines [format "%s %s hold between units: worst %.1f ps, %s" $top $corner \
+        {*}[worst_between_units $corner min $unit_instances]]
+    }
   }
 }
 
