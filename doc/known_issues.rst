@@ -27,77 +27,60 @@ data corruption or hang.
        microarchitecture, section "Frame error rate". This is the best figure
        after two attempts at the check node (a scale, then the correction
        with the layer order).
-   * - Layout and netlist checks of the two-half core
-     - ``make pnr`` and ``make gate`` still describe the one-stream core of
-       release 1.0. The input stage and the lane datapath are unchanged and
-       are now instantiated once per half inside ``nrv_dec_half``, but the
-       scheduler (``nrv_layer_sched`` with ``nrv_sched_half``) and the output
-       stage (``nrv_dec_output``) are new, so their 1.0 layouts no longer
-       match the RTL. The core assembly in ``syn/Makefile`` does not yet
-       compose two halves, and the gate-level bench in ``dv/gate`` drives
-       the old core ports. Neither target was run on this tree, so the tree
-       is not a release.
-   * - Issue decision fanout
-     - Every memory port copy of the scheduler is doubled, one set per
-       half, so the issue decision now loads about 205 copy registers
-       instead of about 138. Synthesis at 384 lanes gives the core glue
-       +561.4 ps before placement, but no layout of the new scheduler exists
-       yet to show what buffering that net costs.
    * - Decoder core timing, full size
      - ``make synth`` gives the 384-lane lane half ``nrv_dec_half``
        +734.4 ps and the core glue of two halves +561.4 ps of setup slack at
        the slow corner before placement, with no slew or capacitance
-       violation, and every other run positive slack. The shells and tops
-       above the decode path were not timed again with its new model. The
+       violation, and every other run of both tops positive slack. The
        full-size core is never placed, so these figures hold no wire delay. The original
        registers that share a next state with their per-group copies (for
        example the write-back and Q-buffer read controls) are merged by
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
    * - Hold margin between core units
-     - ``make pnr`` passes, but the assembled core meets hold at the fast
-       corner by only +0.5 ps to +6 ps on the paths from scheduler
-       registers to the lane-group control registers of the datapath
-       (``r2_pos``, ``r5_pos``, ``w_pos``, ``r5_offset_up``), because the
-       datapath's clock tree is about 40 ps later than the scheduler's there
-       and those inputs reach registers only, so the unit run times them
-       with the fixed minimum input delay. The 20 ps of hold uncertainty is
-       the only allowance for skew between the units' clock pins, whose
-       wiring the core report takes as zero. The data nets between units
-       lose the wire between the unit port and its first cell in that report
-       (pessimistic for hold). Referencing those inputs to a clock sink of
-       the receiving unit, as the macro inputs are, or one latency target
-       for the unit clock trees would widen the margin. Neither was tried,
-       because either changes the constraints of every unit and needs new
-       layout runs of all four.
+     - The core assembled from the routed units keeps +24.0 ps of hold
+       slack between units at the fast corner (release 1.0: +0.5 ps), because
+       ``make pnr`` gives every unit's clock one latency target through
+       balance cells ahead of its clock pin in the assembled core. Those
+       cells stand for the balancing that the core's own clock tree must do
+       when the units are placed together. They are not placed, their wires
+       are ideal, and they are sized at the fast corner, so at the slow
+       corner the units' median latencies spread from 256.8 ps to 343.7 ps,
+       which costs setup slack only. The report finds the worst path between
+       units among the four worst paths of every endpoint. The units' own
+       runs still time their register inputs with the fixed minimum input
+       delay, so only the assembled core checks hold between units.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may
        use up to 70 % of the period on each side. The core assembled from
-       the routed units has +444.8 ps of setup slack at the slow corner and
-       +1,000.7 ps at the fast one, so no such path is long. ``make synth``
+       the routed units has +159.3 ps of setup slack at the slow corner and
+       +694.9 ps at the fast one, so no such path is long. ``make synth``
        times every unit boundary end to end in the level above it.
    * - Hold buffers in the datapath
      - After clock-tree synthesis the 16-lane datapath needs 1,413 hold
        buffers (1,178 before its macro inputs were referenced to the macro
-       clock), the input unit 953 with its 40 ps margin, the scheduler 95
-       and the output unit 1. In the earlier datapath
+       clock), the input unit 953 with its 40 ps margin, the scheduler
+       398 with its 20 ps margin and the output unit 1. In an earlier datapath
        run the macro clock pins sat about 94 ps earlier on the clock tree
        than the flip-flops, which is the likely cause. No clock-tree setting
        was tried. The macro-input rule assumes that the driving register
        launches as the macro's clock arrives, with no clock-to-output delay,
-       which is 33 ps to 65 ps earlier than the routed units launch in the
-       assembled core, and it also holds the registers that share an input
-       with a macro, so it adds more delay than the core needs.
+       which is earlier than the routed units launch in the assembled core,
+       and it also holds the registers that share an input with a macro, so
+       it adds more delay than the core needs.
    * - Netlist checks
-     - ``make gate`` builds the core from its own RTL glue with every unit
-       replaced by its routed netlist, and passes on the four routed
-       netlists of this version with every macro word and flip-flop starting
-       at X. On netlists the bench's parity check of internal posterior
-       writes is off, and blocks are checked against the model through their
-       hard decisions and status. At 16 lanes the hard-decision buffer is
-       built from flip-flops, so no netlist check reads its full-size macro
-       from X. The netlists are simulated with zero delay.
+     - ``make gate`` builds the core and both lane halves from their own RTL
+       glue with every unit replaced by its routed netlist, and passes on the
+       four routed netlists of this version with every macro word and
+       flip-flop starting at X. On netlists the bench does not follow the
+       scheduler's write-back, so it skips the parity check of converged
+       blocks, the write count of every iteration and its own join and
+       stream-change records. Blocks are checked against the model through
+       their hard decisions and status, and the joins and stream changes are
+       shown by port timing. At 16 lanes the hard-decision buffer is built
+       from flip-flops, so no netlist check reads its full-size macro from X.
+       The netlists are simulated with zero delay.
    * - Scoreboard proof depth
      - ``formal/scoreboard_issue.sby`` proves the read side of the two-half
        scheduler unbounded by k-induction, with the write pipeline cut away
@@ -133,15 +116,14 @@ data corruption or hang.
        384-lane ``top`` cases AbortOnBothCores and AbortMultiBlockBesideRing, and for the inline top
        only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
-     - ``.ci/run`` pinned to two cores (``taskset -c 2,3``, clean clone,
-       empty ``HOME`` and compiler cache) ran ``make ci`` in 47.0 minutes
-       (2,821 s: lint 434 s, test 1,834 s, coverage 2 s, elab 183 s, mutants
-       365 s, with the proofs taking 1,129 s beside them), within the hour
-       set for a two-core machine but over the half-hour aim. A second pinned
-       CI run used two of the other cores for most of that time, so the
-       figure depends on what else the machine runs. No step was shortened for it. The ring
-       index wrap test and the inline 384-lane multi-block cases run only in
-       ``make test-long``.
+     - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
+       empty ``HOME`` and compiler cache) ran ``make ci`` in 45.2 minutes
+       (2,713 s: lint 319 s, test 1,851 s, coverage 2 s, elab 186 s, mutants
+       352 s, with the proofs taking 1,058 s beside them), within the hour
+       set for a two-core machine but over the half-hour aim. The long tests
+       and synthesis used other cores of the machine during part of that
+       time. No step was shortened for it. The ring index wrap test and the
+       inline 384-lane multi-block cases run only in ``make test-long``.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

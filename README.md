@@ -56,28 +56,26 @@ The status of each unit is listed under Results, and every gap is in
   an iteration pool per TB.
 - HARQ combining with saturating 8-bit buffers held in memory.
 
-## Release 1.0
+## Release 1.1
 
-Release 1.0 has every feature of the requirements' first part in the RTL and
-tested at the top level, and its VERSION register reads 0x00010000. This tree
-adds the first item of the later work, two circulants per cycle in each
-decoder core, with its tests, proofs and synthesis. Its layout and netlist
-checks (`make pnr` and `make gate` on a core of two halves) have not been
-run yet, so the tree still reports VERSION 0x00010000 and is not a release.
-The release 1.0 checks and their results, measured on the 1.0 tree:
+Release 1.1 adds the first item of the requirements' later work, two
+circulants per cycle in each decoder core, to release 1.0. Each core decodes
+two code blocks side by side in two lane halves under one layer scheduler,
+and its VERSION register reads 0x00010100. The release checks and their
+results, measured on this tree:
 
 | Check | Result | Run by |
 | --- | --- | --- |
 | Lint, tests, coverage, elaboration, proofs and mutants | passed | `make ci` |
 | Long tests | passed | `make test-long` |
 | Synthesis of both tops at 384 lanes, slow corner | every run with positive slack | `make synth` |
-| Layout of the decoder core units at 16 lanes, and the core assembled from them | every net routed, no DRC violation, setup and hold met at both corners | `make pnr` |
-| Core tests on the routed netlists, from X | passed | `make gate` |
-| Fixed-point FER gap to sum-product | three codes within 0.3 dB, BG2 rate 1/5 missed by 0.004 dB at the upper end of its interval | `make fer` |
+| Layout of the decoder core units at 16 lanes, and the two-half core assembled from them | every net routed, no DRC violation, setup and hold met at both corners, at least 10 ps of hold slack in the assembled core | `make pnr` |
+| Core tests on the routed netlists, from X, with joins and stream changes | passed | `make gate` |
+| Fixed-point FER gap to sum-product | not run again, because the model and the check-node arithmetic are those of release 1.0; release 1.0 measured three codes within 0.3 dB and BG2 rate 1/5 missed by 0.004 dB at the upper end of its interval | `make fer` |
 
-The figures are under Results, and the FER miss, the thin hold margin
-between the core units and the other open points are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The figures are under Results, and the FER miss and the other open points
+are listed in [doc/known_issues.rst](doc/known_issues.rst). Release 1.0 issued
+one circulant per cycle in each core and read VERSION 0x00010000.
 
 ## Documents
 
@@ -116,9 +114,9 @@ coverage at `-O0`, one make job each, and run side by side, each against the
 test named in its row of `dv/mutants/mutants.tsv`.
 
 The CI figure under Results comes from `bash .ci/run` in a clean clone with an
-empty `HOME` and compiler cache, pinned with `taskset` to two cores while a
-second pinned run of the same kind used two of the other cores for most of
-the time, so the time depends on the load beside it. The packages were
+empty `HOME` and compiler cache, pinned with `taskset` to two cores while the
+long tests and synthesis used three of the other four cores for part of the
+time, so the time depends on the load beside it. The packages were
 already installed on that machine, so a fresh one adds the time of `apt-get`
 and `pip`.
 
@@ -157,34 +155,30 @@ those of the requirements.
 | DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
 | DMA at the lookaside top, 64 lanes | 16 reads and 16 writes in flight over all clients | 16 and 16 | `top` top_cover_tests, ClientLatency |
 | DMA write clients at the lookaside top, 384 lanes, write responses held | 16 bursts in flight for the HARQ write-back, decoded-TB and coded-bit clients | 16 | `top` test_top_lanes384, ClientWrites |
-| Coverage of `make test` | 99.7 % of lines, 99.2 % of branches, 44 of 49 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
+| Coverage of `make test` | 99.7 % of lines, 99.4 % of branches, 65 of 70 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
-| Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +734.4 ps (256,534 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +561.4 ps (78,106 cells, 14 macros, both halves as timing models), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget. Release 1.0's one-stream core: +545.3 ps, 328,426 cells and 198 macros | 2,222 ps | `make synth UNITS="nrv_dec_cnu nrv_dec_half nrv_dec_core nrv_rx_front nrv_dispatch nrv_iter_pool nrv_reassembly" GLUE=nrv_dec_path` |
-| Decode-path units changed by the two halves and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +400.3 ps, `nrv_rx_front` +314.9 ps, `nrv_dec_path` +400.3 ps, total negative slack 0 | 2,222 ps | the same run |
-| Inline soft-bit adapter `nrv_inline_in` at 384 lanes after its abort fix, before placement, slow corner | +345.7 ps, 2,045 cells | 2,222 ps | `make synth UNITS=nrv_inline_in GLUE=` |
-| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner, on release 1.0's RTL | positive slack, +133.3 ps (`nrv_iter_pool`) to +1,026.4 ps (`nrv_regfile` of the inline build), total negative slack 0; the shells and tops were not timed again with the new decode-path model | 2,222 ps | `make synth` |
-| Layer scheduler `nrv_layer_sched` on its own at 384 lanes, before placement, slow corner, release 1.0's one-stream scheduler | +517.8 ps slack, 27,159 cells, no slew or capacitance violation | 2,222 ps | `make synth UNITS=nrv_layer_sched GLUE=` |
+| Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +734.4 ps (256,534 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +561.4 ps (78,106 cells, 14 macros, both halves as timing models), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget. Release 1.0's one-stream core: +545.3 ps, 328,426 cells and 198 macros | 2,222 ps | `make synth` |
+| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +400.3 ps, `nrv_rx_front` +314.9 ps, `nrv_dec_path` +400.3 ps, total negative slack 0 | 2,222 ps | `make synth` |
+| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +199.7 ps (`nrv_job_queue`) to +1,026.9 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` (6.1 minutes, nine unchanged runs timed again from their earlier netlists) |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros, on an earlier version's RTL (before the min1 correction) | 2,222 ps | `make synth` flow with `LANES=64` |
-| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output), release 1.0's one-stream core | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +285.2 ps, WC hold +42.3 ps, BC setup +712.4 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
-| Decoder core at 16 lanes assembled from its routed units, release 1.0's one-stream core | WC setup +444.8 ps, WC hold +42.3 ps, BC setup +1,000.7 ps, BC hold +0.5 ps | 2,222 ps, hold met | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
-| Core tests on the four routed netlists from X, release 1.0's one-stream core | 6 blocks bit-exact in 4,835 cycles, reset from X | pass | `make gate` |
-| Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | on this tree the three inline 384-lane multi-block cases passed in 396 s (`pytest -m long dv/tests/inline/test_inline.py`); the ring index wrap, whose queue RTL this feature does not touch, was not run again and passed on release 1.0 | pass | `make test-long` |
-| CI on two cores | 47.0 minutes for `make ci` (2,821 s): lint 434 s, test 1,834 s (104 passed), coverage 2 s (99.7 % lines, 99.4 % branches, 64 of 69 cover points, 5 waived), elab 183 s, mutants 365 s (38 rows: 35 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,129 s) beside them; an earlier run of the same kind on the tree before the last test-order change took 46.5 minutes | half an hour, and at most an hour on two cores | `taskset -c 2,3 bash .ci/run` |
+| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +227.8 ps, WC hold +46.4 ps, BC setup +694.6 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
+| Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), unit clocks balanced to one latency | WC setup +159.3 ps, WC hold +46.4 ps, BC setup +694.9 ps, BC hold +11.6 ps; hold between units +24.0 ps at the fast corner (release 1.0: +0.5 ps) | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
+| Core tests on the four routed netlists of the two-half core from X | 13 blocks bit-exact in 9,166 cycles, joins at stream iterations 3 and 2, two stream changes with a waiting block, reset from X | pass | `make gate` |
+| Long tests (16-bit ring index wrap, inline 384-lane multi-block cases) | 4 passed in 936 s on one core, with the builds | pass | `make test-long` |
+| CI on two cores | 45.2 minutes for `make ci` (2,713 s): lint 319 s, test 1,851 s (104 passed), coverage 2 s (99.7 % lines, 99.4 % branches, 65 of 70 cover points, 5 waived), elab 186 s, mutants 352 s (38 rows: 35 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,058 s) beside them | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
-each under 27,000 cells) from the same configuration and constraints as the
-full design, because the whole 16-lane core (about 68,000 cells) ran out of
-memory in detailed routing. On release 1.0 all four units were routed with
-no violation and met setup and hold at both corners, the core assembled from
-them met setup and hold at both corners, and `make gate` passed on their
-netlists from X. The two-half core keeps the input stage and the lane
-datapath unchanged, one of each per half, but its scheduler and output stage
-are new, and `make pnr` and `make gate` have not yet been brought to a core
-of two halves or run on it (see the known issues). `make synth` synthesizes each unit at 384 lanes and then
-the glue levels with the units as timing models, because a flat run of a
-whole top does not finish in reasonable time. The frame-error-rate gap on
-BG2 rate 1/5, the thin hold margin between the core units and the other open
-points are listed in [doc/known_issues.rst](doc/known_issues.rst).
+each under 30,000 cells) from the same configuration and constraints as the
+full design, because the whole 16-lane core ran out of memory in detailed
+routing. The two-half core is then timed as a whole from its glue and six
+unit instances, an input unit and a datapath in each half, with every unit's
+clock brought to one latency by balance cells ahead of its clock pin.
+`make gate` runs the core tests on that core in Icarus with every unit
+replaced by its routed netlist. `make synth` synthesizes each unit at 384
+lanes and then the glue levels with the units as timing models, because a
+flat run of a whole top does not finish in reasonable time. The
+frame-error-rate gap on BG2 rate 1/5 and the other open points are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 See [syn/README.md](syn/README.md) for the synthesis and layout figures.

@@ -34,28 +34,35 @@ per run, followed by the number of violating drivers in each run. It fails when 
 header line does not parse, and when any endpoint of any run is untimed. Flow
 logs and layouts are in `synth/logs`, `pnr/logs` and `pnr/results`.
 
-A layout report adds the routed wire length and the router's DRC count, the
+A layout report adds the median clock latency at the register and macro
+pins at both corners, the routed wire length and the router's DRC count, the
 number of unrouted signal nets (counted by OpenROAD in `6_final.odb`), and the
 run time and peak memory taken from the flow's stage logs. The core is also
 timed as a whole in `nrv_dec_core_16_core.rpt`, from its own glue netlist and
-the four routed units, each with its own clock tree and parasitics, against
-the ports of the core. `summary_16.rpt` holds one line per unit and one for
-the core. It fails when a report is missing, when a line does not parse, and
-on any DRC violation, unrouted net, untimed endpoint or negative setup or hold
-slack at either corner. `make -C syn pnr-report` reads the finished runs again
+the six routed unit instances, each with its own clock tree and parasitics,
+against the ports of the core. That report adds the clock latency of every
+unit instance and the worst hold path between two units at each corner.
+`summary_16.rpt` holds one line per unit and one for the core. It fails when
+a report is missing, when a line does not parse, and on any DRC violation,
+unrouted net, untimed endpoint, negative setup or hold slack at either
+corner, or hold slack under 10 ps in the assembled core. `make -C syn pnr-report` reads the finished runs again
 without running the flow.
 
-A unit layout takes up to an hour and a half on a shared machine. `make pnr`
-runs two units at once (`PNR_JOBS`) with two threads each (`PNR_CORES`), and
-the flow continues a run from its last finished stage. You should start it on
+A unit layout takes 35 to 65 minutes with two to four threads, and the
+scheduler's and the datapath's detailed routers each grow to about 11 GB, so
+two of them cannot run beside each other on a 24 GB machine. `make pnr` runs
+two units at once (`PNR_JOBS`) with two threads each (`PNR_CORES`), and the
+flow continues a run from its last finished stage. You should start it on
 its own copy of the tree and pass the copy with `NRV_ROOT`, for example
 `make -C syn pnr NRV_ROOT=$PWD/build/syn/snapshot`.
 
 ## Netlist checks
 
-`make gate` builds the decoder core in Icarus from its own RTL
-(`nrv_dec_core.v`) with each of the four units replaced by its routed netlist
-(`6_final.v`), and runs `dv/gate/test_gate.py` on it. It fails when a netlist
+`make gate` builds the decoder core in Icarus from its own RTL glue
+(`nrv_dec_core.v` and the lane half `nrv_dec_half.v`) with each of the four
+units replaced by its routed netlist (`6_final.v`), and runs
+`dv/gate/test_gate.py` on it. Both halves instantiate the same input and
+datapath netlist. It fails when a netlist
 is missing. The netlists are simulated with the PDK's RVT cell models and
 `empty.v`, and with the macro and flip-flop models in `dv/gate/`. The
 platform's macro models do not match the macro views. Its flip-flop models
@@ -67,19 +74,26 @@ macro read output starts unknown (X). A macro access with an unknown enable
 makes the addressed word or the read output unknown, and a write that may
 happen at an unknown address makes every word unknown. The test copies each
 netlist into `build/gate/dec_core_16` and declares the parameters that the
-core passes to the unit (`LANES` and the port copy counts), which the netlist
-no longer has.
+core or the half passes to the unit (`LANES` and the port copy counts), which
+the netlist no longer has.
 
 | Test | Check |
 | --- | --- |
-| `reset_from_x` | every valid and ready output is low at the end of reset, and every control output (`s_load_ready`, `load_free`, `pool_req_valid`, `done_valid`, `m_hd_valid`) is 0 or 1 in each of the 40 cycles after reset, with the data inputs left unknown |
+| `reset_from_x` | every valid and ready output is low at the end of reset, and every control output (`s_load_ready`, `load_free`, `hd_free`, `core_idle`, `stream_bg2`, `stream_zc`, `pool_req_valid`, `done_valid`, `m_hd_valid`) is 0 or 1 at the end of reset and in each of the 40 cycles after it, with the data inputs left unknown |
 | `blocks` | six code blocks that change graph, Zc, shift and fillers, back to back and with the output held back, checked bit for bit against the reference model, with every control output known in every cycle |
+| `joins` | a BG2 Zc 16 code block joins a running stream in stream iteration 3 and a BG1 Zc 5 one in stream iteration 2, in the other half, each shown at the ports by its load during the other block's decode and by done pulses that fall in one stream iteration |
+| `stream_changes` | a BG2 code block loaded beside a running BG1 stream, then a Zc 10 one beside the BG2 stream, each waiting for the running stream to end, shown by its done pulse at least all its iterations but the first after the old block's |
 
 No unit has a gate-level test of its own. Each is driven through the core
-by the same stimulus and checked through the core's ports. The RTL bench also checks the posterior writes of each
-converged block against the parity checks. Those writes are inside the
-datapath netlist, so on the netlist every block is checked by its hard
-decisions, iteration count and status against the model.
+by the same stimulus and checked through the core's ports. The RTL bench also
+follows the scheduler's write-back, so it checks the posterior writes of each
+converged block against the parity checks, counts the writes of every
+iteration and records each join and stream change. Those nets are inside the
+scheduler and datapath netlists, so on the netlist every block is checked by
+its hard decisions, tag, iteration count, convergence and result word against
+the model, and the joins and stream changes are shown by port timing alone.
+The iteration counts of those tests are fixed (early termination off), so
+two done pulses in one stream iteration place the join exactly.
 
 The same test module also runs on the RTL at the lane count of the layout, so
 the netlist and the RTL see the same stimulus and the same model check. The
@@ -151,7 +165,8 @@ bottom up, from the same configuration.
 
 1. Each unit is synthesized on its own at 384 lanes and timed with the port
    budgets of `constraint.sdc`. The units are `nrv_dec_cnu` (one check-node
-   lane), `nrv_dec_core`, `nrv_rx_front`, `nrv_dispatch`, `nrv_iter_pool`,
+   lane), `nrv_dec_half` (one lane half of a core), `nrv_dec_core` (the
+   scheduler, the output stage and the glue of two halves), `nrv_rx_front`, `nrv_dispatch`, `nrv_iter_pool`,
    `nrv_reassembly`, `nrv_enc_path`, `nrv_dma`, `nrv_job_queue`,
    `nrv_regfile` in both builds (`nrv_regfile_inline` has `ENCODER` 0 and
    `INLINE` 1), `nrv_cmd_fifo`, `nrv_inline_in` and `nrv_inline_out`.
@@ -163,8 +178,9 @@ bottom up, from the same configuration.
    builds, `nrv_ldpc_lookaside_top` and `nrv_ldpc_inline_top`, are synthesized with their units as black boxes
    and timed with the units' models in their place. A path that leaves one
    unit, passes the glue and enters another is therefore timed end to end
-   with the delays of both units. The decoder core reads the model of its
-   check-node lane in the same way, once per lane.
+   with the delays of both units. A lane half reads the model of its
+   check-node lane in the same way, once per lane, and the core reads the
+   model of the half twice.
 
 Every register of both builds is timed in exactly one run, and every unit
 boundary is timed in the run of the level above it. A unit is not optimized
@@ -191,26 +207,30 @@ the flow's memory limit to 4,608 bits to accept it.
 ## Reduced-size layout
 
 The decoder core is laid out at 16 lanes and unit by unit, from the same
-configuration and constraint file. The 384-lane core (about 630,000 cells and
-198 macros) cannot be routed on these machines. The whole core at 16 lanes
-(about 67,000 cells and 12 macros) did not route either: the detailed router
-of that run grew to 18.3 GB at 20 % of its first pass, with two threads, and
-was stopped by the kernel. `make pnr` therefore lays out the four units of
-the core separately, each under 27,000 cells.
+configuration and constraint file. The 384-lane core of two halves (about
+1.4 million cells with its 768 check-node lanes, and 396 macros) cannot be
+routed on these machines. The whole
+one-stream core of release 1.0 at 16 lanes (about 67,000 cells and 12 macros)
+did not route either: the detailed router of that run grew to 18.3 GB at 20 %
+of its first pass, with two threads, and was stopped by the kernel. `make pnr`
+therefore lays out the four units of the core separately, each under 30,000
+cells after synthesis (as `make -C syn pnr-report STAGE=synth` counts them),
+and the two-half core uses the input unit and the datapath once per half.
 
 | Unit | Contents | Lanes | Cells after synthesis | Macros |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | input buffer RAM and column assembly | 16 | 14,394 | 2 |
-| `nrv_layer_sched` | layer scheduler with its ROMs and scoreboard | none (built at 16) | 26,769 | 0 |
-| `nrv_dec_datapath` | posterior, minimum, sign and Q memories, check nodes, shift network | 16 | 18,103 | 10 |
-| `nrv_dec_output` | hard-decision buffer and 1-bit rotator | 16 | 12,516 | 0 |
+| `nrv_dec_input` | input buffer RAM and column assembly of one half | 16 | 16,166 | 2 |
+| `nrv_layer_sched` | layer scheduler with its ROMs, scoreboard and one code-block control per half | none (built at 16) | 29,777 | 0 |
+| `nrv_dec_datapath` | posterior, minimum, sign and Q memories, check nodes and shift network of one half | 16 | 20,757 | 10 |
+| `nrv_dec_output` | hard-decision slots of both halves, load-order FIFO and 1-bit rotator | 16 | 22,452 | 0 |
 
 The core holds the same pipeline at any lane count, so the logic depth of
 every path is unchanged, and the fanout of the lane-wide control signals grows
 with the lane count. A 16-lane build accepts every lifting size up to 16. Each
 unit boundary is timed against the port delays of `constraint.sdc`, the same
-budget that every unit has in `make synth`. The core holds no logic between
-its units. No unit is optimized across its boundary.
+budget that every unit has in `make synth`. Between its units the core holds
+only the load routing by half and the registers of its stream outputs. No
+unit is optimized across its boundary.
 
 ## Results
 
@@ -218,26 +238,32 @@ The tables below give the figures of the last runs. Slack is in ps at the WC
 corner before placement, and the worst path is the one with the least setup
 slack.
 
-The runs below were made with one `make synth` of this version of the tree
-(30.6 minutes with four runs at a time on six cores). Each row is one run,
-and its report is `build/syn/synth/<run>_384_synth.rpt`. The total negative
-slack of every run is 0, and no endpoint of any run is untimed.
+The runs below come from one `make synth` of this version of the tree
+(6.1 minutes with three runs at a time). The flow kept the netlists of the
+nine runs whose RTL had not changed since their last synthesis
+(`nrv_dec_cnu`, `nrv_dec_half`, `nrv_dec_core`, `nrv_rx_front`,
+`nrv_dispatch`, `nrv_iter_pool`, `nrv_reassembly`, `nrv_inline_in` and
+`nrv_dec_path`, synthesized from the same RTL earlier) and timed them again,
+and it synthesized the others. Each row is one run, and its report is
+`build/syn/synth/<run>_384_synth.rpt`. The total negative slack of every run
+is 0, and no endpoint of any run is untimed.
 
 | Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
 | `nrv_dec_cnu` (one lane) | 1,040 | 0 | 137 | 158 | input `w_fin_sel` to output `w_changed`, 16 levels, against the 840 ps unit budget |
-| `nrv_dec_core` (lanes as 384 instances of the lane run) | 328,426 | 198 | 122,253 | 545 | `u_input.lane_pos_reg` to output `s_load_ready`, 20 levels |
+| `nrv_dec_half` (lanes as 384 instances of the lane run) | 256,534 | 191 | 110,924 | 734 | `u_input.lane_pos_reg` to output `s_load_ready`, 15 levels |
+| `nrv_dec_core` (scheduler and output stage, both halves as instances of the half run) | 78,106 | 14 | 13,664 | 561 | `abort_ring` to `done_converged`, 9 levels |
 | `nrv_rx_front` | 162,362 | 48 | 34,267 | 315 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 26 levels |
-| `nrv_dispatch` | 28,035 | 0 | 3,751 | 380 | `abort_ring` to `pool_job_valid`, 13 levels |
-| `nrv_iter_pool` | 3,268 | 0 | 405 | 133 | `pool1_req_tag` to `pool1_req_ready`, 15 levels |
-| `nrv_reassembly` | 11,015 | 0 | 1,462 | 372 | `s_order_data` to `s_order_ready`, 12 levels |
+| `nrv_dispatch` | 28,036 | 0 | 3,747 | 400 | `abort_ring` to `soft_skip`, 12 levels |
+| `nrv_iter_pool` | 6,659 | 0 | 758 | 178 | `pool_req_tag` to `pool_req_ready`, 16 levels |
+| `nrv_reassembly` | 11,291 | 0 | 1,494 | 381 | `s_order_data` to `s_order_ready`, 12 levels |
 | `nrv_enc_path` | 142,110 | 14 | 21,307 | 395 | `abort_ring` to `u_encoder.in_buf_reg`, 29 levels |
 | `nrv_dma` | 239,934 | 72 | 46,078 | 622 | `rd_req_len` to a read command FIFO entry, 15 levels |
 | `nrv_job_queue` | 42,212 | 8 | 7,405 | 200 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 19 levels |
-| `nrv_regfile` | 14,569 | 0 | 1,847 | 989 | `s_axil_araddr` to `s_axil_rdata`, 11 levels |
-| `nrv_regfile_inline` | 19,003 | 0 | 2,387 | 1,026 | `stat_job_valid` to `stat_errors_reg`, 8 levels |
+| `nrv_regfile` | 14,494 | 0 | 1,837 | 993 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
+| `nrv_regfile_inline` | 18,986 | 0 | 2,398 | 1,027 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
 | `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 815 | `push` to `drop`, 2 levels |
-| `nrv_inline_in` | 2,025 | 0 | 197 | 323 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
+| `nrv_inline_in` | 2,045 | 0 | 199 | 346 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
 | `nrv_inline_out` | 5,220 | 0 | 723 | 507 | `s_cpl_record` to `m_axis_tuser`, 9 levels |
 
 The levels above the units were timed with the synthesized model of every
@@ -248,18 +274,19 @@ that the path passes no cell of the level itself.
 
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_path` | 70 | 6 | 305 | core 0 through `nrv_dispatch` and `nrv_rx_front` to output `m_harq_rd_ready`, 3 levels |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 323 | `u_dec_path` (`m_harq_rd_ready`) into `u_dma` (`rd_ready`), 0 levels |
-| `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` (`m_cpl_valid`) into `u_job_queue` (`s_enc_cpl_valid`), 0 levels |
-| `nrv_ldpc_inline_top` | 7 | 4 | 348 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
+| `nrv_dec_path` | 70 | 6 | 400 | `abort_ring` through `nrv_dispatch` to `soft_skip`, 2 levels |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 400 | the same path through `u_dec_path`, 2 levels |
+| `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` into `u_job_queue` (`s_enc_cpl_valid`), 0 levels |
+| `nrv_ldpc_inline_top` | 7 | 4 | 433 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
-The worst path of the shell starts at the core register `lane_pos_reg` and
-passes the core's `s_load_ready`, the dispatcher and rate recovery before it
-reaches the DMA engine. The shell holds the port gating register and its
-gates, and `nrv_dec_path` holds the job counter behind its `idle` output.
+The worst path of the decode path and of both shells runs from the abort
+ring input through the dispatcher to its `soft_skip` output. The shell holds
+the port gating register and its gates, and `nrv_dec_path` holds the job
+counter behind its `idle` output.
 
-Two decoder cores (each 328,426 cells and 384 lanes of 1,040) and the other
-units add up to about 2.10 million cells and 0.47 mm2 of cell and macro area
+Two decoder cores (each of two halves of 256,534 cells and 384 lanes of
+1,040, and 78,106 cells of scheduler, output stage and glue) and the other
+units add up to about 3.43 million cells and 0.80 mm2 of cell and macro area
 in the lookaside build.
 
 Every lane-wide control of the decoder core leaves a register copy per group
@@ -268,9 +295,9 @@ group. The enable, write enable and address of the posterior, Q-buffer,
 minimum-memory, input-buffer and sign macros come from registered copies,
 each driving its own group of macros. The check-node lane on its own shows
 158 ps, because its changed-sign output is a combinational path that meets
-the 840 ps budget between unit ports. Inside the core that path is timed
-end to end, and the worst register endpoint of the core has 806.8 ps of
-slack.
+the 840 ps budget between unit ports. Inside the lane half that path is timed
+end to end, and the half's worst path (+734.4 ps) ends at its `s_load_ready`
+output.
 
 No cell of the core exceeds a slew or capacitance limit before placement.
 Without copies, the read and write addresses of the sign memory each drove
@@ -298,80 +325,137 @@ The whole core at 16 lanes (68,155 cells and 12 macros after synthesis,
 14,101 um2 after CTS with 5,919 hold buffers) passed global routing with no
 overflow, 650,762 um of wire and +49.6 ps setup slack, and was stopped by the
 kernel at 20 % of the first detailed routing pass. The router had grown from
-7.6 GB at 10 % to 15.9 GB at 20 % with two threads.
+7.6 GB at 10 % to 15.9 GB at 20 % with two threads. That was the one-stream
+core of release 1.0, and the two-half core at 16 lanes holds about twice its
+lane logic.
 
 Most of those hold buffers came from the clock uncertainty. With 50 ps for
 hold as well as for setup, about 2,100 of the 2,300 endpoints of the output
 unit missed hold after CTS by up to 21 ps, and the hold repair stopped at its
 buffer limit (20 % of the instances). Cycle jitter does not apply to a hold
-check, which launches and captures on one edge, so `constraint.sdc` now keeps
+check, which launches and captures on one edge, so `constraint.sdc` keeps
 20 ps of uncertainty for hold and 50 ps for setup, and `config.mk` repairs
-hold with a margin of 10 ps. The same output unit then needed one hold
-buffer. The layer scheduler is placed at a density of 0.38 instead of 0.50,
-to spread its ROM and scoreboard logic.
+hold with a margin of 10 ps. The layer scheduler is placed at a density of
+0.38 instead of 0.50, to spread its ROM and scoreboard logic.
 
-The runs below are the unit runs of `make pnr` with these settings, on the
-RTL of this version. The scheduler and output unit ran with three or four
-threads, up to three runs at a time, on a machine shared with synthesis,
-test and frame-error-rate runs. The input unit and the datapath ran again
-after the macro-input rule above, side by side with four threads each on an
-otherwise idle machine. Their constraints are the only ones that rule
-changes, and the other two units' inputs keep the fixed delays. Memory is the
-peak of the flow's largest step, and run time is the sum of its steps.
+The runs below are the unit runs of `make pnr` on the RTL of release 1.1, up
+to three at a time on a six-core machine that ran nothing else beside them
+apart from single short simulations of the gate bench and timing reports.
+The input unit and the output unit ran with two threads each,
+the datapath with one thread up to global routing and four after it, and the
+scheduler with three threads and then, for its second layout, four. The
+input unit and the datapath are unchanged since release 1.0, and their runs
+gave the same routed wire length and the same violation counts in every
+detailed routing pass as release 1.0's. Memory is the peak of the flow's
+largest step, and run time is the sum of its steps.
 
 | Unit at 16 lanes | Cells after layout | Hold buffers after CTS | Detailed routing | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | 17,087 (2 macros) | 953 | 0 in the sixth pass (5,155, 563, 316, 15 and 1 before), 17,784 of 17,784 nets, 84,931 um | 6.5 GB | 42 min |
-| `nrv_layer_sched` | 26,664 | 95 | 0 in the seventh pass (11,324, 2,444, 2,196, 45, 3 and 3 before), 26,906 of 26,906 nets, 230,594 um | 11.1 GB | 133 min |
-| `nrv_dec_datapath` | 22,747 (10 macros) | 1,413 | 0 in the fifth pass (5,524, 628, 350 and 1 before), 23,396 of 23,396 nets, 173,720 um | 11.2 GB | 60 min |
-| `nrv_dec_output` | 11,929 | 1 | 0 in the sixth pass (2,645, 210, 93, 9 and 9 before), 11,894 of 11,894 nets, 46,067 um | 8.3 GB | 36 min |
+| `nrv_dec_input` | 17,087 (2 macros) | 953 | 0 in the sixth pass (5,155, 563, 316, 15 and 1 before), 17,784 of 17,784 nets, 84,931 um | 5.8 GB | 34.4 min |
+| `nrv_layer_sched` | 29,823 | 398 | 0 in the seventh pass (11,966, 2,543, 1,990, 74, 7 and 1 before), 30,104 of 30,104 nets, 256,654 um | 12.0 GB | 43.4 min |
+| `nrv_dec_datapath` | 22,747 (10 macros) | 1,413 | 0 in the fifth pass (5,524, 628, 350 and 1 before), 23,396 of 23,396 nets, 173,720 um | 10.8 GB | 38.1 min |
+| `nrv_dec_output` | 21,462 | 1 | 0 in the fourth pass (4,736, 366 and 111 before), 21,412 of 21,412 nets, 85,376 um | 7.3 GB | 37.7 min |
 
-| Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold |
-| --- | --- | --- | --- | --- |
-| `nrv_dec_input` | +444.6 ps | +96.8 ps | +1,000.5 ps | +21.2 ps |
-| `nrv_layer_sched` | +285.2 ps | +42.3 ps | +712.4 ps | +8.3 ps |
-| `nrv_dec_datapath` | +662.6 ps | +46.4 ps | +1,270.4 ps | +1.1 ps |
-| `nrv_dec_output` | +858.0 ps | +51.6 ps | +1,232.7 ps | +13.1 ps |
+| Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold | Clock latency, BC median |
+| --- | --- | --- | --- | --- | --- |
+| `nrv_dec_input` | +444.6 ps | +96.8 ps | +1,000.5 ps | +21.2 ps | 99.6 ps |
+| `nrv_layer_sched` | +227.8 ps | +53.5 ps | +694.6 ps | +15.7 ps | 142.2 ps |
+| `nrv_dec_datapath` | +662.6 ps | +46.4 ps | +1,270.4 ps | +1.1 ps | 163.2 ps |
+| `nrv_dec_output` | +943.1 ps | +47.6 ps | +1,247.2 ps | +15.4 ps | 117.4 ps |
+
+The output unit's detailed routing was stopped once at the start of its
+first pass, because three routers at once would have outgrown the machine's
+memory, and it ran again after the input unit had finished. Its run time
+counts the second run only.
 
 The input unit missed hold at the fast corner by 8.7 ps on the write data
-pins of its input-buffer macros with the 10 ps margin, because routing added
-delay there that the estimate after CTS does not see. `config.mk` therefore
-repairs hold in that unit alone with a margin of 40 ps, and no other unit
-changes. The macro-input rule added 235 hold buffers after CTS in the
-datapath (1,178 before) and 56 in the input unit (897 before).
+pins of its input-buffer macros with the 10 ps margin in an earlier version,
+because routing added delay there that the estimate after CTS does not see.
+`config.mk` therefore repairs hold in that unit with a margin of 40 ps. The
+scheduler's first layout of this version came out of routing with +9.1 ps at
+the fast corner on its issue pipeline registers (`pipe_item_reg`, 0 logic
+levels), which left the assembled core 0.9 ps short of the 10 ps it keeps,
+so the scheduler now repairs with 20 ps and was laid out again from CTS on.
+With 20 ps it needed 398 hold buffers after CTS (13 with 10 ps) and came
+out of routing at +15.7 ps. Its run time adds the second layout's stages from
+CTS on (stages 4 to 6) to the first layout's synthesis, floorplan and
+placement. The first layout routed in eight passes (11,635, 2,599, 2,006,
+43, 5, 2, 2 and 0 violations), 256,424 um of wire, 11.4 GB and 60.7 minutes
+with three threads beside the input and output units.
 
-The scheduler, which earlier runs had stopped in the first detailed pass
-with thousands of violations, routed at a placement density of 0.38 once the
-router could finish its passes. Global routing had no overflow, and the unit
-was not split.
+The scheduler of two halves has one register copy of every memory port
+control per half, so its issue decision drives about 205 copy registers
+instead of release 1.0's 138. It routed at density 0.38 with no global
+routing overflow and was not split. Its worst setup path runs from the
+write-slot register of the issue stage to the `r0_old_load` output
+(16 logic levels).
+
+#### The assembled core
 
 `make -C syn pnr-report` over the four runs (the checks that `make pnr` runs
 after its unit runs) times the core assembled from its glue and the routed
-units against the ports of the core:
+units against the ports of the core. The glue (`nrv_dec_core` with both
+`nrv_dec_half` levels flattened into it) is mapped to cells by the flow's
+synthesis with the four units as black boxes, so the core holds six unit
+instances: one scheduler, one output unit, and an input unit and a datapath
+in each half (`half0_u_input`, `half1_u_datapath` and so on).
 
-| Core at 16 lanes | WC setup | WC hold | BC setup | BC hold |
-| --- | --- | --- | --- | --- |
-| `nrv_dec_core`, 78,427 cells and 12 macros | +444.8 ps | +42.3 ps | +1,000.7 ps | +0.5 ps |
+Each unit's clock tree is built in its own run, so the units reach their
+registers at different latencies (at the fast corner, medians of 99.6 ps in
+the input unit to 163.2 ps in the datapath). With the core's clock wiring
+taken as zero, release 1.0's core had only +0.5 ps of hold between the
+scheduler and the datapath, whose tree was 40 ps later. The core therefore
+gives the units one latency target. `core_clock.py` reads each unit's
+median fast-corner latency from its report and puts a chain of `BUFx2`
+balance cells ahead of each unit's clock pin (about 11 ps per cell at the
+fast corner), so that every unit reaches the latency of the latest one. This
+stands for the balancing that the core's own clock tree must do when the
+units are placed together. The balance cells are not placed, so their wires
+are ideal. The core report gives the latency of every unit after its cells
+and the worst hold path between two units at each corner, and
+`summary_16.rpt` fails when the core has less than 10 ps of hold slack at
+either corner.
+
+| Unit instance | Balance cells | BC median latency (spread) | WC median latency (spread) |
+| --- | --- | --- | --- |
+| `half0_u_input`, `half1_u_input` | 6 | 186.9 ps (180.5 to 201.9) | 343.7 ps (338.0 to 381.1) |
+| `u_sched` | 2 | 180.8 ps (174.2 to 188.3) | 317.5 ps (310.9 to 326.1) |
+| `half0_u_datapath`, `half1_u_datapath` | 0 | 163.2 ps (134.0 to 183.8) | 256.8 ps (206.0 to 275.6) |
+| `u_output` | 4 | 178.2 ps (171.2 to 188.7) | 321.4 ps (314.1 to 331.9) |
+
+The balance cells slow down more than the unit trees at the slow corner, so
+the units, balanced at the fast corner, have median latencies from 256.8 ps
+to 343.7 ps at the slow corner. That skew costs setup only, and the core
+keeps +159.3 ps of setup slack there.
+
+| Core at 16 lanes | WC setup | WC hold | BC setup | BC hold | BC hold between units |
+| --- | --- | --- | --- | --- | --- |
+| `nrv_dec_core`, 131,025 cells and 24 macros | +159.3 ps | +46.4 ps | +694.9 ps | +11.6 ps | +24.0 ps |
+
+The worst hold path of the core at the fast corner lies inside a datapath
+(+11.6 ps, into a Q-buffer bypass register), and the worst one between units
+runs from the datapath's changed-sign flag (`wb_changed_any`) to the
+scheduler's convergence register through two cells (+24.0 ps, and +48.4 ps
+at the slow corner). Release 1.0's closest paths between units, from the
+scheduler to the lane-group control registers of the datapath (+0.5 ps to
++6 ps), therefore now have at least +24.0 ps, because the scheduler's
+registers no longer see the clock earlier than the datapath's. The worst
+setup path of the core runs from the input unit's parameter register through
+the glue's ready select to the `s_load_ready` port (19 logic levels), and it
+has less slack than in release 1.0 (+444.8 ps) because the input unit's
+clock now arrives later by its six balance cells.
 
 Each unit's parasitics are read under its instance path. A net that reaches
 a unit port then loses the wire between the port and the unit's first cell,
 so the clock would reach each unit 20 ps to 28 ps early, by a different
-amount per unit. `clock_spef.py` therefore joins the clock nets of the four
-units below the core's clock port into one net, and the report reads it
-last. The core's own clock wiring is taken as zero, so the 20 ps of hold
-uncertainty is the only allowance for skew between the units' clock pins.
-The data nets between units still lose their port wires, which makes their
-data arrive early. That is pessimistic for hold, and for setup the lost wire
-is small against the 444.8 ps of slack.
-
-The closest hold paths of the assembled core run from scheduler registers
-(clock at about 128 ps) to the lane-group control registers of the datapath
-(`r2_pos`, `r5_pos`, `w_pos`, `r5_offset_up`, clock at about 168 ps) through
-two buffers, with +0.5 ps to +6 ps at the fast corner. Those datapath inputs
-reach registers only, so the unit run times them with the fixed 555.5 ps and
-adds no buffer there.
+amount per unit. `core_clock.py` therefore joins each unit's clock port net
+to the core net that reaches its clock pin (the last balance cell, or the
+core's clock port), and the report reads those nets last. The 20 ps of hold
+uncertainty stays as the allowance for the skew that the core's own tree
+leaves between the units. The data nets between units still lose their port
+wires, which makes their data arrive early. That is pessimistic for hold, and
+for setup the lost wire is small against the slack.
 
 `make gate` on the four routed netlists (`6_final.v` of this version) passes
-both tests with every macro word and flip-flop starting at X (`blocks`: six
-blocks bit-exact in 4,835 cycles, with the min1 correction on), and on the
-16-lane RTL, in 174 s.
+all four tests with every macro word and flip-flop starting at X, and on the
+16-lane RTL: 13 code blocks bit-exact with the model in 9,166 cycles (`blocks` 6 in 4,850 cycles, `joins` 4 with joins at stream iterations 3 and 2, `stream_changes` 3 with two stream changes that waited), each control output known from the end of reset, in 184 s for both runs.
