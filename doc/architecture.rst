@@ -635,6 +635,73 @@ Write-back FIFO     4 x 513      combined beats and last flag
 Status FIFO         4 x 19       tag, fetch response, HARQ enable
 ==================  ===========  ============================================
 
+HARQ expander and compressor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``nrv_harq_expand`` and ``nrv_harq_compress`` sit inside ``nrv_rx_front``
+between the combiner and the DMA engine's HARQ clients, so the combiner
+always sees groups of 64 entries at 8 bits, one group per 64 circular-buffer
+positions. The combiner sends each HARQ request through its unit with the
+format and Ncb of the code block. The unit records both in a two-entry
+transfer FIFO when the DMA engine accepts the request, and it then knows how
+many memory beats and groups the transfer has without looking at the data.
+The request length is ``ceil(Ncb b / 8)`` bytes for both directions, taken
+from ``NRV_TBP_HARQ_BYTES``, which ``nrv_tb_params`` derives with
+``NRV_TBP_HARQ_BEATS`` (``ceil(Ncb b / 512)``, the buffer stride in beats).
+
+==============  =====  ======  ================================================
+Port            Dir    Width   Meaning
+==============  =====  ======  ================================================
+s_req_valid     in     1       request from the combiner
+s_req_ready     out    1
+s_req_addr      in     64      buffer address, a multiple of 64
+s_req_len       in     32      ``ceil(Ncb b / 8)`` bytes
+s_req_fmt       in     2       harq_fmt, 0 to 2
+s_req_ncb       in     15      Ncb, the number of entries
+m_req_valid     out    1       the same request to the DMA client
+m_req_ready     in     1
+m_req_addr      out    64
+m_req_len       out    32
+==============  =====  ======  ================================================
+
+The expander adds the read side.
+
+==============  =====  ======  ================================================
+Port            Dir    Width   Meaning
+==============  =====  ======  ================================================
+s_rd_valid      in     1       fetched beat from the DMA client
+s_rd_ready      out    1
+s_rd_data       in     512     ``ceil(Ncb b / 512)`` beats per transfer
+s_rd_last       in     1
+s_rd_resp       in     2       response, on the last beat
+m_grp_valid     out    1       expanded group to the combiner
+m_grp_ready     in     1
+m_grp_data      out    512     entry i of the group in byte i, -127..127
+m_grp_last      out    1       group ``ceil(Ncb/64)`` of the transfer
+m_grp_resp      out    2       the transfer's response, on the last group
+==============  =====  ======  ================================================
+
+The compressor adds the write side.
+
+==============  =====  ======  ================================================
+Port            Dir    Width   Meaning
+==============  =====  ======  ================================================
+s_grp_valid     in     1       combined group from the combiner
+s_grp_ready     out    1
+s_grp_data      in     512     entry i of the group in byte i, -127..127
+s_grp_last      in     1       group ``ceil(Ncb/64)`` of the transfer
+m_wr_valid      out    1       packed beat to the DMA client
+m_wr_ready      in     1
+m_wr_data       out    512     ``ceil(Ncb b / 512)`` beats per transfer
+m_wr_last       out    1
+==============  =====  ======  ================================================
+
+The groups of a transfer follow the order of its requests. Each unit takes
+and gives one beat or group a cycle while both sides are ready. The gearbox
+of each unit is empty at the first beat or group of every transfer, is
+emptied by reset and is never touched by an abort. The write response goes
+from the DMA client to the combiner directly.
+
 DMA engine
 ~~~~~~~~~~
 

@@ -42,6 +42,8 @@ Word   Bits    Field             Meaning
 0      24      pool_en           decode only: iteration pool
 0      25      lbrm_en           limited-buffer rate matching
 0      27:26   rv                redundancy version 0 to 3
+0      29:28   harq_fmt          decode only: HARQ buffer format, 0 8 bits, 1 5 bits,
+                                 2 4 bits (see HARQ buffers)
 1      19:0    A                 TB size in bits, without TB CRC
 2      31:0    G                 total coded bits of the TB
 3      3:0     Qm                modulation order 1, 2, 4, 6 or 8
@@ -210,12 +212,77 @@ that is ``R_LBRM = 2/3``. The start of each redundancy version is
 ``E_r = NL Qm floor(Q / C)`` when ``r < C - (Q mod C)`` and
 ``E_r = NL Qm ceil(Q / C)`` otherwise.
 
-The HARQ buffer of code block r holds Ncb bytes, one combined LLR per
-circular-buffer position, at ``harq_addr + r * ceil(Ncb/64) * 64``. The bytes
-that follow a buffer up to the next multiple of 64 are never written. The
-block writes values from -127 to 127 only. A fetched byte of -128, which
-software or a previous owner of the memory may leave there, is read as -127,
-as a soft bit is.
+HARQ buffers
+------------
+
+A decode job with harq_en set keeps one HARQ buffer per code block, with one
+entry per circular-buffer position (Ncb entries). The combiner adds the
+fetched buffer and the soft bits of this transmission at 8 bits, and the
+decoder core loads that 8-bit sum, so the format changes only what is stored.
+harq_fmt selects b, the bits per entry:
+
+========  ====  ======================================================
+harq_fmt  b     Entry
+========  ====  ======================================================
+0         8     the combined LLR, 8-bit two's complement
+1         5     sign in bit 4, level index 0 to 15 in bits 3:0
+2         4     sign in bit 3, level index 0 to 7 in bits 2:0
+3         none  parameter error when harq_en is set
+========  ====  ======================================================
+
+Without harq_en the field is ignored. The buffer of code block r lies at
+``harq_addr + r * ceil(Ncb b / 512) * 64``, so every buffer starts on a
+64-byte boundary, and harq_fmt 0 gives a stride of ``ceil(Ncb/64) * 64``
+bytes. Entry j occupies bits ``j b`` to ``j b + b - 1`` of the buffer taken as
+one little-endian bit string, where bit k is bit ``k mod 8`` of byte
+``floor(k/8)`` and entry bit 0 is the lowest. A 5-bit entry can therefore
+straddle two bytes and two 64-byte beats. A write-back covers exactly
+``ceil(Ncb b / 8)`` bytes. The bits after the last entry in its byte are
+written as zero, and the bytes after that byte are never written.
+
+A compressed entry holds a level index i and a sign. It reads as
+``+L[i]``, or ``-L[i]`` with the sign set, from the table of its format, and
+an entry with the sign set and index 0 reads as 0.
+
+=====  =======================================================================
+b      Levels L[0] to L[2^(b-1) - 1]
+=====  =======================================================================
+5      0, 2, 4, 6, 8, 10, 13, 16, 20, 24, 29, 35, 43, 54, 72, 127
+4      0, 4, 9, 15, 23, 34, 52, 127
+=====  =======================================================================
+
+Both base graphs use the same tables. A combined value x in -127..127 is
+stored with the index of the level nearest to ``abs(x)``, and when
+``abs(x)`` lies exactly halfway between two levels the lower one is taken.
+The sign is set only when x is negative and the index is not 0. Zero (a
+punctured or never received position) and +127 (a filler position) are
+therefore stored exactly, and the stored value of -x is the negative of that
+of x. An 8-bit entry is written as the combined value, from -127 to 127. A
+fetched 8-bit entry of -128, which software or a previous owner of the
+memory may leave there, reads as -127, as a soft bit does.
+
+After every transmission each HARQ buffer holds, bit for bit in the layout
+above, ``compress(sat8(expand(H) + S))``. H is the buffer fetched, or zero
+for a new-data job, S is the exact sum of this transmission's soft bits at
+each position, and filler positions are +127. For harq_fmt 0 this is the
+saturated sum itself.
+
+You allocate each buffer by the stride of its format, and keep one format for
+all transmissions of a HARQ process. A buffer fetched in another format than
+it was written in gives wrong LLRs, with no error and no hang. A format with
+more bits than the allocation was made for also writes past the allocation,
+because its stride and its write-back are longer.
+
+Each code block with HARQ on moves the following over the AXI4 manager, where
+a beat is 64 bytes.
+
+===========================  ===========================  ============================
+Transfer                     Beats                        BG1, Zc 384 (Ncb = 25,344)
+===========================  ===========================  ============================
+HARQ fetch (not new data)    ``ceil(Ncb b / 512)``        396, 248 and 198 for b = 8, 5, 4
+HARQ write-back              ``ceil(Ncb b / 512)``, with  the same, of 25,344, 15,840
+                             ``ceil(Ncb b / 8)`` bytes    and 12,672 bytes
+===========================  ===========================  ============================
 
 Limits and parameter errors
 ---------------------------
@@ -233,7 +300,7 @@ HARQ buffer untouched when any of these holds:
 * any E_r is above ``16 (Ncb - F)``, more than sixteen transmissions of a
   position;
 * decode only: max_iter is zero, pool_en is set with iter_cap below max_iter,
-  or harq_en is set and harq_addr is not a multiple of 64.
+  or harq_en is set and harq_addr is not a multiple of 64 or harq_fmt is 3.
 
 Completion records
 ------------------
@@ -568,10 +635,11 @@ build, when the TLAST beat is presented.
 =============================================  =====================================
 Bytes                                          Content after the failed decode job
 =============================================  =====================================
-HARQ buffer of a code block below m, when      the combined LLRs, as after a job
+HARQ buffer of a code block below m, when      the stored buffer, as after a job
 neither its own HARQ transfers nor the job's   that completes ok
 soft-bit read returned an error
-HARQ buffer of any other code block below m    undefined
+HARQ buffer of any other code block below m    undefined within its
+                                               ``ceil(Ncb b / 8)`` bytes
 HARQ buffers of code blocks m to C - 1         unchanged
 Decoded TB (lookaside, A/8 bytes at out_addr)  undefined
 Every other byte, apart from the record        unchanged
@@ -580,8 +648,17 @@ Every other byte, apart from the record        unchanged
 The record does not give m, so you must treat every HARQ buffer of a failed
 decode job as undefined and start those HARQ processes again with new_data
 set. The exception is a failed output write (phase 6), after which every HARQ
-buffer holds the combined LLRs. After a failed encode job its ``ceil(G/8)``
-output bytes are undefined, and it writes no other byte apart from its record.
+buffer holds the stored buffer of a job that completes ok. After a failed
+encode job its ``ceil(G/8)`` output bytes are undefined, and it writes no
+other byte apart from its record.
+
+These rules hold for every HARQ format. A code block whose fetch fails still
+takes every beat of that fetch and still writes back its whole buffer. An
+abort ends a code block only before its fetch and write-back start, never
+during them. The bytes of one code block's fetch therefore never reach
+another code block, and a later job on any ring, with any format and any HARQ
+process, decodes and stores exactly as it would have without the failure or
+the abort.
 
 Code blocks in the decoder cores
 --------------------------------

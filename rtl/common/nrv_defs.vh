@@ -26,6 +26,18 @@
 `define NRV_ADJ_BG1_W 184
 `define NRV_ADJ_BG2_W 168
 
+// HARQ buffer formats, and the magnitude levels of the compressed ones with
+// level i in bits 7i+6:7i
+`define NRV_HARQ_FMT_W 2
+`define NRV_HARQ_FMT_8 2'd0
+`define NRV_HARQ_FMT_5 2'd1
+`define NRV_HARQ_FMT_4 2'd2
+`define NRV_HARQ_BYTES_W 15
+`define NRV_HARQ_BEATS_W 9
+`define NRV_HARQ_LEVEL_W 7
+`define NRV_HARQ_LEVELS_5 {7'd127, 7'd72, 7'd54, 7'd43, 7'd35, 7'd29, 7'd24, 7'd20, 7'd16, 7'd13, 7'd10, 7'd8, 7'd6, 7'd4, 7'd2, 7'd0}
+`define NRV_HARQ_LEVELS_4 {7'd127, 7'd52, 7'd34, 7'd23, 7'd15, 7'd9, 7'd4, 7'd0}
+
 // Memory bus
 `define NRV_AXI_DATA_W 512
 `define NRV_AXI_ADDR_W 64
@@ -84,6 +96,7 @@
 `define NRV_D_POOL_EN 24
 `define NRV_D_LBRM_EN 25
 `define NRV_D_RV 27:26
+`define NRV_D_HARQ_FMT 29:28
 `define NRV_D_A 51:32
 `define NRV_D_G 95:64
 `define NRV_D_QM 99:96
@@ -117,7 +130,7 @@
 `define NRV_R_COOKIE 255:192
 
 // Derived TB parameters (nrv_tb_params output)
-`define NRV_TBP_W 223
+`define NRV_TBP_W 249
 `define NRV_TBP_BG2 0
 `define NRV_TBP_ZC 9:1
 `define NRV_TBP_ILS 12:10
@@ -140,6 +153,9 @@
 `define NRV_TBP_NL 219:217
 `define NRV_TBP_RV 221:220
 `define NRV_TBP_ERR 222
+`define NRV_TBP_HARQ_FMT 224:223
+`define NRV_TBP_HARQ_BYTES 239:225
+`define NRV_TBP_HARQ_BEATS 248:240
 
 // Code-block parameters into a decoder core
 `define NRV_CBP_W 62

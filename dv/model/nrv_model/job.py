@@ -1,7 +1,7 @@
 """Descriptors, completion records and whole jobs"""
 import numpy as np
 
-from . import decoder, encode, params, ratematch, raterecover, segment
+from . import decoder, encode, harq as harq_format, params, ratematch, raterecover, segment
 from .graph import set_index
 from .pool import decode_tb
 
@@ -28,6 +28,7 @@ DESC_FIELDS = {
     "pool_en": (24, 24),
     "lbrm_en": (25, 25),
     "rv": (27, 26),
+    "harq_fmt": (29, 28),
     "A": (51, 32),
     "G": (95, 64),
     "Qm": (99, 96),
@@ -125,9 +126,14 @@ def graph_correction(tbp, corrections):
 
 
 def decode_code_block(soft, tbp, desc, harq=None, extra=0, tables=None, corrections=None):
-    """Rate recovery, combine and decode of one code block, with the offset tables and corrections in place."""
+    """Rate recovery, combine and decode of one code block, with the offset tables and corrections in place.
+
+    harq is the packed HARQ buffer of the code block in the job's format, as fetched from memory.
+    """
     sums = raterecover.recover(soft, tbp)
-    held = harq if desc["harq_en"] and not desc["new_data"] else None
+    held = None
+    if desc["harq_en"] and not desc["new_data"]:
+        held = harq_format.load(harq, tbp["NCB"], tbp["HARQ_FMT"])
     combined = raterecover.combine(sums, tbp, held)
     llr, filler = raterecover.load_stream(combined, tbp)
     bg = 2 if tbp["BG2"] else 1
@@ -140,14 +146,15 @@ def decode_code_block(soft, tbp, desc, harq=None, extra=0, tables=None, correcti
 
 def decode_job(desc, soft, harq=None, ring=0, index=0, lanes=params.DEFAULT_LANES, ring_type=OP_DECODE,
                tables=None, corrections=None):
-    """Decode a TB from its G soft bytes, with harq mapping each code block to its Ncb-byte buffer.
+    """Decode a TB from its G soft bytes, with harq mapping each code block to its packed HARQ buffer.
 
     tables holds the offset tables that were in place when the job was posted, as a dict from base graph
     (1 or 2) to its entries. None, or a graph left out, decodes with the descriptor's offset in every layer.
     corrections maps base graph to the min1 correction flag in place for the job; None, or a graph left out,
     decodes with the correction on, its state after reset.
 
-    Returns the A/8 output bytes, the completion record, the HARQ buffers written back and the per-block results.
+    Returns the A/8 output bytes, the completion record, the HARQ buffers written back (the ceil(Ncb b / 8) bytes
+    of each, packed in the job's format) and the per-block results.
     """
     tbp = params.derive(desc, lanes, ring_type)
     if tbp["ERR"]:
@@ -167,7 +174,9 @@ def decode_job(desc, soft, harq=None, ring=0, index=0, lanes=params.DEFAULT_LANE
     record = _record(desc, ring, index, ST_OK, tb_crc_ok=int(tb_ok), C=tbp["C"], fail_count=good.count(False),
                      fail_map=fail_map, iter_sum=sum(iterations), iter_min=min(iterations),
                      iter_max=max(iterations))
-    written = {r: b["combined"].astype(np.int8).tobytes() for r, b in enumerate(blocks)} if desc["harq_en"] else {}
+    written = {}
+    if desc["harq_en"]:
+        written = {r: harq_format.store(b["combined"], tbp["HARQ_FMT"]) for r, b in enumerate(blocks)}
     return {"output": bits_to_bytes(payload), "record": record, "harq": written, "blocks": blocks, "tbp": tbp,
             "good": good, "tb_ok": bool(tb_ok)}
 

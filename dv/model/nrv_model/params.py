@@ -1,4 +1,5 @@
 """Transport-block parameter derivation"""
+from . import harq
 from .graph import LIFTING_SIZES, set_index
 
 # Field positions of the derived-parameter bus, as (msb, lsb)
@@ -25,8 +26,11 @@ TBP_FIELDS = {
     "NL": (219, 217),
     "RV": (221, 220),
     "ERR": (222, 222),
+    "HARQ_FMT": (224, 223),
+    "HARQ_BYTES": (239, 225),
+    "HARQ_BEATS": (248, 240),
 }
-TBP_W = 223
+TBP_W = 249
 
 # Code-block parameter bus into a decoder core
 CBP_FIELDS = {
@@ -159,6 +163,13 @@ def derive(desc, lanes=DEFAULT_LANES, ring_type=None):
     if desc["lbrm_en"]:
         ncb = min(n, (3 * desc["tbs_lbrm"]) // (2 * c))
     tbp["NCB"] = ncb
+
+    # Size the HARQ buffers, 8 bits unless a decode job with HARQ asks for another format
+    fmt = desc.get("harq_fmt", 0) if opcode == 1 and desc["harq_en"] else 0
+    tbp["HARQ_FMT"] = fmt
+    if fmt in harq.FORMAT_BITS:
+        tbp["HARQ_BYTES"] = harq.buffer_bytes(ncb, fmt)
+        tbp["HARQ_BEATS"] = harq.buffer_beats(ncb, fmt)
     tbp["K0"] = (RV_START[bg][rv] * ncb // n) * zc
 
     # Size the code blocks
@@ -182,9 +193,11 @@ def derive(desc, lanes=DEFAULT_LANES, ring_type=None):
             return fail("iter_cap")
         if desc["harq_en"] and desc["harq_addr"] % 64:
             return fail("harq_addr")
+        if desc["harq_en"] and fmt not in harq.FORMAT_BITS:
+            return fail("harq_fmt")
     return tbp
 
 
-def harq_stride(ncb):
+def harq_stride(ncb, fmt=harq.FMT_8):
     """Bytes between the HARQ buffers of consecutive code blocks."""
-    return -(-ncb // 64) * 64
+    return harq.stride(ncb, fmt)
