@@ -37,7 +37,7 @@
 #define NRV_DEC_CTRL_RESET      0x00000003u
 
 #define NRV_ID_VALUE            0x4E52564Cu
-#define NRV_VERSION_VALUE       0x00010100u
+#define NRV_VERSION_VALUE       0x00010200u
 
 /* CAPS fields */
 #define NRV_CAPS_LANES_SHIFT    0
@@ -164,6 +164,15 @@ struct nrv_desc {
 #define NRV_D0_LBRM_EN          (1u << 25)
 #define NRV_D0_RV_SHIFT         26
 #define NRV_D0_RV_MASK          0x0C000000u
+#define NRV_D0_HARQ_FMT_SHIFT   28
+#define NRV_D0_HARQ_FMT_MASK    0x30000000u
+
+/* HARQ buffer formats and the bytes between the buffers of two code blocks */
+#define NRV_HARQ_FMT_8          0u
+#define NRV_HARQ_FMT_5          1u
+#define NRV_HARQ_FMT_4          2u
+#define NRV_HARQ_BITS(fmt)      ((fmt) == NRV_HARQ_FMT_5 ? 5u : (fmt) == NRV_HARQ_FMT_4 ? 4u : 8u)
+#define NRV_HARQ_STRIDE(ncb, fmt) ((((uint32_t)(ncb) * NRV_HARQ_BITS(fmt) + 511u) / 512u) * 64u)
 
 #define NRV_D1_A_MASK           0x000FFFFFu
 
