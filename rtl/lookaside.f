@@ -1,6 +1,8 @@
 -f rtl/core.f
 rtl/rx/nrv_dispatch.v
 rtl/rx/nrv_harq_combine.v
+rtl/rx/nrv_harq_compress.v
+rtl/rx/nrv_harq_expand.v
 rtl/rx/nrv_iter_pool.v
 rtl/rx/nrv_rate_recover.v
 rtl/rx/nrv_rate_recover_setup.v

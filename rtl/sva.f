@@ -10,6 +10,8 @@ rtl/sva/nrv_dma_wr_chan_sva.sv
 rtl/sva/nrv_enc_path_sva.sv
 rtl/sva/nrv_fifo_sva.sv
 rtl/sva/nrv_harq_combine_sva.sv
+rtl/sva/nrv_harq_compress_sva.sv
+rtl/sva/nrv_harq_expand_sva.sv
 rtl/sva/nrv_hs_checker.sv
 rtl/sva/nrv_iter_pool_sva.sv
 rtl/sva/nrv_job_queue_sva.sv
@@ -21,6 +23,7 @@ rtl/sva/nrv_reassembly_sva.sv
 rtl/sva/nrv_seg_tx_sva.sv
 rtl/sva/nrv_tb_params_sva.sv
 rtl/sva/nrv_cover_dispatch.sv
+rtl/sva/nrv_cover_harq_fmt.sv
 rtl/sva/nrv_cover_dma.sv
 rtl/sva/nrv_cover_dma_burst.sv
 rtl/sva/nrv_cover_job_queue.sv

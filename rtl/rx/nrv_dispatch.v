@@ -333,10 +333,9 @@ module nrv_dispatch #(
   assign m_cmd_harq_en = cmd_harq_en_reg;
   assign m_cmd_drop = cmd_drop_reg;
 
-  // Round Ncb up to whole beats for the HARQ stride
-  wire [`NRV_N_W-1:0] ncb = tbp[`NRV_TBP_NCB];
-  wire [`NRV_N_W:0] ncb_round = ({1'b0, ncb} + 16'd63) & ~16'd63;
-  wire [ADDR_W-1:0] harq_stride = {{(ADDR_W - `NRV_N_W - 1) {1'b0}}, ncb_round};
+  // Step the HARQ address by whole beats of the job's format
+  wire [`NRV_HARQ_BEATS_W-1:0] harq_beats = tbp[`NRV_TBP_HARQ_BEATS];
+  wire [ADDR_W-1:0] harq_stride = {{(ADDR_W - `NRV_HARQ_BEATS_W - 6) {1'b0}}, harq_beats, 6'd0};
 
   // Code-block parameters shared by every command of the job
   wire [`NRV_CBP_W-1:0] start_cbp;

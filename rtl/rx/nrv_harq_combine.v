@@ -22,19 +22,25 @@ module nrv_harq_combine (
     input  wire                       s_sbuf_harq_en,
     input  wire                       abort_valid,
     input  wire [    `NRV_RING_W-1:0] abort_ring,
+    // HARQ fetch through the expander, in 64-entry groups of 8-bit values
     output wire                       m_harq_rd_req_valid,
     input  wire                       m_harq_rd_req_ready,
     output wire [`NRV_AXI_ADDR_W-1:0] m_harq_rd_req_addr,
     output wire [     `NRV_LEN_W-1:0] m_harq_rd_req_len,
+    output wire [`NRV_HARQ_FMT_W-1:0] m_harq_rd_req_fmt,
+    output wire [       `NRV_N_W-1:0] m_harq_rd_req_ncb,
     input  wire                       m_harq_rd_valid,
     output wire                       m_harq_rd_ready,
     input  wire [`NRV_AXI_DATA_W-1:0] m_harq_rd_data,
     input  wire                       m_harq_rd_last,
     input  wire [                1:0] m_harq_rd_resp,
+    // HARQ write-back through the compressor, in the same groups
     output wire                       m_harq_wr_req_valid,
     input  wire                       m_harq_wr_req_ready,
     output wire [`NRV_AXI_ADDR_W-1:0] m_harq_wr_req_addr,
     output wire [     `NRV_LEN_W-1:0] m_harq_wr_req_len,
+    output wire [`NRV_HARQ_FMT_W-1:0] m_harq_wr_req_fmt,
+    output wire [       `NRV_N_W-1:0] m_harq_wr_req_ncb,
     output wire                       m_harq_wr_valid,
     input  wire                       m_harq_wr_ready,
     output wire [`NRV_AXI_DATA_W-1:0] m_harq_wr_data,
@@ -58,6 +64,8 @@ module nrv_harq_combine (
   localparam LLR_W = `NRV_LLR_W;
   localparam SUM_W = `NRV_SUM_W;
   localparam N_W = `NRV_N_W;
+  localparam FMT_W = `NRV_HARQ_FMT_W;
+  localparam BYTES_W = `NRV_HARQ_BYTES_W;
   localparam TAG_W = `NRV_TAG_W;
   localparam BEAT_W = 64 * LLR_W;
   localparam BEATS_W = N_W - 5;
@@ -90,6 +98,8 @@ module nrv_harq_combine (
   reg [`NRV_CBP_W-1:0] cbp_reg;
   reg [63:0] harq_addr_reg;
   reg [N_W-1:0] ncb_reg;
+  reg [FMT_W-1:0] fmt_reg;
+  reg [BYTES_W-1:0] bytes_reg;
   reg fetch_reg;
   reg harq_en_reg;
   reg [BEATS_W-1:0] words_reg;
@@ -152,6 +162,8 @@ module nrv_harq_combine (
       cbp_reg        <= s_sbuf_cbp;
       harq_addr_reg  <= s_sbuf_harq_addr;
       ncb_reg        <= header_ncb;
+      fmt_reg        <= s_sbuf_tbp[`NRV_TBP_HARQ_FMT];
+      bytes_reg      <= s_sbuf_tbp[`NRV_TBP_HARQ_BYTES];
       words_reg      <= header_words;
       load_beats_reg <= header_load_beats;
       lead_beats_reg <= {1'b0, header_punctured[N_W-1:6]};
@@ -166,12 +178,16 @@ module nrv_harq_combine (
   // needs no address compare.
   assign m_harq_rd_req_valid = fetch_pending_reg && (outstanding_reg == {OUTSTANDING_W{1'b0}});
   assign m_harq_rd_req_addr  = harq_addr_reg;
-  assign m_harq_rd_req_len   = {{(`NRV_LEN_W - N_W) {1'b0}}, ncb_reg};
+  assign m_harq_rd_req_len   = {{(`NRV_LEN_W - BYTES_W) {1'b0}}, bytes_reg};
+  assign m_harq_rd_req_fmt   = fmt_reg;
+  assign m_harq_rd_req_ncb   = ncb_reg;
 
   // Issue the write-back after the fetch so that it never counts against it
   assign m_harq_wr_req_valid = write_pending_reg && !fetch_pending_reg;
   assign m_harq_wr_req_addr  = harq_addr_reg;
-  assign m_harq_wr_req_len   = {{(`NRV_LEN_W - N_W) {1'b0}}, ncb_reg};
+  assign m_harq_wr_req_len   = {{(`NRV_LEN_W - BYTES_W) {1'b0}}, bytes_reg};
+  assign m_harq_wr_req_fmt   = fmt_reg;
+  assign m_harq_wr_req_ncb   = ncb_reg;
 
   wire wr_req_accept = m_harq_wr_req_valid && m_harq_wr_req_ready;
   wire resp_accept = m_harq_wr_resp_valid && m_harq_wr_resp_ready;
@@ -230,10 +246,7 @@ module nrv_harq_combine (
 
   generate
     for (lane = 0; lane < 64; lane = lane + 1) begin : g_lane
-      wire [LLR_W-1:0] fetched = m_harq_rd_data[lane*LLR_W+:LLR_W];
-      // Read a stored -128 as -127, as for soft bits. Setting bit 0 turns 0x80 into 0x81.
-      wire fetched_min = (fetched == {1'b1, {(LLR_W - 1) {1'b0}}});
-      wire [LLR_W-1:0] held = fetch_reg ? {fetched[LLR_W-1:1], fetched[0] | fetched_min} : {LLR_W{1'b0}};
+      wire [LLR_W-1:0] held = fetch_reg ? m_harq_rd_data[lane*LLR_W+:LLR_W] : {LLR_W{1'b0}};
       wire [SUM_W-1:0] sum = s_sbuf_data[lane*SUM_W+:SUM_W];
       wire [SUM_W:0] total = {sum[SUM_W-1], sum} + {{(SUM_W - LLR_W + 1) {held[LLR_W-1]}}, held};
       wire over = !total[SUM_W] && ($signed(total) > $signed(SUM_MAX));

@@ -1,4 +1,4 @@
-// Receive front end: rate recovery and HARQ combining
+// Receive front end: rate recovery, HARQ combining and HARQ formats
 
 `include "nrv_defs.vh"
 
@@ -68,6 +68,31 @@ module nrv_rx_front #(
   wire sbuf_new_data;
   wire sbuf_harq_en;
 
+  // HARQ fetch between the combiner and the expander
+  wire fetch_req_valid;
+  wire fetch_req_ready;
+  wire [`NRV_AXI_ADDR_W-1:0] fetch_req_addr;
+  wire [`NRV_LEN_W-1:0] fetch_req_len;
+  wire [`NRV_HARQ_FMT_W-1:0] fetch_req_fmt;
+  wire [`NRV_N_W-1:0] fetch_req_ncb;
+  wire fetch_grp_valid;
+  wire fetch_grp_ready;
+  wire [`NRV_AXI_DATA_W-1:0] fetch_grp_data;
+  wire fetch_grp_last;
+  wire [1:0] fetch_grp_resp;
+
+  // HARQ write-back between the combiner and the compressor
+  wire write_req_valid;
+  wire write_req_ready;
+  wire [`NRV_AXI_ADDR_W-1:0] write_req_addr;
+  wire [`NRV_LEN_W-1:0] write_req_len;
+  wire [`NRV_HARQ_FMT_W-1:0] write_req_fmt;
+  wire [`NRV_N_W-1:0] write_req_ncb;
+  wire write_grp_valid;
+  wire write_grp_ready;
+  wire [`NRV_AXI_DATA_W-1:0] write_grp_data;
+  wire write_grp_last;
+
   nrv_rate_recover #(
       .LANES(LANES)
   ) u_rate_recover (
@@ -117,23 +142,27 @@ module nrv_rx_front #(
       .s_sbuf_harq_en(sbuf_harq_en),
       .abort_valid(abort_valid),
       .abort_ring(abort_ring),
-      .m_harq_rd_req_valid(m_harq_rd_req_valid),
-      .m_harq_rd_req_ready(m_harq_rd_req_ready),
-      .m_harq_rd_req_addr(m_harq_rd_req_addr),
-      .m_harq_rd_req_len(m_harq_rd_req_len),
-      .m_harq_rd_valid(m_harq_rd_valid),
-      .m_harq_rd_ready(m_harq_rd_ready),
-      .m_harq_rd_data(m_harq_rd_data),
-      .m_harq_rd_last(m_harq_rd_last),
-      .m_harq_rd_resp(m_harq_rd_resp),
-      .m_harq_wr_req_valid(m_harq_wr_req_valid),
-      .m_harq_wr_req_ready(m_harq_wr_req_ready),
-      .m_harq_wr_req_addr(m_harq_wr_req_addr),
-      .m_harq_wr_req_len(m_harq_wr_req_len),
-      .m_harq_wr_valid(m_harq_wr_valid),
-      .m_harq_wr_ready(m_harq_wr_ready),
-      .m_harq_wr_data(m_harq_wr_data),
-      .m_harq_wr_last(m_harq_wr_last),
+      .m_harq_rd_req_valid(fetch_req_valid),
+      .m_harq_rd_req_ready(fetch_req_ready),
+      .m_harq_rd_req_addr(fetch_req_addr),
+      .m_harq_rd_req_len(fetch_req_len),
+      .m_harq_rd_req_fmt(fetch_req_fmt),
+      .m_harq_rd_req_ncb(fetch_req_ncb),
+      .m_harq_rd_valid(fetch_grp_valid),
+      .m_harq_rd_ready(fetch_grp_ready),
+      .m_harq_rd_data(fetch_grp_data),
+      .m_harq_rd_last(fetch_grp_last),
+      .m_harq_rd_resp(fetch_grp_resp),
+      .m_harq_wr_req_valid(write_req_valid),
+      .m_harq_wr_req_ready(write_req_ready),
+      .m_harq_wr_req_addr(write_req_addr),
+      .m_harq_wr_req_len(write_req_len),
+      .m_harq_wr_req_fmt(write_req_fmt),
+      .m_harq_wr_req_ncb(write_req_ncb),
+      .m_harq_wr_valid(write_grp_valid),
+      .m_harq_wr_ready(write_grp_ready),
+      .m_harq_wr_data(write_grp_data),
+      .m_harq_wr_last(write_grp_last),
       .m_harq_wr_resp_valid(m_harq_wr_resp_valid),
       .m_harq_wr_resp_ready(m_harq_wr_resp_ready),
       .m_harq_wr_resp_code(m_harq_wr_resp_code),
@@ -148,6 +177,54 @@ module nrv_rx_front #(
       .m_status_tag(m_status_tag),
       .m_status_resp(m_status_resp),
       .m_status_phase(m_status_phase)
+  );
+
+  nrv_harq_expand u_harq_expand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_req_valid(fetch_req_valid),
+      .s_req_ready(fetch_req_ready),
+      .s_req_addr(fetch_req_addr),
+      .s_req_len(fetch_req_len),
+      .s_req_fmt(fetch_req_fmt),
+      .s_req_ncb(fetch_req_ncb),
+      .m_req_valid(m_harq_rd_req_valid),
+      .m_req_ready(m_harq_rd_req_ready),
+      .m_req_addr(m_harq_rd_req_addr),
+      .m_req_len(m_harq_rd_req_len),
+      .s_rd_valid(m_harq_rd_valid),
+      .s_rd_ready(m_harq_rd_ready),
+      .s_rd_data(m_harq_rd_data),
+      .s_rd_last(m_harq_rd_last),
+      .s_rd_resp(m_harq_rd_resp),
+      .m_grp_valid(fetch_grp_valid),
+      .m_grp_ready(fetch_grp_ready),
+      .m_grp_data(fetch_grp_data),
+      .m_grp_last(fetch_grp_last),
+      .m_grp_resp(fetch_grp_resp)
+  );
+
+  nrv_harq_compress u_harq_compress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_req_valid(write_req_valid),
+      .s_req_ready(write_req_ready),
+      .s_req_addr(write_req_addr),
+      .s_req_len(write_req_len),
+      .s_req_fmt(write_req_fmt),
+      .s_req_ncb(write_req_ncb),
+      .m_req_valid(m_harq_wr_req_valid),
+      .m_req_ready(m_harq_wr_req_ready),
+      .m_req_addr(m_harq_wr_req_addr),
+      .m_req_len(m_harq_wr_req_len),
+      .s_grp_valid(write_grp_valid),
+      .s_grp_ready(write_grp_ready),
+      .s_grp_data(write_grp_data),
+      .s_grp_last(write_grp_last),
+      .m_wr_valid(m_harq_wr_valid),
+      .m_wr_ready(m_harq_wr_ready),
+      .m_wr_data(m_harq_wr_data),
+      .m_wr_last(m_harq_wr_last)
   );
 
 endmodule

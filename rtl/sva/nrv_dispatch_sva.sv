@@ -3,7 +3,8 @@
 `include "nrv_defs.vh"
 
 module nrv_dispatch_sva #(
-    parameter ORDER_W = 23
+    parameter ORDER_W = 23,
+    parameter BEATS_W = `NRV_HARQ_BEATS_W
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -18,6 +19,9 @@ module nrv_dispatch_sva #(
     input logic [       `NRV_E_W-1:0] m_cmd_e,
     input logic                       m_cmd_drop,
     input logic                       m_cmd_last_cb,
+    input logic [        BEATS_W-1:0] m_cmd_harq_beats,
+    input logic [`NRV_AXI_ADDR_W-1:0] m_cmd_harq_addr,
+    input logic                       m_cmd_harq_en,
     input logic                       s_status_valid,
     input logic                       s_status_ready,
     input logic [                6:0] status_seq,
@@ -215,6 +219,24 @@ module nrv_dispatch_sva #(
   a_block_entry_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !block_entry[O_MARKER]);
 
+  // HARQ buffers of a job lie one stride of its format apart
+  localparam CB_LSB = `NRV_CBP_W - `NRV_TAG_W;
+  wire [5:0] cmd_cb = m_cmd_cbp[CB_LSB+:6];
+  wire [`NRV_AXI_ADDR_W-1:0] cmd_stride = {
+    {(`NRV_AXI_ADDR_W - BEATS_W - 6) {1'b0}}, m_cmd_harq_beats, 6'd0
+  };
+  logic [`NRV_AXI_ADDR_W-1:0] next_harq_addr_reg;
+
+  always_ff @(posedge clk) begin
+    if (m_cmd_valid && m_cmd_ready) next_harq_addr_reg <= m_cmd_harq_addr + cmd_stride;
+  end
+
+  a_harq_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cmd_valid && m_cmd_harq_en |-> m_cmd_harq_addr[5:0] == 6'd0);
+  a_harq_stride :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cmd_valid && m_cmd_harq_en && cmd_cb != 6'd0 |-> m_cmd_harq_addr == next_harq_addr_reg);
+
   // Job information is taken only at job boundaries
   a_info_pop :
   assert property (@(posedge clk) disable iff (!rst_n) m_info_ready |-> m_info_valid);
@@ -237,6 +259,9 @@ bind nrv_dispatch nrv_dispatch_sva #(
     .m_cmd_e            (m_cmd_e),
     .m_cmd_drop         (m_cmd_drop),
     .m_cmd_last_cb      (m_cmd_last_cb),
+    .m_cmd_harq_beats   (m_cmd_tbp[`NRV_TBP_HARQ_BEATS]),
+    .m_cmd_harq_addr    (m_cmd_harq_addr),
+    .m_cmd_harq_en      (m_cmd_harq_en),
     .s_status_valid     (s_status_valid),
     .s_status_ready     (s_status_ready),
     .status_seq         (s_status_tag[12:6]),

@@ -13,12 +13,18 @@ module nrv_harq_combine_sva (
     input logic                       m_harq_rd_req_ready,
     input logic [`NRV_AXI_ADDR_W-1:0] m_harq_rd_req_addr,
     input logic [     `NRV_LEN_W-1:0] m_harq_rd_req_len,
+    input logic [`NRV_HARQ_FMT_W-1:0] m_harq_rd_req_fmt,
+    input logic [       `NRV_N_W-1:0] m_harq_rd_req_ncb,
     input logic                       m_harq_rd_valid,
     input logic                       m_harq_rd_ready,
+    input logic [`NRV_AXI_DATA_W-1:0] m_harq_rd_data,
+    input logic                       m_harq_rd_last,
     input logic                       m_harq_wr_req_valid,
     input logic                       m_harq_wr_req_ready,
     input logic [`NRV_AXI_ADDR_W-1:0] m_harq_wr_req_addr,
     input logic [     `NRV_LEN_W-1:0] m_harq_wr_req_len,
+    input logic [`NRV_HARQ_FMT_W-1:0] m_harq_wr_req_fmt,
+    input logic [       `NRV_N_W-1:0] m_harq_wr_req_ncb,
     input logic                       m_harq_wr_valid,
     input logic                       m_harq_wr_ready,
     input logic [`NRV_AXI_DATA_W-1:0] m_harq_wr_data,
@@ -52,23 +58,23 @@ module nrv_harq_combine_sva (
 
   // Port handshakes
   nrv_hs_checker #(
-      .WIDTH(`NRV_AXI_ADDR_W + `NRV_LEN_W)
+      .WIDTH(`NRV_AXI_ADDR_W + `NRV_LEN_W + `NRV_HARQ_FMT_W + `NRV_N_W)
   ) u_rd_req_hs (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(m_harq_rd_req_valid),
       .ready(m_harq_rd_req_ready),
-      .data ({m_harq_rd_req_addr, m_harq_rd_req_len})
+      .data ({m_harq_rd_req_addr, m_harq_rd_req_len, m_harq_rd_req_fmt, m_harq_rd_req_ncb})
   );
 
   nrv_hs_checker #(
-      .WIDTH(`NRV_AXI_ADDR_W + `NRV_LEN_W)
+      .WIDTH(`NRV_AXI_ADDR_W + `NRV_LEN_W + `NRV_HARQ_FMT_W + `NRV_N_W)
   ) u_wr_req_hs (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(m_harq_wr_req_valid),
       .ready(m_harq_wr_req_ready),
-      .data ({m_harq_wr_req_addr, m_harq_wr_req_len})
+      .data ({m_harq_wr_req_addr, m_harq_wr_req_len, m_harq_wr_req_fmt, m_harq_wr_req_ncb})
   );
 
   nrv_hs_checker #(
@@ -116,6 +122,48 @@ module nrv_harq_combine_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_harq_wr_resp_valid && m_harq_wr_resp_ready |-> outstanding_reg != 0);
 
+  // Both requests cover ceil(Ncb b / 8) bytes of a known format
+  function automatic logic [`NRV_LEN_W-1:0] buffer_bytes(logic [`NRV_HARQ_FMT_W-1:0] fmt,
+                                                         logic [`NRV_N_W-1:0] ncb);
+    logic [`NRV_LEN_W-1:0] bits;
+    bits = `NRV_LEN_W'(ncb) * ((fmt == `NRV_HARQ_FMT_5) ? 5 : (fmt == `NRV_HARQ_FMT_4) ? 4 : 8);
+    return (bits + 7) >> 3;
+  endfunction
+
+  wire [`NRV_LEN_W-1:0] fetch_bytes = buffer_bytes(m_harq_rd_req_fmt, m_harq_rd_req_ncb);
+  wire [`NRV_LEN_W-1:0] write_bytes = buffer_bytes(m_harq_wr_req_fmt, m_harq_wr_req_ncb);
+
+  a_fetch_format :
+  assert property (@(posedge clk) disable iff (!rst_n) m_harq_rd_req_valid |-> m_harq_rd_req_fmt != 2'd3);
+  a_fetch_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_harq_rd_req_valid |-> m_harq_rd_req_len == fetch_bytes);
+  a_write_format :
+  assert property (@(posedge clk) disable iff (!rst_n) m_harq_wr_req_valid |-> m_harq_wr_req_fmt != 2'd3);
+  a_write_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_harq_wr_req_valid |-> m_harq_wr_req_len == write_bytes);
+
+  // Expanded groups end at group ceil(Ncb/64) and hold no -128, in both directions
+  function automatic logic has_min(logic [`NRV_AXI_DATA_W-1:0] group);
+    has_min = 1'b0;
+    for (int entry = 0; entry < `NRV_AXI_DATA_W / 8; entry++) begin
+      if (group[entry*8+:8] == 8'h80) has_min = 1'b1;
+    end
+  endfunction
+
+  wire fetched_min = has_min(m_harq_rd_data);
+  wire written_min = has_min(m_harq_wr_data);
+
+  a_group_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_harq_rd_valid && m_harq_rd_ready |-> m_harq_rd_last == (joined_reg == words_reg - 10'd1));
+  a_group_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_harq_rd_valid && m_harq_rd_ready |-> !fetched_min);
+  a_writeback_range :
+  assert property (@(posedge clk) disable iff (!rst_n) m_harq_wr_valid |-> !written_min);
+
   // HARQ traffic only for code blocks that use it
   a_fetch_needed :
   assert property (@(posedge clk) disable iff (!rst_n) m_harq_rd_req_valid |-> fetch_reg && state_reg == ST_RUN);
@@ -152,12 +200,18 @@ bind nrv_harq_combine nrv_harq_combine_sva u_harq_combine_sva (
     .m_harq_rd_req_ready (m_harq_rd_req_ready),
     .m_harq_rd_req_addr  (m_harq_rd_req_addr),
     .m_harq_rd_req_len   (m_harq_rd_req_len),
+    .m_harq_rd_req_fmt   (m_harq_rd_req_fmt),
+    .m_harq_rd_req_ncb   (m_harq_rd_req_ncb),
     .m_harq_rd_valid     (m_harq_rd_valid),
     .m_harq_rd_ready     (m_harq_rd_ready),
+    .m_harq_rd_data      (m_harq_rd_data),
+    .m_harq_rd_last      (m_harq_rd_last),
     .m_harq_wr_req_valid (m_harq_wr_req_valid),
     .m_harq_wr_req_ready (m_harq_wr_req_ready),
     .m_harq_wr_req_addr  (m_harq_wr_req_addr),
     .m_harq_wr_req_len   (m_harq_wr_req_len),
+    .m_harq_wr_req_fmt   (m_harq_wr_req_fmt),
+    .m_harq_wr_req_ncb   (m_harq_wr_req_ncb),
     .m_harq_wr_valid     (m_harq_wr_valid),
     .m_harq_wr_ready     (m_harq_wr_ready),
     .m_harq_wr_data      (m_harq_wr_data),

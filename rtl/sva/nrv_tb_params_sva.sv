@@ -25,6 +25,8 @@ module nrv_tb_params_sva #(
   wire [`NRV_C_W-1:0] c = m_tbp[`NRV_TBP_C];
   wire [`NRV_C_W-1:0] c_split = m_tbp[`NRV_TBP_C_SPLIT];
   wire [         5:0] nlqm = m_tbp[`NRV_TBP_NL] * m_tbp[`NRV_TBP_QM];
+  wire [         1:0] harq_fmt = m_tbp[`NRV_TBP_HARQ_FMT];
+  wire [        17:0] harq_bits = ncb * ((harq_fmt == 2'd1) ? 5 : (harq_fmt == 2'd2) ? 4 : 8);
 
   // Handshakes
   nrv_hs_checker #(
@@ -75,6 +77,16 @@ module nrv_tb_params_sva #(
       legal |-> (c_split == c) ? (e_hi == e_lo) : (e_hi == e_lo + {14'd0, nlqm}));
   a_cb_crc_flag :
   assert property (@(posedge clk) disable iff (!rst_n) legal |-> m_tbp[`NRV_TBP_LCB] == (c > 1));
+
+  // HARQ buffer of the job's format
+  a_harq_fmt_known :
+  assert property (@(posedge clk) disable iff (!rst_n) legal |-> harq_fmt != 2'd3);
+  a_harq_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      legal |-> {3'd0, m_tbp[`NRV_TBP_HARQ_BYTES]} == (harq_bits + 18'd7) >> 3);
+  a_harq_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      legal |-> {9'd0, m_tbp[`NRV_TBP_HARQ_BEATS]} == (harq_bits + 18'd511) >> 9);
 
 endmodule
 

@@ -311,6 +311,28 @@ module nrv_tb_params #(
     end
   end
 
+  // HARQ buffer format and size
+  localparam HARQ_FMT_W = `NRV_HARQ_FMT_W;
+  localparam BYTES_W = `NRV_HARQ_BYTES_W;
+  localparam BEATS_W = `NRV_HARQ_BEATS_W;
+  localparam BITS_W = `NRV_N_W + 3;
+  localparam [HARQ_FMT_W-1:0] HARQ_FMT_NONE = 2'd3;
+  localparam [BITS_W:0] BYTE_ROUND = 7;
+  localparam [BITS_W:0] BEAT_ROUND = 511;
+
+  reg [HARQ_FMT_W-1:0] harq_fmt_reg;
+  reg [BITS_W-1:0] harq_bits_reg;
+  reg [BYTES_W-1:0] harq_bytes_reg;
+  reg [BEATS_W-1:0] harq_beats_reg;
+
+  wire decode = (s_desc[`NRV_D_OPCODE] == `NRV_OP_DECODE);
+
+  // Round the buffer bits up to bytes and to beats, only the quotient bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BITS_W:0] harq_bytes_up = {1'b0, harq_bits_reg} + BYTE_ROUND;
+  wire [BITS_W:0] harq_beats_up = {1'b0, harq_bits_reg} + BEAT_ROUND;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Capture the descriptor fields
   always @(posedge clk) begin
     if (take) begin
@@ -323,12 +345,14 @@ module nrv_tb_params #(
       qm_reg <= s_desc[`NRV_D_QM];
       nl_reg <= s_desc[`NRV_D_NL];
       tbs_lbrm_reg <= s_desc[`NRV_D_TBS_LBRM];
+      harq_fmt_reg <= (decode && s_desc[`NRV_D_HARQ_EN]) ? s_desc[`NRV_D_HARQ_FMT] : `NRV_HARQ_FMT_8;
 
       // Check the decode-only fields now, they are not kept
       decode_err_reg <= (s_desc[`NRV_D_OPCODE] == `NRV_OP_DECODE) &&
           ((s_desc[`NRV_D_MAX_ITER] == 5'd0) ||
            (s_desc[`NRV_D_POOL_EN] && (s_desc[`NRV_D_ITER_CAP] < s_desc[`NRV_D_MAX_ITER])) ||
-           (s_desc[`NRV_D_HARQ_EN] && (harq_addr[5:0] != 6'd0)));
+           (s_desc[`NRV_D_HARQ_EN] && (harq_addr[5:0] != 6'd0)) ||
+           (s_desc[`NRV_D_HARQ_EN] && (s_desc[`NRV_D_HARQ_FMT] == HARQ_FMT_NONE)));
     end
   end
 
@@ -379,6 +403,17 @@ module nrv_tb_params #(
       ST_K0_SCALE: begin
         scaled_reg <= rv_x * ncb_reg;
         k0_reg     <= rv_x * zc_reg;
+
+        // Count the bits of one HARQ buffer
+        case (harq_fmt_reg)
+          `NRV_HARQ_FMT_5: harq_bits_reg <= {1'b0, ncb_reg, 2'd0} + {3'd0, ncb_reg};
+          `NRV_HARQ_FMT_4: harq_bits_reg <= {1'b0, ncb_reg, 2'd0};
+          default: harq_bits_reg <= {ncb_reg, 3'd0};
+        endcase
+      end
+      ST_K0_START: begin
+        harq_bytes_reg <= harq_bytes_up[BYTES_W+2:3];
+        harq_beats_reg <= harq_beats_up[BEATS_W+8:9];
       end
       ST_K0_WAIT: begin
         if (div_done) k0_reg <= div_quotient[5:0] * zc_reg;
@@ -462,29 +497,34 @@ module nrv_tb_params #(
 
   always @(posedge clk) begin
     if (publish) begin
-      m_tbp                   <= {`NRV_TBP_W{1'b0}};
-      m_tbp[`NRV_TBP_BG2]     <= bg2_reg;
-      m_tbp[`NRV_TBP_ZC]      <= zc_reg;
-      m_tbp[`NRV_TBP_ILS]     <= ils_reg;
-      m_tbp[`NRV_TBP_KB]      <= kb_reg;
-      m_tbp[`NRV_TBP_C]       <= c_reg[`NRV_C_W-1:0];
-      m_tbp[`NRV_TBP_KPRIME]  <= kprime_reg[K_W-1:0];
-      m_tbp[`NRV_TBP_K]       <= k_reg;
-      m_tbp[`NRV_TBP_F]       <= f_reg[K_W-1:0];
-      m_tbp[`NRV_TBP_N]       <= n_reg;
-      m_tbp[`NRV_TBP_NCB]     <= ncb_reg;
-      m_tbp[`NRV_TBP_E_LO]    <= e_lo_reg[E_W-1:0];
-      m_tbp[`NRV_TBP_E_HI]    <= e_hi_reg[E_W-1:0];
-      m_tbp[`NRV_TBP_C_SPLIT] <= c_split_reg;
-      m_tbp[`NRV_TBP_K0]      <= k0_reg;
-      m_tbp[`NRV_TBP_CRC24A]  <= crc24a_reg;
-      m_tbp[`NRV_TBP_LCB]     <= (c_reg != 9'd1);
-      m_tbp[`NRV_TBP_A]       <= a_reg[`NRV_A_W-1:0];
-      m_tbp[`NRV_TBP_G]       <= g_reg;
-      m_tbp[`NRV_TBP_QM]      <= qm_reg;
-      m_tbp[`NRV_TBP_NL]      <= nl_reg;
-      m_tbp[`NRV_TBP_RV]      <= rv_reg;
-      m_tbp[`NRV_TBP_ERR]     <= err_reg;
+      m_tbp                      <= {`NRV_TBP_W{1'b0}};
+      m_tbp[`NRV_TBP_BG2]        <= bg2_reg;
+      m_tbp[`NRV_TBP_ZC]         <= zc_reg;
+      m_tbp[`NRV_TBP_ILS]        <= ils_reg;
+      m_tbp[`NRV_TBP_KB]         <= kb_reg;
+      m_tbp[`NRV_TBP_C]          <= c_reg[`NRV_C_W-1:0];
+      m_tbp[`NRV_TBP_KPRIME]     <= kprime_reg[K_W-1:0];
+      m_tbp[`NRV_TBP_K]          <= k_reg;
+      m_tbp[`NRV_TBP_F]          <= f_reg[K_W-1:0];
+      m_tbp[`NRV_TBP_N]          <= n_reg;
+      m_tbp[`NRV_TBP_NCB]        <= ncb_reg;
+      m_tbp[`NRV_TBP_E_LO]       <= e_lo_reg[E_W-1:0];
+      m_tbp[`NRV_TBP_E_HI]       <= e_hi_reg[E_W-1:0];
+      m_tbp[`NRV_TBP_C_SPLIT]    <= c_split_reg;
+      m_tbp[`NRV_TBP_K0]         <= k0_reg;
+      m_tbp[`NRV_TBP_CRC24A]     <= crc24a_reg;
+      m_tbp[`NRV_TBP_LCB]        <= (c_reg != 9'd1);
+      m_tbp[`NRV_TBP_A]          <= a_reg[`NRV_A_W-1:0];
+      m_tbp[`NRV_TBP_G]          <= g_reg;
+      m_tbp[`NRV_TBP_QM]         <= qm_reg;
+      m_tbp[`NRV_TBP_NL]         <= nl_reg;
+      m_tbp[`NRV_TBP_RV]         <= rv_reg;
+      m_tbp[`NRV_TBP_ERR]        <= err_reg;
+
+      // Size the HARQ buffers
+      m_tbp[`NRV_TBP_HARQ_FMT]   <= harq_fmt_reg;
+      m_tbp[`NRV_TBP_HARQ_BYTES] <= harq_bytes_reg;
+      m_tbp[`NRV_TBP_HARQ_BEATS] <= harq_beats_reg;
     end
   end
 
