@@ -59,7 +59,7 @@ class Job:
     """One decode job with the test's choices and the expected outcome."""
 
     def __init__(self, rng, seq, ring, index, a=None, bg2=1, max_iter=4, iter_cap=8, pool_en=0, broken=False,
-                 harq_en=0, new_data=1):
+                 harq_en=0, new_data=1, harq_fmt=0, tbs_lbrm=None):
         self.seq = seq
         self.ring = ring
         self.index = index
@@ -70,7 +70,8 @@ class Job:
             max_iter=max_iter, iter_cap=iter_cap, pool_en=pool_en, et_en=1, harq_en=harq_en, new_data=new_data,
             shift=rng.randrange(8), offset=rng.randrange(16), in_addr=0x1000_0000 + 0x10_0000 * seq,
             out_addr=0x2000_0000 + 0x10_0000 * seq, harq_addr=0x3000_0000 + 0x10_0000 * seq,
-            cookie=rng.randrange(1 << 64))
+            cookie=rng.randrange(1 << 64), harq_fmt=harq_fmt, lbrm_en=int(tbs_lbrm is not None),
+            tbs_lbrm=tbs_lbrm or 0)
         self.tbp = params.derive(self.desc, ring_type=1)
         # Injected errors: AXI response codes, zero for none, and {code block: (phase, code)}
         self.read_err = 0

@@ -89,17 +89,18 @@ def check_commands(env, job, where):
     cmds = [c for c in env.commands if c["seq"] == job.seq % 128 and c["ring"] == job.ring]
     tbp = job.tbp
     assert len(cmds) == tbp["C"], f"{where}: {len(cmds)} commands for C {tbp['C']}"
-    stride = params.harq_stride(tbp["NCB"])
+    stride = params.harq_stride(tbp["NCB"], tbp["HARQ_FMT"])
     for r, cmd in enumerate(cmds):
         assert cmd["cb"] == r, f"{where}: command {r} has index {cmd['cb']}"
         assert cmd["e"] == tbp["e"][r], f"{where}: E_{r} {cmd['e']} expected {tbp['e'][r]}"
         assert cmd["last"] == int(r == tbp["C"] - 1), f"{where}: last flag on {r}"
-        assert cmd["harq_addr"] == job.desc["harq_addr"] + r * stride, f"{where}: HARQ address of {r}"
+        assert cmd["harq_addr"] == job.desc["harq_addr"] + r * stride, \
+            f"{where}: HARQ address of {r} {cmd['harq_addr']:#x}, expected {job.desc['harq_addr'] + r * stride:#x}"
         assert (cmd["new_data"], cmd["harq_en"]) == (job.desc["new_data"], job.desc["harq_en"])
         expected = params.pack_cbp(model_job.cbp(tbp, job.desc, cmd["tag"]))
         assert cmd["cbp"] == expected, f"{where}: code-block parameters of {r}"
         got = params.unpack(cmd["tbp"])
-        for name in ("C", "KPRIME", "NCB", "ZC", "CRC24A", "A", "G"):
+        for name in ("C", "KPRIME", "NCB", "ZC", "CRC24A", "A", "G", "HARQ_FMT", "HARQ_BYTES", "HARQ_BEATS"):
             assert got[name] == tbp[name], f"{where}: TBP {name} {got[name]} expected {tbp[name]}"
 
 
@@ -269,6 +270,60 @@ async def dispatch_pool_order(dut):
     assert sum(env.done_together[2:]) > 0, "no two halves finished in one cycle"
     assert any(g for *_, g in env.grants) and not all(g for *_, g in env.grants), "grants must be mixed"
     check(env, jobs, dut._log)
+
+
+def limited_tbs(rng, a, bg2):
+    """A TBS_LBRM that keeps Ncb between K - 2 Zc and N, and below N."""
+    sizes = params.code_block_sizes(a, bg2)
+    low = -(-2 * sizes["c"] * (sizes["k"] - 2 * sizes["zc"]) // 3)
+    high = 2 * sizes["c"] * (50 if bg2 else 66) * sizes["zc"] // 3 - 3
+    return rng.randrange(low, high)
+
+
+@cocotb.test()
+async def dispatch_harq_formats(dut):
+    """HARQ addresses of every code block in each format, and harq_fmt 3 as a parameter error."""
+    env, clk, rng = await start(dut, 20, busy=0.1, decode_cycles=(2, 6))
+    start_watchdog(clk, 40000, "dispatch_harq_formats")
+    jobs = []
+
+    def add(ring, **options):
+        seq = len(jobs)
+        jobs.append(Job(rng, seq, ring, seq, max_iter=3, iter_cap=6, harq_en=options.pop("harq_en", 1),
+                        new_data=rng.randrange(2), **options))
+
+    # Multi-block TBs on both graphs, full and limited buffers, in each format
+    for fmt in (0, 1, 2):
+        a = multi_a(rng)
+        add(fmt, a=a, harq_fmt=fmt, tbs_lbrm=limited_tbs(rng, a, 1))
+        add(fmt, a=15976, bg2=0, harq_fmt=fmt, tbs_lbrm=limited_tbs(rng, 15976, 0) if fmt else None)
+
+    # harq_fmt 3 behind a job, ignored without HARQ, and a job after it on the same ring
+    add(3, a=multi_a(rng), harq_fmt=1)
+    add(3, a=2000, harq_fmt=3)
+    add(3, a=multi_a(rng), harq_fmt=3, harq_en=0)
+    add(3, a=rng.choice(SINGLE_A), harq_fmt=2)
+    add(4, a=multi_a(rng), harq_fmt=3)
+
+    for job in jobs:
+        env.submit(job)
+    await wait_records(env, len(jobs), clk, 35000)
+    broken = [job.seq for job in jobs if job.tbp["ERR"]]
+    assert broken == [7, 10], f"jobs {broken} are parameter errors in the model, expected 7 and 10"
+    check(env, jobs, dut._log)
+    for job in jobs:
+        cmds = [c for c in env.commands if c["seq"] == job.seq % 128 and c["ring"] == job.ring]
+        tbp = job.tbp
+        if tbp["ERR"]:
+            assert not cmds, f"job {job.seq}: commands sent for a parameter error"
+            continue
+        dut._log.info("job %d: BG%d C %d Ncb %d N %d harq_en %d harq_fmt %d: stride %d bytes, addresses %s", job.seq,
+                      2 if tbp["BG2"] else 1, tbp["C"], tbp["NCB"], tbp["N"], job.desc["harq_en"],
+                      job.desc["harq_fmt"], params.harq_stride(tbp["NCB"], tbp["HARQ_FMT"]),
+                      [hex(c["harq_addr"]) for c in cmds[:3]])
+    limited = {(job.tbp["HARQ_FMT"], job.tbp["BG2"]) for job in jobs if not job.tbp["ERR"]
+               and job.tbp["NCB"] < job.tbp["N"] and job.tbp["C"] > 1}
+    assert {fmt for fmt, _ in limited} == {0, 1, 2}, f"multi-block jobs on a limited Ncb: {sorted(limited)}"
 
 
 def rule_step(route):

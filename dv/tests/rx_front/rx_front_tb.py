@@ -4,12 +4,13 @@ from collections import deque
 
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
-from nrv_model import params, raterecover
+from nrv_model import harq, params, raterecover
 from py3gpp.nrRateRecoverLDPC import _rateRecover, nrRateRecoverLDPC
 
 MEMORY_BYTES = 1 << 21
 BEAT = 64
 MODULATIONS = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
+FORMAT_NAMES = {harq.FMT_8: "8-bit", harq.FMT_5: "5-bit", harq.FMT_4: "4-bit"}
 
 
 def pack_bytes(values):
@@ -71,6 +72,9 @@ class CodeBlock:
 
     def __init__(self, tbp, cbp, soft, e, last_cb, harq_addr, new_data, harq_en, drop, tag):
         self.tbp = tbp
+        self.fmt = tbp["HARQ_FMT"]
+        self.harq_bytes = tbp["HARQ_BYTES"]
+        self.stride = params.harq_stride(tbp["NCB"], self.fmt)
         self.cbp = cbp
         self.soft = soft
         self.e = e
@@ -95,10 +99,11 @@ class RxFrontEnv:
         self.rng = random.Random(seed)
         self.pressure = pressure
         self.latency = latency
-        self.memory = np.zeros(MEMORY_BYTES, dtype=np.uint8)
-        self.expected_memory = np.zeros(MEMORY_BYTES, dtype=np.uint8)
+        # Fill memory with a pattern, so that a byte written past a buffer shows
+        self.memory = np.random.default_rng(seed).integers(0, 256, MEMORY_BYTES).astype(np.uint8)
+        self.expected_memory = self.memory.copy()
         self.undefined = np.zeros(MEMORY_BYTES, dtype=bool)
-        # HARQ buffer address to AXI error code (2 SLVERR, 3 DECERR)
+        # HARQ buffer address to AXI error code (2 SLVERR, 3 DECERR), or to (code, beat) to corrupt that beat
         self.rd_error_addrs = {}
         self.wr_error_addrs = {}
         self.cycle = 0
@@ -125,6 +130,11 @@ class RxFrontEnv:
         self.load_first = {}
         self.load_last = {}
         self.accepted = {}
+        self.wr_outstanding = deque()
+        self.rd_beat_count = {}
+        self.wr_beat_count = {}
+        self.fetches_checked = 0
+        self.writes_checked = 0
 
     # ------------------------------------------------------------------
     # Stimulus
@@ -136,7 +146,7 @@ class RxFrontEnv:
         assert not tbp["ERR"], tbp["error"]
         cbp_fields = {"BG2": tbp["BG2"], "ZC": tbp["ZC"], "ILS": tbp["ILS"], "KPRIME": tbp["KPRIME"],
                       "MAX_ITER": 8}
-        stride = params.harq_stride(tbp["NCB"])
+        stride = params.harq_stride(tbp["NCB"], tbp["HARQ_FMT"])
         references = py3gpp_tb_sums(desc, tbp, soft)
         start = 0
         for r in range(tbp["C"]):
@@ -147,7 +157,7 @@ class RxFrontEnv:
                               bool(desc["new_data"]), bool(desc["harq_en"]), r in drop, tag)
             start += e
             block.reference = None if references is None else references[r]
-            block.fetch_err = self.rd_error_addrs.get(block.harq_addr, 0) if block.harq_en and not block.new_data else 0
+            block.fetch_err = self.read_error(block.harq_addr)[0] if block.harq_en and not block.new_data else 0
             block.wr_err = self.wr_error_addrs.get(block.harq_addr, 0) if block.harq_en else 0
             self.cmds.append(block)
             self.blocks.append(block)
@@ -158,6 +168,18 @@ class RxFrontEnv:
             self.beats.append(pack_bytes(data[offset:offset + BEAT]))
         return tbp
 
+    def read_error(self, addr):
+        """Response code and corrupted beat of a fetch at addr; the beat is None for the last one."""
+        error = self.rd_error_addrs.get(addr, 0)
+        return error if isinstance(error, tuple) else (error, None)
+
+    def plant(self, addr, data):
+        """Put a buffer into memory as software would, ahead of a fetch."""
+        data = np.frombuffer(bytes(data), dtype=np.uint8)
+        self.memory[addr:addr + len(data)] = data
+        self.expected_memory[addr:addr + len(data)] = data
+        self.undefined[addr:addr + len(data)] = False
+
     def expect(self, block):
         """Expected combined buffer of a code block, from the model and checked against py3gpp."""
         tbp = block.tbp
@@ -167,11 +189,11 @@ class RxFrontEnv:
         if block.reference is not None:
             assert np.array_equal(sums, block.reference), "model and py3gpp nrRateRecoverLDPC disagree"
             self.public_checks += 1
-        harq = None
+        held = None
         if block.harq_en and not block.new_data:
-            harq = self.expected_memory[block.harq_addr:block.harq_addr + tbp["NCB"]]
-        combined = raterecover.combine(sums, tbp, harq)
-        return combined
+            stored = self.expected_memory[block.harq_addr:block.harq_addr + block.harq_bytes]
+            held = harq.load(stored, tbp["NCB"], block.fmt)
+        return raterecover.combine(sums, tbp, held)
 
     # ------------------------------------------------------------------
     # Cycle loop
@@ -238,7 +260,7 @@ class RxFrontEnv:
         rd_valid = bool(self.rd_beats) and self.rd_beats[0][0] <= now and (
             self._go() or dut.m_harq_rd_valid.value == 1)
         if rd_valid:
-            _, data, last, err = self.rd_beats[0]
+            _, data, last, err, _ = self.rd_beats[0]
             dut.m_harq_rd_data.value = data
             dut.m_harq_rd_last.value = int(last)
             dut.m_harq_rd_resp.value = err
@@ -271,18 +293,27 @@ class RxFrontEnv:
         if dut.m_harq_rd_req_valid.value == 1 and dut.m_harq_rd_req_ready.value == 1:
             addr = int(dut.m_harq_rd_req_addr.value)
             length = int(dut.m_harq_rd_req_len.value)
+            # A fetch waits for the response of every earlier write-back, which may be taken in the same cycle
+            responded = int(dut.m_harq_wr_resp_valid.value == 1 and dut.m_harq_wr_resp_ready.value == 1)
+            assert len(self.wr_outstanding) <= responded, \
+                f"cycle {now}: fetch of {addr:#x} issued while the write-back of {self.wr_outstanding[0][0]:#x} waits"
             self.fetches.append((now, addr, length))
             ready_at = now + self.rng.randint(*self.latency)
-            err = self.rd_error_addrs.get(addr, 0)
+            err, bad_beat = self.read_error(addr)
             count = -(-length // BEAT)
             for index in range(count):
                 chunk = self.memory[addr + index * BEAT:addr + (index + 1) * BEAT]
-                self.rd_beats.append((ready_at, pack_bytes(chunk), index == count - 1, err if index == count - 1 else 0))
+                if err and index == (count - 1 if bad_beat is None else bad_beat):
+                    chunk = np.array([self.rng.randrange(256) for _ in range(BEAT)], dtype=np.uint8)
+                self.rd_beats.append((ready_at, pack_bytes(chunk), index == count - 1, err if index == count - 1 else 0,
+                                      addr))
         if dut.m_harq_rd_valid.value == 1 and dut.m_harq_rd_ready.value == 1:
-            self.rd_beats.popleft()
+            addr = self.rd_beats.popleft()[4]
+            self.rd_beat_count[addr] = self.rd_beat_count.get(addr, 0) + 1
 
         if dut.m_harq_wr_req_valid.value == 1 and dut.m_harq_wr_req_ready.value == 1:
             self.wr_requests.append((int(dut.m_harq_wr_req_addr.value), int(dut.m_harq_wr_req_len.value), now))
+            self.wr_outstanding.append(self.wr_requests[-1])
         if dut.m_harq_wr_valid.value == 1 and dut.m_harq_wr_ready.value == 1:
             addr, length, _ = self.wr_current
             data = unpack_bytes(dut.m_harq_wr_data.value).astype(np.uint8)
@@ -290,6 +321,7 @@ class RxFrontEnv:
             take = min(BEAT, length - offset)
             self.memory[addr + offset:addr + offset + take] = data[:take]
             self.wr_offset += BEAT
+            self.wr_beat_count[addr] = self.wr_beat_count.get(addr, 0) + 1
             last = dut.m_harq_wr_last.value == 1
             assert last == (self.wr_offset >= length), "m_harq_wr_last on the wrong beat"
             if last:
@@ -302,6 +334,7 @@ class RxFrontEnv:
             self.wr_offset = 0
         if dut.m_harq_wr_resp_valid.value == 1 and dut.m_harq_wr_resp_ready.value == 1:
             self.wr_resps.popleft()
+            self.wr_outstanding.popleft()
 
         if dut.m_load_valid.value == 1 and dut.m_load_ready.value == 1:
             params_value = int(dut.m_load_params.value)
@@ -342,6 +375,8 @@ class RxFrontEnv:
         assert [s[0] for s in self.statuses] == [b.tag for b in self.blocks], "status order"
         assert len(self.loads) == len(streamed), f"{len(self.loads)} load streams for {len(streamed)} blocks"
         loads = iter(self.loads)
+        last_writer = {block.harq_addr: block for block in streamed if block.harq_en}
+        tail_bytes = 0
         for block, status in zip(self.blocks, self.statuses):
             tbp = block.tbp
             _, resp, phase, _ = status
@@ -367,18 +402,54 @@ class RxFrontEnv:
                                        f"got {got[bad[0]]} expected {llr[bad[0]]}")
                 assert np.array_equal(got_filler.astype(bool), filler), f"tag {block.tag:#x}: filler flags"
             if block.harq_en:
-                region = slice(block.harq_addr, block.harq_addr + tbp["NCB"])
+                region = slice(block.harq_addr, block.harq_addr + block.harq_bytes)
                 if block.fetch_err or block.wr_err:
                     self.undefined[region] = True
                 else:
-                    self.expected_memory[region] = combined.astype(np.int64).astype(np.uint8)
+                    self.expected_memory[region] = np.frombuffer(harq.store(combined, block.fmt), dtype=np.uint8)
                     self.undefined[region] = False
+                    if block is last_writer[block.harq_addr]:
+                        self.check_buffer(block, combined)
+                tail = slice(block.harq_addr + block.harq_bytes, block.harq_addr + block.stride)
+                assert np.array_equal(self.memory[tail], self.expected_memory[tail]), \
+                    f"tag {block.tag:#x}: bytes between the buffer end and the stride were written"
+                tail_bytes += block.stride - block.harq_bytes
+        self.check_requests(streamed)
         defined = ~self.undefined
         diff = np.nonzero((self.memory != self.expected_memory) & defined)[0]
         assert diff.size == 0, f"{diff.size} HARQ bytes differ, first at {diff[0]:#x}"
-        log.info("checked %d code blocks, %d streamed, %d HARQ bytes, %d also against nrRateRecoverLDPC",
-                 len(self.blocks), len(streamed), int(defined.sum()), self.public_checks)
+        formats = sorted({FORMAT_NAMES[b.fmt] for b in streamed if b.harq_en})
+        log.info("checked %d code blocks, %d streamed, %d HARQ bytes, %d bytes past buffer ends untouched, formats %s, "
+                 "%d also against nrRateRecoverLDPC", len(self.blocks), len(streamed), int(defined.sum()), tail_bytes,
+                 formats or "none", self.public_checks)
         self.public_checks = 0
         self.blocks = []
         self.loads = []
         self.statuses = []
+
+    def check_buffer(self, block, combined):
+        """Compare one written-back buffer entry by entry, and the zero bits after its last entry."""
+        tbp = block.tbp
+        got = self.memory[block.harq_addr:block.harq_addr + block.harq_bytes]
+        entries = harq.unpack(got, tbp["NCB"], block.fmt)
+        want = harq.compress(combined, block.fmt)
+        bad = np.nonzero(entries != want)[0]
+        assert bad.size == 0, (f"tag {block.tag:#x}: {bad.size} of {tbp['NCB']} {FORMAT_NAMES[block.fmt]} entries "
+                               f"differ, first {bad[0]} got {entries[bad[0]]:#x} expected {want[bad[0]]:#x} "
+                               f"(combined {combined[bad[0]]})")
+        used = (tbp["NCB"] * harq.entry_bits(block.fmt)) % 8
+        if used:
+            assert int(got[-1]) >> used == 0, \
+                f"tag {block.tag:#x}: bits after the last entry are {int(got[-1]) >> used:#x}, not zero"
+
+    def check_requests(self, streamed):
+        """Fetch and write-back requests of the streamed code blocks, in order, with their byte counts."""
+        want_fetches = [(b.harq_addr, b.harq_bytes) for b in streamed if b.harq_en and not b.new_data]
+        want_writes = [(b.harq_addr, b.harq_bytes) for b in streamed if b.harq_en]
+        got_fetches = [(addr, length) for _, addr, length in self.fetches[self.fetches_checked:]]
+        got_writes = [(addr, length) for _, addr, length in self.writes[self.writes_checked:]]
+        assert got_fetches == want_fetches, f"fetch requests {got_fetches}, expected {want_fetches}"
+        assert got_writes == want_writes, f"write-back requests {got_writes}, expected {want_writes}"
+        assert not self.rd_beats, f"{len(self.rd_beats)} fetched beats were never taken"
+        self.fetches_checked = len(self.fetches)
+        self.writes_checked = len(self.writes)

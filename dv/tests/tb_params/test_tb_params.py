@@ -261,6 +261,18 @@ def error_jobs():
     case(False, harq_en=1, harq_addr=0x1040)
     case(False, harq_en=0, harq_addr=0x1001)
     case(False, opcode=OP_ENCODE, harq_en=1, harq_addr=0x1001)
+
+    # HARQ format
+    for fmt in (0, 1, 2):
+        case(False, harq_en=1, harq_addr=0x1040, harq_fmt=fmt)
+    case(True, harq_en=1, harq_addr=0x1040, harq_fmt=3)
+    case(True, harq_en=1, new_data=1, harq_addr=0x1040, harq_fmt=3)
+    case(True, a=15976, g=6000, harq_en=1, harq_addr=0, harq_fmt=3)
+    case(False, a=15976, g=6000, harq_en=1, harq_addr=0, harq_fmt=2)
+    case(False, harq_en=0, harq_addr=0x1040, harq_fmt=3)
+    case(False, harq_en=0, new_data=1, harq_fmt=3)
+    case(False, opcode=OP_ENCODE, harq_en=1, harq_addr=0x1040, harq_fmt=3)
+    case(False, opcode=OP_ENCODE, harq_en=0, harq_fmt=3)
     return cases
 
 
@@ -391,7 +403,7 @@ def random_jobs(rng, count):
                              tbs_lbrm=tbs, opcode=rng.choice((OP_DECODE, OP_ENCODE, OP_DECODE, 0, 3)),
                              max_iter=rng.choice((0, 1, 8, 31)), iter_cap=rng.randrange(32),
                              pool_en=rng.randrange(2), harq_en=rng.randrange(2),
-                             harq_addr=rng.choice((0, 64, 0x10000, 0x10020, 7))))
+                             harq_addr=rng.choice((0, 64, 0x10000, 0x10020, 7)), harq_fmt=rng.randrange(4)))
     return jobs
 
 
@@ -426,6 +438,97 @@ async def tb_params_model(dut):
                   len(jobs), errors, limited_rv3)
     dut._log.info("cycles per derivation: min %d, mean %.1f, max %d", min(harness.cycles),
                   sum(harness.cycles) / len(harness.cycles), max(harness.cycles))
+
+
+ENTRY_BITS = {0: 8, 1: 5, 2: 4}
+
+
+def harq_jobs(rng):
+    """Decode jobs with HARQ in every format, over limited and full buffers of every size class."""
+    jobs = []
+
+    def add(bg, a, fmt, lbrm=None, harq_en=1, opcode=OP_DECODE):
+        qm, nl = rng.choice((1, 2, 4, 6, 8)), rng.randint(1, 4)
+        _, info = cbs_info(bg, a)
+        ncb = None if lbrm is None else min((66 if bg == 1 else 50) * info["ZC"], 3 * lbrm // (2 * info["C"]))
+        jobs.append(make_job(bg, a, legal_g(bg, a, qm, nl, rng, ncb), qm=qm, nl=nl, rv=rng.randrange(4),
+                             lbrm=lbrm is not None, tbs_lbrm=lbrm or 0, opcode=opcode, harq_en=harq_en,
+                             harq_addr=64 * rng.randrange(1 << 20), harq_fmt=fmt, new_data=rng.randrange(2)))
+
+    # Step Ncb through the smallest buffers, so the last entry ends at every bit of a byte
+    for bg, a, step in ((1, 24, 1), (2, 24, 5)):
+        _, info = cbs_info(bg, a)
+        low = -(-2 * (info["K"] - 2 * info["ZC"]) // 3)
+        high = (66 if bg == 1 else 50) * info["ZC"] * 2 // 3 + 2
+        for tbs in range(low, high, step):
+            add(bg, a, tbs % 3, lbrm=tbs)
+
+    # Buffers that end on a beat and one entry either side at Zc 384
+    for ncb in (7680, 7681, 8192, 8193, 25280, 25281, 25343, 25344):
+        add(1, 8424, rng.randrange(3), lbrm=-(-2 * ncb // 3))
+    for fmt in (0, 1, 2):
+        add(1, 8424, fmt)
+        add(2, 3816, fmt)
+        for c in (2, 5, 64):
+            add(1, legal_a(1, c, rng), fmt)
+            a = legal_a(2, c, rng)
+            add(2, a, fmt, lbrm=legal_lbrm(2, a, rng)[0])
+
+    # Random legal jobs, and formats that must be ignored
+    for job in rng.sample(sweep_jobs(rng), 100):
+        job.update(harq_en=1, harq_addr=64 * rng.randrange(1 << 20), harq_fmt=rng.randrange(3))
+        jobs.append(job)
+    for fmt in (1, 2, 3):
+        add(1, 1000, fmt, harq_en=0)
+        add(2, 4008, fmt, harq_en=0)
+        add(1, 1000, fmt, opcode=OP_ENCODE)
+        add(2, 4008, fmt, opcode=OP_ENCODE, harq_en=0)
+    return jobs
+
+
+@cocotb.test()
+async def tb_params_harq_formats(dut):
+    """HARQ_FMT, HARQ_BYTES and HARQ_BEATS of every format against the model and the buffer formulas."""
+    from nrv_model import params
+    clk = start_clock(dut)
+    start_watchdog(clk, 300000, "tb_params_harq_formats")
+    rng = random.Random(26)
+    dut.s_valid.value = 0
+    dut.m_ready.value = 0
+    dut.s_desc.value = 0
+    await reset(dut, clk)
+    for name in ("HARQ_FMT", "HARQ_BYTES", "HARQ_BEATS"):
+        assert TBP.get(name) == params.TBP_FIELDS[name], \
+            f"NRV_TBP_{name} is {TBP.get(name)}, model {params.TBP_FIELDS[name]}"
+    jobs = harq_jobs(rng)
+    dut._log.info("HARQ formats: %d descriptors", len(jobs))
+    results = await Harness(dut, clk, rng).derive_all(jobs)
+
+    # Check every field, then the size fields against ceil(Ncb b / 8) and ceil(Ncb b / 512)
+    ends, whole_beats, ignored, formats = set(), 0, 0, set()
+    for index, (job, got) in enumerate(zip(jobs, results)):
+        want = params.derive(model_desc(job), lanes=LANES)
+        assert not want["ERR"], f"descriptor {index}: the test built an illegal job ({want['error']}): {job}"
+        assert got["ERR"] == 0, f"descriptor {index}: parameter error on a legal job: {job}"
+        for name in TBP:
+            assert got[name] == want[name], f"descriptor {index}: {name} {got[name]}, model {want[name]}: {job}"
+        used = job["opcode"] == OP_DECODE and job.get("harq_en", 0)
+        fmt = job["harq_fmt"] if used else 0
+        bits = got["NCB"] * ENTRY_BITS[fmt]
+        assert got["HARQ_FMT"] == fmt, f"descriptor {index}: HARQ_FMT {got['HARQ_FMT']}, expected {fmt}: {job}"
+        assert got["HARQ_BYTES"] == -(-bits // 8), f"descriptor {index}: HARQ_BYTES {got['HARQ_BYTES']}: {job}"
+        assert got["HARQ_BEATS"] == -(-bits // 512), f"descriptor {index}: HARQ_BEATS {got['HARQ_BEATS']}: {job}"
+        ignored += int(not used and job["harq_fmt"] != 0)
+        formats.add(fmt)
+        if fmt:
+            ends.add((fmt, bits % 8))
+        whole_beats += int(bits % 512 == 0 and fmt != 0)
+    assert formats == {0, 1, 2}, f"formats hit: {sorted(formats)}"
+    assert {end for fmt, end in ends if fmt == 1} == set(range(0, 8)), "5-bit buffers miss an end bit"
+    assert {end for fmt, end in ends if fmt == 2} == {0, 4}, "4-bit buffers miss an end bit"
+    assert whole_beats and ignored >= 9, f"{whole_beats} compressed buffers end on a beat, {ignored} formats ignored"
+    dut._log.info("HARQ formats: %d descriptors match, %d compressed buffers end on a beat, %d formats ignored",
+                  len(jobs), whole_beats, ignored)
 
 
 @cocotb.test()
