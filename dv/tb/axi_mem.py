@@ -106,7 +106,8 @@ class AxiMemoryConfig:
 class AxiMemoryAgent:
     """AXI4 subordinate on a prefixed set of manager ports, with latency, pauses and error ranges.
 
-    Write data lands in memory when its B response is accepted, and listeners are called at that moment.
+    Write data lands in memory when its B response is accepted. Checkers are called just before it lands and
+    listeners just after.
     """
 
     def __init__(self, dut, clk, prefix="m_axi_", rng=None, memory=None, config=None, log=None):
@@ -121,6 +122,7 @@ class AxiMemoryAgent:
         self.error_events = []
         self.holds = []
         self.write_listeners = []
+        self.write_checkers = []
         self.read_log = []
         self.write_log = []
         self.violations = []
@@ -319,6 +321,8 @@ class AxiMemoryAgent:
             self.response_shown = False
 
             # Apply the data with its response, so that a read racing ahead of B sees the old bytes
+            for checker in self.write_checkers:
+                checker(burst, self.cycle)
             if burst["resp"] == OKAY:
                 for index, (word, mask) in enumerate(burst["data"]):
                     self.memory.write_beat(burst["addr"] + index * BEAT, word, mask)

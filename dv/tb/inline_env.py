@@ -2,9 +2,12 @@
 import random
 from collections import deque
 
+import numpy as np
+
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from nrv_model import harq as model_harq
 from tb.axi_mem import ErrorRange
 from tb.clock import start_clock
 from tb import inline_stim
@@ -291,6 +294,7 @@ class HarqMemory:
         self.errors = []
         self.reads = []
         self.writes = []
+        self.read_data = []
         self.holds = []
         self.observer = None
         self._reset_state()
@@ -315,6 +319,12 @@ class HarqMemory:
         self.responses = deque()
         self.read_offered = False
         self.held = {"ar": None, "aw": None}
+        self.read_paused = False
+        self.write_paused = False
+
+    def beats_read(self, low, high):
+        """Read beats passed so far on addresses in [low, high)."""
+        return sum(1 for _, address, _ in self.read_data if low <= address < high)
 
     def in_error(self, address, length):
         return any(address < high and address + length > low for low, high in self.error_ranges)
@@ -387,13 +397,16 @@ class HarqMemory:
 
             # Drive channel outputs for this cycle
             arready = int(rng.random() < self.ready)
-            awready = int(rng.random() < self.ready)
-            wready = int(rng.random() < self.ready)
+            awready = int(rng.random() < self.ready and not self.write_paused)
+            wready = int(rng.random() < self.ready and not self.write_paused)
             dut.m_axi_arready.value = arready
             dut.m_axi_awready.value = awready
             dut.m_axi_wready.value = wready
+
+            # Offer no new read beat while paused, but keep one already on offer until it is taken
             read_beat = None
-            if self.read_beats and self.read_beats[0][0] <= self.cycle and (self.read_offered or rng.random() < 0.8):
+            offer = self.read_offered or (not self.read_paused and rng.random() < 0.8)
+            if self.read_beats and self.read_beats[0][0] <= self.cycle and offer:
                 read_beat = self.read_beats[0]
                 _, ident, data, resp, last, _, _ = read_beat
                 dut.m_axi_rvalid.value = 1
@@ -413,6 +426,11 @@ class HarqMemory:
                 dut.m_axi_bvalid.value = 0
 
             await ReadOnly()
+
+            # Skip a cycle in which reset falls, because the block drops its requests with rst_n
+            if not _int(dut.rst_n):
+                self.held = {"ar": None, "aw": None}
+                continue
 
             # Check that requests on offer stay until taken
             for channel in ("ar", "aw"):
@@ -444,6 +462,7 @@ class HarqMemory:
             if read_beat is not None and _int(dut.m_axi_rready):
                 self.read_beats.popleft()
                 self.read_offered = False
+                self.read_data.append((self.cycle, read_beat[5], read_beat[3]))
                 if read_beat[3] != RESP_OKAY:
                     self.note_error(False, read_beat[5], 64, read_beat[3], read_beat[6])
 
@@ -513,8 +532,10 @@ class HarqScoreboard:
     lies above its last one, because a write-back pass runs in address order, and otherwise the oldest one
     takes it. A command cut short by a DMA error therefore leaves its unwritten beats to the next command. When
     a TLAST beat is first presented, every burst of that command must already have had its B response, and a
-    command that ends with status ok must find each buffer equal to the model's saturated sum. Beats that a
-    later command has already overwritten are compared as this command left them.
+    command that ends with status ok must find each buffer equal, bit for bit, to the model's packed buffer in
+    the command's format. Beats that a later command has already overwritten are compared as this command left
+    them. Every write burst, whatever its response, may set strobes only on the ceil(Ncb b / 8) bytes of a
+    buffer, never on the bytes after them up to the end of the stride.
     """
 
     def __init__(self, dut, memory, log):
@@ -525,6 +546,7 @@ class HarqScoreboard:
         self.problems = []
         self.compared = 0
         self.ordered = 0
+        self.strobed = 0
         self.presented = None
         memory.observer = self
 
@@ -540,10 +562,13 @@ class HarqScoreboard:
         tbp = want["tbp"] if want is not None and "tbp" in want else inline_stim.derive(desc)
         if tbp["ERR"]:
             return None
-        stride = inline_stim.params.harq_stride(tbp["NCB"])
-        buffers = [(desc["harq_addr"] + block * stride, tbp["NCB"]) for block in range(tbp["C"])]
+        fmt = tbp["HARQ_FMT"]
+        stride = inline_stim.params.harq_stride(tbp["NCB"], fmt)
+        length = model_harq.buffer_bytes(tbp["NCB"], fmt)
+        buffers = [(desc["harq_addr"] + block * stride, length) for block in range(tbp["C"])]
         entry = {"tag": desc["tag"], "low": desc["harq_addr"], "high": desc["harq_addr"] + tbp["C"] * stride,
                  "buffers": buffers, "want": want["harq"] if want is not None and want.get("harq") else None,
+                 "fmt": fmt, "ncb": tbp["NCB"], "stride": stride,
                  "beats": sum(-(-length // 64) for _, length in buffers), "bursts": [], "written": set(),
                  "frozen": {}, "failed": False, "tlast": None, "last_b": None, "compared": False}
         self.commands.append(entry)
@@ -601,9 +626,27 @@ class HarqScoreboard:
         owner = burst["owner"]
         if owner is None:
             return
+        self._check_strobes(owner, burst)
         owner["last_b"] = burst["b_cycle"]
         if burst["resp"] != RESP_OKAY:
             owner["failed"] = True
+
+    def _check_strobes(self, entry, burst):
+        """Report the first byte of a burst written outside the write-back bytes of its command's buffers."""
+        self.strobed += 1
+        for beat, (_, strobe) in enumerate(burst["data"]):
+            address = burst["addr"] + 64 * beat
+            for byte in range(64):
+                if not strobe >> byte & 1:
+                    continue
+                where = address + byte
+                if any(low <= where < low + length for low, length in entry["buffers"]):
+                    continue
+                block = (where - entry["low"]) // entry["stride"]
+                self.problems.append(f"tag {entry['tag']}: write burst at {burst['addr']:#x} sets the strobe of byte "
+                                     f"{where:#x}, byte {where - entry['low'] - block * entry['stride']} of the "
+                                     f"stride of buffer {block}, past its {entry['buffers'][0][1]} write-back bytes")
+                return
 
     def end_cycle(self, cycle):
         dut = self.dut
@@ -642,18 +685,33 @@ class HarqScoreboard:
             for beat, data in entry["frozen"].items():
                 if address <= beat < address + length:
                     seen[beat - address:beat - address + 64] = data[:address + length - beat]
-            want = entry["want"][block]
-            if bytes(seen) != want:
-                wrong = [i for i in range(length) if seen[i] != want[i]]
+            problem = buffer_mismatch(bytes(seen), entry["want"][block], entry["ncb"], entry["fmt"])
+            if problem:
                 self.problems.append(f"{name}: at its TLAST beat (cycle {cycle}) HARQ buffer {block} at {address:#x} "
-                                     f"differs from the model's saturated sum at {len(wrong)} of {length} positions, "
-                                     f"first {wrong[0]} (seen {seen[wrong[0]] - 256 * (seen[wrong[0]] > 127)}, "
-                                     f"expected {want[wrong[0]] - 256 * (want[wrong[0]] > 127)})")
+                                     f"({model_harq.entry_bits(entry['fmt'])}-bit entries) {problem}")
                 return
         self.compared += 1
         entry["compared"] = True
         self.log.info("%s: TLAST at cycle %d, %d HARQ buffers equal the model, last of %d B responses at cycle %s",
                       name, cycle, len(entry["buffers"]), len(entry["bursts"]), entry["last_b"])
+
+
+def buffer_mismatch(seen, want, ncb, fmt):
+    """How packed buffer bytes differ from the model's, or None when they are equal."""
+    if seen == want:
+        return None
+    bits = model_harq.entry_bits(fmt)
+    spare = 8 * len(want) - ncb * bits
+    if spare and seen[-1] >> (8 - spare):
+        return f"has {seen[-1] >> (8 - spare):#x} in the {spare} bits after its last entry, which must be zero"
+    got = model_harq.unpack(seen, ncb, fmt)
+    expected = model_harq.unpack(want, ncb, fmt)
+    wrong = np.flatnonzero(got != expected)
+    first = int(wrong[0])
+    values = model_harq.expand(np.array([got[first], expected[first]]), fmt)
+    return (f"differs from the model's stored buffer at {len(wrong)} of {ncb} entries, first entry {first} (seen "
+            f"{int(got[first]):#x} reading {int(values[0])}, expected {int(expected[first]):#x} reading "
+            f"{int(values[1])})")
 
 
 class InlineEnv:

@@ -2,6 +2,7 @@
 import numpy as np
 from cocotb.triggers import RisingEdge
 
+from nrv_model import harq as harq_format
 from nrv_model import job, params
 from tb.top_jobs import coded_length, parity_problems
 
@@ -56,7 +57,15 @@ def derive(desc):
 
 
 def harq_stride(desc):
-    return params.harq_stride(derive(desc)["NCB"])
+    """Bytes between the HARQ buffers of consecutive code blocks, in the command's own format."""
+    tbp = derive(desc)
+    return params.harq_stride(tbp["NCB"], tbp["HARQ_FMT"])
+
+
+def harq_bytes(desc):
+    """Bytes of one HARQ buffer that a write-back covers, ceil(Ncb b / 8)."""
+    tbp = derive(desc)
+    return harq_format.buffer_bytes(tbp["NCB"], tbp["HARQ_FMT"])
 
 
 def transmit(desc, rng, amplitude=24.0, sigma=8.0, tb=None):

@@ -8,11 +8,13 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_sequence, uvm_sequencer,
                    uvm_subscriber)
 
+from nrv_model import harq as model_harq
 from nrv_model import job as model_job
 from nrv_model import params as model_params
 from tb.axi_mem import BEAT, OKAY, AxiMemoryAgent, AxiMemoryConfig
 from tb.top_jobs import (DMA_ERRORS, IDENTITY_FIELDS, OP_DECODE, PH_SOFT_RD, ST_ABORTED, ST_OK, ST_PARAM_ERR,
-                         HarqPredictor, error_phase, failed_records, parity_problems, predict_encode)
+                         HarqPredictor, error_phase, failed_records, harq_blocks, harq_layout, parity_problems,
+                         predict_encode, tail_pattern, tail_regions, write_regions)
 
 # Register map
 REG_ID = 0x000
@@ -48,10 +50,44 @@ MEMORY_FILL = 0xA5
 GUARD = 64
 # Error responses this close to the first one of a job may be the one it reports
 ERROR_WINDOW = 16
+# Stray writes reported one by one before the rest are only counted
+STRAY_REPORTS = 8
 
 
 def ring_register(ring, offset):
     return 0x100 + 0x40 * ring + offset
+
+
+def strobe_runs(base, strobe):
+    """Byte ranges [low, high) of the set bits of one beat's write strobe."""
+    if strobe == (1 << BEAT) - 1:
+        return [(base, base + BEAT)]
+    runs, lane = [], 0
+    while lane < BEAT:
+        if strobe >> lane & 1:
+            start = lane
+            while lane < BEAT and strobe >> lane & 1:
+                lane += 1
+            runs.append((base + start, base + lane))
+        else:
+            lane += 1
+    return runs
+
+
+def subtract(runs, regions):
+    """Parts of the byte ranges runs that lie outside every range of regions."""
+    for low, high in sorted(regions):
+        left = []
+        for start, stop in runs:
+            if stop <= low or high <= start:
+                left.append((start, stop))
+                continue
+            if start < low:
+                left.append((start, low))
+            if high < stop:
+                left.append((high, stop))
+        runs = left
+    return runs
 
 
 def pause_generator(rng, probability):
@@ -228,6 +264,8 @@ class Scoreboard(uvm_subscriber):
         self.done = Event()
         self.records = []
         self.out_bytes = {}
+        self.stray_writes = 0
+        self.write_backs = {}
 
     def fail(self, message):
         self.failures.append(message)
@@ -237,6 +275,7 @@ class Scoreboard(uvm_subscriber):
         """Drop every job in flight, as a reset of the block does."""
         for key, item in list(self.expected.items()):
             if not item.completed:
+                self.undefined_write_backs(item)
                 del self.expected[key]
         self.last_index.clear()
 
@@ -257,6 +296,102 @@ class Scoreboard(uvm_subscriber):
         while self.pending(items):
             self.done.clear()
             await self.done.wait()
+
+    # HARQ write-backs, kept per buffer in the order they happen
+    def write_back_log(self, base, length):
+        log = self.write_backs.get(base)
+        if log is None or log["length"] != length:
+            log = {"length": length, "images": [], "matched": -1, "skippable": 0}
+            self.write_backs[base] = log
+        return log
+
+    def note_write_back(self, burst, cycle):
+        """Copy a write burst into the image of the write-back it belongs to.
+
+        The bursts of one write-back rise from the start of its buffer and never interleave with another's, so a
+        burst at the start of a buffer opens a new image and any other burst extends the open one.
+        """
+        start = burst["addr"]
+        block = next(((base, length) for item in self.pending() for base, length in harq_blocks(item)
+                      if base <= start < base + length), None)
+        if block is None:
+            return
+        base, length = block
+        log = self.write_back_log(base, length)
+        if start == base or not log["images"]:
+            log["images"].append({"data": bytearray(length), "mask": bytearray(length), "cycle": cycle,
+                                  "resp": OKAY})
+        image = log["images"][-1]
+        image["resp"] = max(image["resp"], burst["resp"])
+        for beat, (word, strobe) in enumerate(burst["data"]):
+            raw = word.to_bytes(BEAT, "little")
+            address = start + beat * BEAT
+            for low, high in strobe_runs(address, strobe):
+                low, high = max(low, base), min(high, base + length)
+                if low < high:
+                    image["data"][low - base:high - base] = raw[low - address:high - address]
+                    image["mask"][low - base:high - base] = bytes([1]) * (high - low)
+
+    def undefined_write_backs(self, item):
+        """A job that did not complete ok may or may not have written each of its buffers."""
+        for base, length in harq_blocks(item):
+            self.write_back_log(base, length)["skippable"] += 1
+
+    def take_write_back(self, base, length, expected):
+        """The write-back image of a job that completed ok, and whether it equals the expected bytes.
+
+        It is the first image after the one the previous good job on this buffer took, or a later one for
+        each job in between that did not complete ok.
+        """
+        log = self.write_back_log(base, length)
+        first = log["matched"] + 1
+        window = list(range(first, min(len(log["images"]), first + log["skippable"] + 1)))
+        log["skippable"] = 0
+        for index in window:
+            image = log["images"][index]
+            if bytes(image["data"]) == expected and all(image["mask"]) and image["resp"] == OKAY:
+                log["matched"] = index
+                return image, True
+        if not window:
+            return None, False
+        log["matched"] = window[-1]
+        return log["images"][window[0]], False
+
+    # Writes about to land, checked against the buffers of the jobs in flight
+    def check_write(self, burst, cycle):
+        """Flag a write into a HARQ allocation past its write-back bytes, and any other byte that a write changes
+        outside the output and HARQ buffers of the jobs in flight and the completion rings."""
+        self.note_write_back(burst, cycle)
+        if burst["resp"] != OKAY:
+            return
+        start = burst["addr"]
+        stop = start + BEAT * burst["beats"]
+        for ring in self.env.rings.values():
+            if ring.cpl_base <= start < ring.cpl_base + 64 * ring.size:
+                return
+        pending = self.pending()
+        allowed = [region for item in pending for region in write_regions(item)]
+        if any(low <= start and stop <= high for low, high in allowed):
+            return
+        tails = [region for item in pending for region in tail_regions(item)]
+        memory = self.env.memory.memory
+        for beat, (word, strobe) in enumerate(burst["data"]):
+            base = start + beat * BEAT
+            stray = subtract(strobe_runs(base, strobe), allowed)
+            if not stray:
+                continue
+            raw = word.to_bytes(BEAT, "little")
+            for low, high in stray:
+                hit_tail = subtract([(low, high)], tails) != [(low, high)]
+                changed = memory.read(low, high - low) != raw[low - base:high - base]
+                if hit_tail or changed:
+                    self.stray_write(low, high, "a HARQ allocation past its write-back bytes" if hit_tail else
+                                     "no buffer of a job in flight", cycle)
+
+    def stray_write(self, low, high, where, cycle):
+        self.stray_writes += 1
+        if self.stray_writes <= STRAY_REPORTS:
+            self.fail(f"write of bytes {low:#x} to {high - 1:#x} at cycle {cycle} lands in {where}")
 
     # Record writes seen on the memory port
     def memory_write(self, burst, cycle):
@@ -313,6 +448,8 @@ class Scoreboard(uvm_subscriber):
                 error.count = error.hits
         self.records.append((cycle, item))
         self.check(item, fields)
+        if fields["status"] not in (ST_OK, ST_PARAM_ERR):
+            self.undefined_write_backs(item)
         self.env.logger.info("record %s status %d at cycle %d", item, fields["status"], cycle)
         self.done.set()
 
@@ -395,6 +532,56 @@ class Scoreboard(uvm_subscriber):
             guard = memory.read(out + item.out_length, GUARD) + memory.read(out - GUARD, GUARD)
             if guard != bytes([MEMORY_FILL]) * (2 * GUARD):
                 self.fail(f"{item}: bytes next to the output buffer were written")
+        self.check_harq_tails(item)
+
+    def check_harq_tails(self, item):
+        """The bytes of each HARQ allocation past the write-back bytes still hold their pattern."""
+        memory = self.env.memory.memory
+        later = [region for other in self.pending() if other is not item for region in write_regions(other)]
+        for r, (low, high) in enumerate(tail_regions(item)):
+            want = tail_pattern(low, high - low)
+            seen = memory.read(low, high - low)
+            if seen == want:
+                continue
+            # Leave out bytes that a later job on a larger buffer may own
+            wrong = [low + k for k in range(high - low) if seen[k] != want[k]]
+            wrong = [address for address in wrong if subtract([(address, address + 1)], later)]
+            if wrong:
+                self.fail(f"{item}: {len(wrong)} bytes after HARQ buffer {r} changed, first at {wrong[0]:#x} "
+                          f"(write-back ends at {low:#x})")
+
+    def check_harq(self, item):
+        """Each HARQ write-back against the model: the packed entries, the zero bits after the last one, the tail.
+
+        A later job on the same buffer may write it again before this job's record lands, so the bytes are taken
+        from the write-back itself rather than from memory.
+        """
+        tbp = item.tbp
+        ncb, fmt = tbp["NCB"], tbp["HARQ_FMT"]
+        bits = model_harq.entry_bits(fmt)
+        stride, length = harq_layout(tbp)
+        for r, data in item.expected["harq"].items():
+            image, good = self.take_write_back(item.desc["harq_addr"] + r * stride, length, data)
+            if good:
+                continue
+            if image is None:
+                self.fail(f"{item}: no write-back of HARQ buffer {r} seen")
+                continue
+            held = bytes(image["data"])
+            covered = sum(image["mask"])
+            if covered != length or image["resp"] != OKAY:
+                self.fail(f"{item}: write-back of HARQ buffer {r} covers {covered} of {length} bytes, "
+                          f"response {image['resp']}")
+            seen, want = model_harq.unpack(held, ncb, fmt), model_harq.unpack(data, ncb, fmt)
+            wrong = [j for j in range(ncb) if seen[j] != want[j]]
+            if wrong:
+                j = wrong[0]
+                self.fail(f"{item}: HARQ buffer {r} at {bits} bits differs from the model in {len(wrong)} of {ncb} "
+                          f"entries, first entry {j} holds {seen[j]:#x} for {want[j]:#x}")
+            used = ncb * bits % 8
+            if used and held[-1] >> used:
+                self.fail(f"{item}: HARQ buffer {r} has bits {held[-1] >> used:#x} after its last entry, not zero")
+        self.check_harq_tails(item)
 
     def check_parity(self, item, output):
         """Every code block the record reports good must satisfy every parity check."""
@@ -418,13 +605,7 @@ class Scoreboard(uvm_subscriber):
             self.fail(f"{item}: {self.out_bytes[key]} output bytes written for {item.out_length}")
         self.check_guard(item)
         if item.opcode == OP_DECODE and desc["harq_en"]:
-            tbp = item.tbp
-            stride = -(-tbp["NCB"] // 64) * 64
-            for r, data in item.expected["harq"].items():
-                held = memory.read(desc["harq_addr"] + r * stride, tbp["NCB"])
-                if held != data:
-                    wrong = sum(a != b for a, b in zip(held, data))
-                    self.fail(f"{item}: HARQ buffer {r} differs from the model in {wrong} of {tbp['NCB']} bytes")
+            self.check_harq(item)
 
     # Records read back by the ring driver
     def write(self, record):
@@ -493,6 +674,7 @@ class TopEnv(uvm_env):
         self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
         self.driver.record_port.connect(self.scoreboard.analysis_export)
         self.memory.model.write_listeners.append(self.scoreboard.memory_write)
+        self.memory.model.write_checkers.append(self.scoreboard.check_write)
 
     async def configure_ring(self, number, encode=False, size_log2=3, priority=0):
         ring = self.rings.get(number)
@@ -531,9 +713,23 @@ class TopEnv(uvm_env):
                                                 offset=rng.randrange(64) if unaligned else 0)
         tbp = model_params.derive(desc, self.lanes, OP_DECODE)
         if desc["harq_en"] and not desc.get("harq_addr") and not tbp["ERR"]:
-            desc["harq_addr"] = self.memory.allocate(tbp["C"] * model_params.harq_stride(tbp["NCB"]))
+            desc["harq_addr"] = self.memory.allocate(tbp["C"] * harq_layout(tbp)[0])
         self.predictor.predict_decode(item)
         return item
+
+    def allocate_harq(self, desc, buffers=None):
+        """Allocate the HARQ buffers of a decode descriptor by the stride of its format and return the address.
+
+        buffers maps code blocks to packed bytes of the format, which are written and taken as the held state.
+        """
+        tbp = model_params.derive(desc, self.lanes, OP_DECODE)
+        assert not tbp["ERR"], f"HARQ buffers for a descriptor with a parameter error ({tbp['error']})"
+        stride, _ = harq_layout(tbp)
+        base = self.memory.allocate(tbp["C"] * stride)
+        for r, data in (buffers or {}).items():
+            self.memory.memory.write(base + r * stride, data)
+            self.predictor.plant(base + r * stride, data)
+        return base
 
     def place_encode(self, item, ring, unaligned=True):
         item.ring = ring

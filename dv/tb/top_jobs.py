@@ -4,6 +4,7 @@ import sys
 import numpy as np
 from pyuvm import uvm_sequence_item
 
+from nrv_model import harq as model_harq
 from nrv_model import job as model_job
 from nrv_model import params as model_params
 from nrv_model import segment as model_segment
@@ -19,6 +20,20 @@ DMA_ERRORS = (ST_RD_ERR, ST_WR_ERR)
 MAY_FAIL = {ST_OK: 0, ST_RD_ERR: None, ST_WR_ERR: None}
 MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 IDENTITY_FIELDS = ("tag", "opcode", "ring", "status", "desc_index", "cookie")
+FMT_8, FMT_5, FMT_4 = model_harq.FMT_8, model_harq.FMT_5, model_harq.FMT_4
+# Byte pattern of a HARQ allocation past the bytes that a write-back covers, which the block never writes
+TAIL_SEED = 0x3C
+
+
+def tail_pattern(address, length):
+    """Known bytes for [address, address + length), a function of the address alone."""
+    return bytes((TAIL_SEED + 7 * (address + offset) + ((address + offset) >> 8)) & 0xFF for offset in range(length))
+
+
+def harq_layout(tbp):
+    """Stride and write-back bytes of the job's HARQ buffers in its own format."""
+    fmt = tbp.get("HARQ_FMT", FMT_8)
+    return model_params.harq_stride(tbp["NCB"], fmt), model_harq.buffer_bytes(tbp["NCB"], fmt)
 
 
 class JobItem(uvm_sequence_item):
@@ -44,16 +59,34 @@ class JobItem(uvm_sequence_item):
     def opcode(self):
         return self.desc["opcode"]
 
+    @property
+    def harq_fmt(self):
+        return self.tbp.get("HARQ_FMT", FMT_8) if self.tbp is not None else self.desc.get("harq_fmt", FMT_8)
+
+    @property
+    def harq_stride(self):
+        """Bytes between the HARQ buffers of consecutive code blocks, by the job's format."""
+        return harq_layout(self.tbp)[0]
+
+    @property
+    def harq_bytes(self):
+        """Bytes of one HARQ buffer that a write-back covers, ceil(Ncb b / 8)."""
+        return harq_layout(self.tbp)[1]
+
+    def harq_address(self, r):
+        return self.desc["harq_addr"] + r * self.harq_stride
+
     def __str__(self):
         return f"{self.get_name()} ring {self.ring} index {self.index} tag {self.desc['tag']:#06x}"
 
 
 def decode_descriptor(tag, bg2, a, g, qm=2, nl=1, rv=0, max_iter=8, et_en=1, shift=1, offset=1, harq_en=0,
-                      new_data=1, pool_en=0, iter_cap=0, lbrm_en=0, tbs_lbrm=0, harq_addr=0):
+                      new_data=1, pool_en=0, iter_cap=0, lbrm_en=0, tbs_lbrm=0, harq_addr=0, harq_fmt=0):
     return model_job.descriptor(tag=tag, opcode=OP_DECODE, bg2=bg2, A=a, G=g, Qm=qm, NL=nl, rv=rv,
                                 max_iter=max_iter, et_en=et_en, shift=shift, offset=offset, harq_en=harq_en,
                                 new_data=new_data, pool_en=pool_en, iter_cap=iter_cap, lbrm_en=lbrm_en,
-                                tbs_lbrm=tbs_lbrm, harq_addr=harq_addr, cookie=(0xC0DE << 48) | tag)
+                                tbs_lbrm=tbs_lbrm, harq_addr=harq_addr, harq_fmt=harq_fmt,
+                                cookie=(0xC0DE << 48) | tag)
 
 
 def encode_descriptor(tag, bg2, a, g, qm=2, nl=1, rv=0, lbrm_en=0, tbs_lbrm=0):
@@ -135,31 +168,58 @@ def py3gpp_encode(desc, tb_bytes):
 
 
 class HarqPredictor:
-    """Model state of every HARQ buffer, advanced in the order the decode path takes the jobs."""
+    """Model state of every HARQ buffer, advanced in the order the decode path takes the jobs.
+
+    A buffer is held as the packed bytes of its format, keyed by its address, or False once a failed or aborted
+    job has left it undefined.
+    """
 
     def __init__(self, lanes, rng):
         self.lanes = lanes
         self.rng = rng
         self.buffers = {}
-        # Lowest byte of a random starting buffer; -128 is read as -127 by the block and the model
-        self.lowest = -127
+        # Lowest value of a random 8-bit starting entry; -128 is read as -127 by the block and the model
+        self.lowest = -128
+
+    def random_buffer(self, ncb, fmt):
+        """Packed bytes of a buffer of random entries, with random bits after the last entry."""
+        rng = self.rng
+        if fmt == FMT_8:
+            return bytes((rng.randint(self.lowest, 127) & 0xFF) for _ in range(ncb))
+        bits = model_harq.entry_bits(fmt)
+        entries = np.array([rng.getrandbits(bits) for _ in range(ncb)], dtype=np.int64)
+        data = bytearray(model_harq.pack(entries, fmt))
+        used = ncb * bits % 8
+        if used:
+            data[-1] |= rng.getrandbits(8 - used) << used
+        return bytes(data)
+
+    def layout(self, item):
+        """Start address and write-back bytes of every HARQ buffer of the job."""
+        stride, length = harq_layout(item.tbp)
+        return [(item.desc["harq_addr"] + r * stride, length) for r in range(item.tbp["C"])], stride
 
     def predict_decode(self, item):
         desc = item.desc
         tbp = model_params.derive(desc, self.lanes, OP_DECODE)
+        item.tbp = tbp
         harq = {}
         item.harq_init = {}
         if not tbp["ERR"] and desc["harq_en"]:
-            stride = model_params.harq_stride(tbp["NCB"])
-            for r in range(tbp["C"]):
-                address = desc["harq_addr"] + r * stride
+            buffers, stride = self.layout(item)
+            for r, (address, length) in enumerate(buffers):
+                # Mark the bytes that no write-back may touch
+                if length < stride:
+                    item.harq_init[address + length] = tail_pattern(address + length, stride - length)
+                if desc["new_data"]:
+                    continue
                 held = self.buffers.get(address)
-                if held is not None and not desc["new_data"]:
+                if held is not None:
                     assert held is not False, f"{item}: HARQ buffer {address:#x} is undefined after a failed job"
                     harq[r] = held
-                elif not desc["new_data"]:
-                    # Start an unknown buffer from random combined LLRs, written before the job is posted
-                    held = bytes((self.rng.randint(self.lowest, 127) & 0xFF) for _ in range(tbp["NCB"]))
+                else:
+                    # Start an unknown buffer from random entries of its format, written before the job is posted
+                    held = self.random_buffer(tbp["NCB"], tbp["HARQ_FMT"])
                     harq[r] = held
                     item.harq_init[address] = held
         item.harq_in = harq
@@ -173,21 +233,25 @@ class HarqPredictor:
             self.forget(item)
         return result
 
+    def plant(self, address, data):
+        """Take the packed bytes of a buffer that a test wrote itself as the held state of that process."""
+        self.buffers[address] = bytes(data)
+
     def commit(self, item):
         tbp = item.tbp
         if tbp["ERR"] or not item.desc["harq_en"]:
             return
-        stride = model_params.harq_stride(tbp["NCB"])
+        buffers, _ = self.layout(item)
         for r, data in item.expected["harq"].items():
-            self.buffers[item.desc["harq_addr"] + r * stride] = data
+            self.buffers[buffers[r][0]] = data
 
     def forget(self, item):
         tbp = item.tbp
         if tbp["ERR"] or not item.desc["harq_en"]:
             return
-        stride = model_params.harq_stride(tbp["NCB"])
-        for r in range(tbp["C"]):
-            self.buffers[item.desc["harq_addr"] + r * stride] = False
+        buffers, _ = self.layout(item)
+        for address, _ in buffers:
+            self.buffers[address] = False
 
 
 def predict_encode(item, lanes):
@@ -209,9 +273,43 @@ def dma_regions(item):
         return [(desc["in_addr"], desc["in_addr"] + len(item.data), PH_TB_RD, None), out]
     regions = [(desc["in_addr"], desc["in_addr"] + len(item.data), PH_SOFT_RD, None), out]
     if desc["harq_en"]:
-        stride = model_params.harq_stride(tbp["NCB"])
+        stride, _ = harq_layout(tbp)
         regions.append((desc["harq_addr"], desc["harq_addr"] + tbp["C"] * stride, PH_HARQ_RD, PH_HARQ_WR))
     return regions
+
+
+def write_regions(item):
+    """Byte ranges that the job may write, as (low, high): its output and the write-back bytes of its buffers."""
+    desc = item.desc
+    tbp = item.tbp
+    if tbp is None or tbp["ERR"]:
+        return []
+    regions = [(desc["out_addr"], desc["out_addr"] + item.out_length)] if item.out_length else []
+    if item.opcode == OP_DECODE and desc["harq_en"]:
+        stride, length = harq_layout(tbp)
+        regions += [(desc["harq_addr"] + r * stride, desc["harq_addr"] + r * stride + length) for r in range(tbp["C"])]
+    return regions
+
+
+def harq_blocks(item):
+    """Start address and write-back bytes of each HARQ buffer of a decode job with HARQ, as (base, length)."""
+    desc = item.desc
+    tbp = item.tbp
+    if tbp is None or tbp["ERR"] or item.opcode != OP_DECODE or not desc["harq_en"]:
+        return []
+    stride, length = harq_layout(tbp)
+    return [(desc["harq_addr"] + r * stride, length) for r in range(tbp["C"])]
+
+
+def tail_regions(item):
+    """Byte ranges of the job's HARQ allocation past each buffer's write-back bytes, as (low, high)."""
+    desc = item.desc
+    tbp = item.tbp
+    if tbp is None or tbp["ERR"] or item.opcode != OP_DECODE or not desc["harq_en"]:
+        return []
+    stride, length = harq_layout(tbp)
+    return [(desc["harq_addr"] + r * stride + length, desc["harq_addr"] + (r + 1) * stride) for r in range(tbp["C"])
+            if length < stride]
 
 
 def error_phase(item, event):

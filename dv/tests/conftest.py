@@ -19,6 +19,7 @@ BUILDS = {
     "inline/test_inline.py::test_inline_multi_block": "inline_lanes384",
     "inline/test_inline.py::test_inline_harq_wait_multi_block": "inline_lanes384",
     "inline/test_inline.py::test_inline_halves_multi_block": "inline_lanes384",
+    "inline/test_inline.py::test_inline_harq_fmt_multi_block": "inline_lanes384",
     "inline/test_inline.py": "inline",
 }
 

@@ -13,12 +13,12 @@ HERE = Path(__file__).parent
 
 
 # The 384-lane build counts no coverage and compiles at -O0, as for the lookaside top
-def run_inline(module, lanes=64):
+def run_inline(module, lanes=64, testcase=None):
     wide = lanes > 64
     name = f"inline_lanes{lanes}" if wide else "inline"
     run(name, "nrv_ldpc_inline_top", module, filelists=["rtl/inline.f", "rtl/sva_inline.f"],
         parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE,
-        public_depth=1, coverage=not wide, cxx_opt="-O0" if wide else None)
+        public_depth=1, coverage=not wide, cxx_opt="-O0" if wide else None, testcase=testcase)
 
 
 def test_inline_decode():
@@ -90,3 +90,13 @@ def test_inline_harq_order():
 
 def test_inline_abort_stream():
     run_inline("inline_abort_stream")
+
+
+def test_inline_harq_fmt():
+    run_inline("inline_harq_fmt")
+
+
+# Four transmissions and mixed formats on TBs of two and three code blocks, which need the full-width build
+@pytest.mark.long
+def test_inline_harq_fmt_multi_block():
+    run_inline("inline_harq_fmt", lanes=384, testcase="four_transmissions,mixed_formats")
