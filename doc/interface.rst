@@ -247,8 +247,8 @@ an entry with the sign set and index 0 reads as 0.
 =====  =======================================================================
 b      Levels L[0] to L[2^(b-1) - 1]
 =====  =======================================================================
-5      0, 2, 4, 6, 8, 10, 13, 16, 20, 24, 29, 35, 43, 54, 72, 127
-4      0, 4, 9, 15, 23, 34, 52, 127
+5      0, 1, 3, 5, 7, 9, 11, 13, 15, 17, 19, 21, 27, 30, 37, 127
+4      0, 3, 8, 11, 16, 19, 27, 127
 =====  =======================================================================
 
 Both base graphs use the same tables. A combined value x in -127..127 is

@@ -35,8 +35,8 @@
 `define NRV_HARQ_BYTES_W 15
 `define NRV_HARQ_BEATS_W 9
 `define NRV_HARQ_LEVEL_W 7
-`define NRV_HARQ_LEVELS_5 {7'd127, 7'd72, 7'd54, 7'd43, 7'd35, 7'd29, 7'd24, 7'd20, 7'd16, 7'd13, 7'd10, 7'd8, 7'd6, 7'd4, 7'd2, 7'd0}
-`define NRV_HARQ_LEVELS_4 {7'd127, 7'd52, 7'd34, 7'd23, 7'd15, 7'd9, 7'd4, 7'd0}
+`define NRV_HARQ_LEVELS_5 {7'd127, 7'd37, 7'd30, 7'd27, 7'd21, 7'd19, 7'd17, 7'd15, 7'd13, 7'd11, 7'd9, 7'd7, 7'd5, 7'd3, 7'd1, 7'd0}
+`define NRV_HARQ_LEVELS_4 {7'd127, 7'd27, 7'd19, 7'd16, 7'd11, 7'd8, 7'd3, 7'd0}
 
 // Memory bus
 `define NRV_AXI_DATA_W 512

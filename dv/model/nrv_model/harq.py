@@ -9,8 +9,8 @@ FORMAT_BITS = {FMT_8: 8, FMT_5: 5, FMT_4: 4}
 
 # Magnitude levels of the compressed formats, indexed by the entry's level index
 LEVELS = {
-    FMT_5: (0, 2, 4, 6, 8, 10, 13, 16, 20, 24, 29, 35, 43, 54, 72, 127),
-    FMT_4: (0, 4, 9, 15, 23, 34, 52, 127),
+    FMT_5: (0, 1, 3, 5, 7, 9, 11, 13, 15, 17, 19, 21, 27, 30, 37, 127),
+    FMT_4: (0, 3, 8, 11, 16, 19, 27, 127),
 }
 
 
