@@ -485,8 +485,11 @@ one step by comparing K' with Kb times all 51 lifting sizes at once and
 taking the smallest that fits, which also gives the set index. Products by a
 constant (``22 Zc``, ``66 Zc`` and the like) and the small products
 ``NL Qm`` and ``x Ncb`` take one step each. The limit checks are collected
-into ``NRV_TBP_ERR`` as the steps run, and the decode-only checks are made
-when the descriptor is taken. With all six divisions a derivation takes about
+into ``NRV_TBP_ERR`` as the steps run, and the decode-only checks, harq_fmt 3
+with harq_en among them, are made when the descriptor is taken. The HARQ
+buffer size ``Ncb b`` is formed by shifts and an add in the step that scales
+k0, and ``NRV_TBP_HARQ_BYTES`` and ``NRV_TBP_HARQ_BEATS`` are rounded from it
+in the next step. With all six divisions a derivation takes about
 180 cycles. The output register holds one result while the next descriptor is
 derived. The dispatcher and the encode controller have an instance each.
 
@@ -577,8 +580,9 @@ Drain FIFO          4 x 769      S words and last flag
 ==================  ===========  ============================================
 
 The soft-buffer stream runs from ``m_sbuf_*`` of ``nrv_rate_recover`` to
-``s_sbuf_*`` of ``nrv_harq_combine``. ``nrv_rx_front`` does nothing but
-connect the two units.
+``s_sbuf_*`` of ``nrv_harq_combine``. ``nrv_rx_front`` connects the two
+units and places the HARQ expander and compressor between the combiner and
+its HARQ ports.
 
 ===================  ===========  ===========================================
 Signal               Width        Meaning
@@ -602,21 +606,23 @@ HARQ combiner
 ~~~~~~~~~~~~~
 
 ``nrv_harq_combine`` takes a header and then combines each data beat of S
-with the matching beat of the fetched HARQ buffer, one beat a cycle. Each
-entry becomes ``sat(H + S)`` in -127..127, filler positions become +127 and
-positions at or above Ncb become zero. H is taken as zero when the code block
-has new data or HARQ off, and a fetched byte of -128 is taken as -127 by
-setting its low bit before the add. The combined beat is pushed into a four-entry
+with the matching group of the fetched HARQ buffer, one beat a cycle. A group
+holds 64 entries at 8 bits, as the expander gives them whatever the format.
+Each entry becomes ``sat(H + S)`` in -127..127, filler positions become +127
+and positions at or above Ncb become zero. H is taken as zero when the code
+block has new data or HARQ off. The combined beat is pushed into a four-entry
 write-back FIFO when HARQ is on, and it also feeds the load stream. The load
 stream delays the combined beats by the 2Zc punctured positions with a
 two-beat shifter and adds zero beats up to ``ceil(68 Zc/64)`` (BG1) or
 ``ceil(52 Zc/64)`` (BG2) load beats. The filler flags travel with the LLRs as
 ``m_load_filler``.
 
-The fetch of Ncb bytes at the code block's HARQ address is requested only
-when no write-back of this unit is waiting for its response. That is
+The fetch of ``ceil(Ncb b / 8)`` bytes at the code block's HARQ address is
+requested only when no write-back of this unit is waiting for its response. That is
 stricter than waiting for overlapping buffers alone, and it needs no address
-compare. The write-back request follows the fetch request.
+compare. The write-back request follows the fetch request and has the same
+length. Both requests carry the format and Ncb to the expander and the
+compressor.
 
 Each code block puts one entry into a four-entry status FIFO, and the entry of
 a code block with HARQ on leaves only together with its write response. A
@@ -701,6 +707,41 @@ and gives one beat or group a cycle while both sides are ready. The gearbox
 of each unit is empty at the first beat or group of every transfer, is
 emptied by reset and is never touched by an abort. The write response goes
 from the DMA client to the combiner directly.
+
+Each unit records, with the format, the index of the transfer's last group
+when the request is accepted, and the compressor also the words and entries
+of that group, so the counts are ready before the data arrives. Group starts
+fall on 64-bit words (320 bits a group at 5 bits, 256 at 4 and 512 at 8), so
+every gearbox step is a select of whole 64-bit words.
+
+The expander holds up to three memory beats. A group is selected from the
+lower two at a word offset, each entry is looked up in the table of its
+format, and the group is registered. The third slot takes the beat that
+arrives while a 5-bit group spans two beats, so ``s_rd_ready`` stays high at
+full rate and a 5-bit fetch gives one group a cycle. When the last beat has
+come and groups are still owed, they are formed with zeros where no data was
+held. Beats that arrive after the last group are taken and dropped, and a
+last group formed before the last beat waits for that beat's response, so
+no count that the data could give changes the number of groups.
+
+The compressor compares the magnitude of each entry with the midpoints of
+the level table (a tie takes the lower level) and packs the group into
+``64 b`` bits in one stage. Entries at or above Ncb are zeroed there. The
+second stage appends the packed words to the words held from the previous
+group and sends a beat whenever eight words are full, and at the end of the
+transfer. A last group that fills one beat and starts another takes one more
+cycle for the final beat.
+
+======================  ===========  ==========================================
+Storage                 Size         Contents
+======================  ===========  ==========================================
+Transfer records        2 x 12       format and last group (expander)
+Transfer records        2 x 22       format, last group, its words and entries
+                                     (compressor)
+Expander beat slots     3 x 512      memory beats
+Expander group          1 x 512      expanded group and its response
+Compressor stages       3 x 512      packed group, held words, output beat
+======================  ===========  ==========================================
 
 DMA engine
 ~~~~~~~~~~
@@ -1427,7 +1468,7 @@ Dispatcher
 and enters the job into a four-entry job table with the oldest job at the
 head. A job without error gets its soft-bit read (G bytes at ``in_addr``) and
 then one command per code block, each with its E_r, its tag and its HARQ
-address (a stride of Ncb rounded up to 64 bytes). A job with a parameter
+address (a stride of ``NRV_TBP_HARQ_BEATS`` beats of 64 bytes). A job with a parameter
 error, or of an aborted ring, gets a table entry and neither a read nor
 commands, and ``soft_skip`` pulses when it starts so that the inline stream
 adapter moves on to the next command. Per-ring counts of the jobs in parameter
@@ -2067,8 +2108,8 @@ Test                                                  What it checks
                                                       equal to the model when it is presented, and at 384 lanes
                                                       (``make test-long``) the same with TBs of two and three code
                                                       blocks
-``inline_*`` with HARQ                                every HARQ buffer of a command equal to the model's saturated
-                                                      sum when its TLAST beat is first presented, and every write
+``inline_*`` with HARQ                                every HARQ buffer of a command equal to the model's stored
+                                                      buffer when its TLAST beat is first presented, and every write
                                                       burst of the command answered by then
 ``inline_harq_order.write_responses_held``            the B responses of one write-back held 5,000 cycles: TLAST
                                                       after the last of them with the buffer right, and a
@@ -2080,4 +2121,41 @@ Test                                                  What it checks
 ``inline_harq_order.abort_with_responses_held``       CMD_CTRL abort with a command's write responses held: it and
                                                       the command behind it end aborted, the first after its last B
                                                       response, and a command pushed after the abort runs
+``harq_expand_tests.*``, ``harq_compress_tests.*``   each unit alone against the model in every format: the last
+                                                      5-bit entry at all 512 bit positions of its beat, Ncb of 100,
+                                                      132, 9,421 and 25,344, one group a cycle at full rate, random
+                                                      backpressure, back-to-back transfers of mixed formats, every
+                                                      value from -127 to 127, read errors on the first, a middle and
+                                                      the last beat (expander), and a reset with a partly filled
+                                                      gearbox followed by a transfer in the first cycle after it
+``test_rx_front.harq_*_compressed``, ``harq_mixed_*``  rate recovery, combining, expander and compressor together:
+                                                      four transmissions, mixed formats, Zc 2 and limited Ncb,
+                                                      fetch errors by beat, aborts and resets during compressed
+                                                      transfers, planted entries, and 820 cycles per BG1 Zc 384 code
+                                                      block in every format
+``top_harq_fmt_tests.FourTransmissions``              one HARQ process per format over rv 0, 2, 3 and 1 on three
+                                                      rings, a limited Ncb whose last entry ends inside a byte, every
+                                                      buffer bit-exact after every job with zero padding bits and
+                                                      its tail up to the stride untouched
+``top_harq_fmt_tests.MixedFormats``                   formats mixed across three rings that run at once, new-data
+                                                      jobs and jobs without HARQ with every harq_fmt value
+``top_harq_fmt_tests.ReservedFormat``                 harq_fmt 3 with harq_en a parameter error with memory
+                                                      unchanged, and ignored without harq_en
+``top_harq_fmt_tests.FetchErrorBeats``                a fetch error on the first, a middle and the last beat at 5 and
+                                                      4 bits, the next job on the ring and a restart of the process
+                                                      equal to the model
+``top_harq_fmt_tests.AbortDuringTransfer``            abort during a compressed fetch and during a compressed
+                                                      write-back, then another ring's job on another process
+``top_harq_fmt_tests.PlantedEntries``                 sign-set index 0 entries and 8-bit -128 entries in fetched
+                                                      buffers
+``top_harq_fmt_tests.ResetMidTransfer``               reset during a compressed fetch and write-back, and accesses in
+                                                      the first cycle after it
+``top_wide_harq_fmt_tests.*``                         the same process over four transmissions with multi-block TBs
+                                                      and fetch errors by beat at Zc 384
+``top_wide_tests.Throughput*`` per format             the throughput cases with 8-, 5- and 4-bit buffers, each
+                                                      asserting its target and reporting the limiting unit
+``inline_harq_fmt.*``                                 four transmissions, mixed formats, format 3, fetch errors by
+                                                      beat, aborts in transfer, planted entries and reset in
+                                                      transfer in the inline build, and the first two with two- and
+                                                      three-block TBs at 384 lanes (``make test-long``)
 ====================================================  ==============================================================

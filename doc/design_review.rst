@@ -17,7 +17,8 @@ specification and needed no change. A seventh reading covered the layout
 constraints of the decoder core units and the timing report of the core
 assembled from them (rows 34 to 38), from the requirements, the constraint
 file and the routed units. An eighth reading covered two circulants per cycle
-in each decoder core (rows 39 to 42, in their own section below). Each row
+in each decoder core (rows 39 to 42, in their own section below), and a ninth
+HARQ buffer compression (rows 43 to 46, in the last section). Each row
 gives the failing case, its severity, the fix made in the plan and the test or
 run that covers it.
 
@@ -447,3 +448,74 @@ The reviewer also found that the case against two circulants of one layer
 rests on the schedule model alone for BG1, whose column bound of 180 cycles
 lies under the 185 allowed, and that 85 % check-node use on BG2 allows 115
 cycles per iteration, not 116. The specification now says so.
+
+HARQ buffer compression
+-----------------------
+
+One reviewer who had no part in the change read the requirements and the plan
+with its section on HARQ buffer compression, in which a decode job keeps its
+HARQ buffers at 5 or 4 bits per position. The plan was fixed for each finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 43
+     - BG1 Zc 384 at 5 bits, beat 10 of a 248-beat fetch returns SLVERR. An
+       expander that gives a group only when data arrives gives fewer than
+       the 396 groups the combine pass needs, so the pass stalls with S
+       held, the core's load never completes and every later job hangs.
+     - high
+     - The expander's group count comes from Ncb. It takes every beat
+       delivered for the fetch up to the transfer's last beat and gives
+       exactly ``ceil(Ncb/64)`` groups with the response, and the combiner
+       applies the fetch-error rule to them.
+     - ``harq_expand_tests.read_errors`` (first, middle and last beat at Ncb
+       25,344, 9,421 and 100), ``test_rx_front.harq_fetch_errors_compressed``,
+       ``top`` cases FetchErrorBeats and the fetch-error case of
+       ``top_wide_harq_fmt_tests``, ``inline_harq_fmt.fetch_errors``
+   * - 44
+     - Ring 0's code block is in its combine pass with beats of its fetch
+       still owed when ring 0 is aborted. Clearing the gearbox at the abort
+       lets the owed beats land in ring 1's next code block, whose buffer is
+       then combined with another process's entries, with no error.
+     - high
+     - A started combine pass runs to its end under abort, so its fetch is
+       taken whole by its own code block. The gearboxes are emptied at the
+       first beat of each transfer and by reset, never by an abort.
+     - ``top`` case AbortDuringTransfer, ``inline_harq_fmt.abort_in_transfer``,
+       ``test_rx_front.abort_compressed_transfers``, cover points
+       ``cover_abort_expand_partial`` and ``cover_abort_compress_partial``,
+       the gearbox-empty assertions of both units' checkers
+   * - 45
+     - BG1 rate 2/3 and BG2 rate 1/2 at Zc 64: redundancy versions 0 and 2
+       cover disjoint positions, so no stored entry is expanded, added and
+       compressed again, and the frame-error-rate budget measures one
+       quantization only.
+     - medium
+     - The frame-error-rate case runs three transmissions with redundancy
+       versions 0, 2 and 3, and the loss is measured after the second and
+       the third. Version 3 wraps over version 0's positions.
+     - ``make fer`` (HARQ case, on the evaluation seeds, which the tables
+       were not chosen on)
+   * - 46
+     - A sum of 50 stored at 5 bits reads back as a level, so a check that
+       each HARQ buffer equals the saturated sum fails at the first value
+       that is not a level. A 4-bit process fetched at 8 bits uses the
+       8-bit stride and writes past its allocation.
+     - medium
+     - The rule is bit equality with ``compress(sat8(expand(H) + S))`` in
+       the packed layout. The specification states the allocation by format
+       and what a mismatch does.
+     - every HARQ buffer check of the ``rx_front``, ``top`` and ``inline``
+       benches (packed bytes, zero bits after the last entry, untouched
+       bytes up to the stride), and ``test_harq_model``
+
+The reviewer also found that the plan left the HARQ address alignment and the
+8-bit -128 rule unstated. Both were already in the specification, and the
+plan now repeats them.
