@@ -10,6 +10,13 @@ def overlaps(low, high, address, beats):
     return address < high and low < address + BEAT * beats
 
 
+def harq_span(item):
+    """Addresses of a job's HARQ buffers, from the first to the end of the last stride of its format."""
+    tbp = item.tbp
+    low = item.desc["harq_addr"]
+    return low, low + tbp["C"] * model_params.harq_stride(tbp["NCB"], tbp["HARQ_FMT"])
+
+
 def covered(intervals, start, stop):
     """Cycles of [start, stop) inside at least one interval."""
     total, reach = 0, start
@@ -53,11 +60,19 @@ class TrafficLog:
                             if overlaps(*out, burst["addr"], burst["beats"])],
                  "fetch": [], "writeback": []}
         if desc["harq_en"]:
-            harq = (desc["harq_addr"], desc["harq_addr"] + item.tbp["C"] * model_params.harq_stride(item.tbp["NCB"]))
+            harq = harq_span(item)
             found["fetch"] = [cycle for cycle, address, beats, _ in reads if overlaps(*harq, address, beats)]
             found["writeback"] = [burst["aw_cycle"] for burst in self.writes
                                   if overlaps(*harq, burst["addr"], burst["beats"])]
         return found
+
+    def harq_moved(self, item):
+        """Beats fetched and bytes written back, by strobe, over the HARQ buffers of a job."""
+        low, high = harq_span(item)
+        fetched = sum(beats for _, address, beats, _ in self.model.read_log if overlaps(low, high, address, beats))
+        written = sum(bin(strobe).count("1") for burst in self.writes
+                      if overlaps(low, high, burst["addr"], burst["beats"]) for _, strobe in burst["data"])
+        return fetched, written
 
     def held(self, items):
         """Cycles from the end of each job's soft-bit read and HARQ write-back to its decoded-TB write."""

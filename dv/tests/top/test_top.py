@@ -43,6 +43,10 @@ def test_top_halves_lanes384():
     build("top384", 384, "top_wide_halves_tests")
 
 
+def test_top_harq_fmt_lanes384():
+    build("top384", 384, "top_wide_harq_fmt_tests")
+
+
 def test_top_queue_lanes64():
     build("top64", 64, "top_queue_tests")
 
@@ -61,6 +65,10 @@ def test_top_offset_lanes64():
 
 def test_top_corr_lanes64():
     build("top64", 64, "top_corr_tests")
+
+
+def test_top_harq_fmt_lanes64():
+    build("top64", 64, "top_harq_fmt_tests")
 
 
 # Two flushes of 32,760 descriptors take close to a million cycles, so the wrap runs in make test-long only

@@ -10,6 +10,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from nrv_model import params as model_params
+from nrv_model.harq import FMT_4, FMT_5, FMT_8, entry_bits
 from tb.axi_mem import BEAT, DECERR, SLVERR
 from tb.top_env import CTRL_ABORT, RING_CTRL, STATE_STOPPED, ring_register
 from tb.top_jobs import MAY_FAIL, PH_HARQ_RD, PH_OUT_WR, ST_ABORTED, ST_RD_ERR, ST_WR_ERR, noisy_llrs, py3gpp_encode
@@ -83,7 +84,7 @@ class BackToBackMultiBlock(TopTest):
 
 @pyuvm.test()
 class Throughput(TopTest):
-    """Both cores fed back to back with BG1 Zc 384, 8 iterations, no early termination, HARQ on."""
+    """Both cores fed back to back with BG1 Zc 384, 8 iterations, no early termination, 8-bit HARQ buffers."""
 
     seed = 3
     memory_latency = ((20, 20), (20, 20))
@@ -94,21 +95,24 @@ class Throughput(TopTest):
     jobs = 18
     early_termination = 0
     target = TARGET_BITS_PER_CYCLE
+    harq_fmt = FMT_8
 
     async def scenario(self):
         env = self.env
         await env.configure_ring(DECODE_RING, size_log2=4)
         await env.configure_ring(SECOND_RING, size_log2=4)
         traffic = TrafficLog(env.memory.model)
+        name = f"{self.memory_name}, {entry_bits(self.harq_fmt)}-bit buffers"
         a, g = 8424, 12672
         items = []
         for number in range(self.jobs):
             ring = (DECODE_RING, SECOND_RING)[number % 2]
 
             # Fetch zeros with early termination on, so that the blocks converge as with new data
-            harq = dict(harq_addr=self.zero_buffers(BG1, a, g)) if self.early_termination else {}
+            buffers = dict(harq_addr=self.zero_buffers(BG1, a, g)) if self.early_termination else {}
             items.append(self.decode_job(ring, BG1, a, g, name=f"rate{number}", et_en=self.early_termination,
-                                         max_iter=8, harq_en=1, new_data=0, sigma=11.0, **harq))
+                                         max_iter=8, harq_en=1, new_data=0, harq_fmt=self.harq_fmt, sigma=11.0,
+                                         **buffers))
         start = env.memory.model.cycle
         await self.run_and_wait(items)
         done = sorted(item.result_cycle for item in items)
@@ -120,20 +124,47 @@ class Throughput(TopTest):
         steady_bits = a * (len(items) - 2)
         steady = steady_bits / (done[-1] - done[1])
         self.logger.info("throughput, %s: %d code blocks in %d cycles, %.0f cycles per code block, %.1f iterations "
-                         "per code block", self.memory_name, blocks, total, total / blocks, iterations / blocks)
+                         "per code block", name, blocks, total, total / blocks, iterations / blocks)
         self.logger.info("throughput, %s: %.2f decoded bits per cycle over all jobs, %.2f over the last %d jobs "
-                         "(%.2f Gb/s at 450 MHz), target %s", self.memory_name, a * len(items) / total, steady,
+                         "(%.2f Gb/s at 450 MHz), target %s", name, a * len(items) / total, steady,
                          len(items) - 2, steady * 0.45, "none" if self.target is None else f"{self.target:.1f}")
+
+        # Check the HARQ traffic of every job against the size of its format
+        for item in items:
+            tbp = item.tbp
+            moved = traffic.harq_moved(item)
+            want = (tbp["C"] * tbp["HARQ_BEATS"], tbp["C"] * tbp["HARQ_BYTES"])
+            if moved != want:
+                env.scoreboard.fail(f"{item}: {moved[0]} HARQ beats fetched and {moved[1]} bytes written back, "
+                                    f"the format gives {want[0]} and {want[1]}")
+        tbp = items[0].tbp
+        self.logger.info("throughput, %s: HARQ traffic per code block %d beats fetched, %d bytes written back",
+                         name, tbp["HARQ_BEATS"], tbp["HARQ_BYTES"])
 
         # Report how busy each unit was over the same window, from the requests at the memory port
         load = traffic.unit_load(items, done[1], done[-1])
         self.logger.info("throughput, %s: busy fraction %s, %.2f code blocks held by the cores on average, soft bits "
-                         "read at %.2f beats per busy cycle", self.memory_name,
+                         "read at %.2f beats per busy cycle", name,
                          ", ".join(f"{unit} {load[unit]:.2f}" for unit in UNITS), load["code blocks held"],
                          load["soft-bit beats per busy cycle"])
-        self.logger.info("throughput, %s: limited by %s", self.memory_name, limiter(load))
+        self.logger.info("throughput, %s: %.2f bits per cycle, limited by %s", name, steady, limiter(load))
         if self.target is not None:
-            assert steady >= self.target, f"{steady:.2f} decoded bits per cycle in steady state, target {self.target}"
+            assert steady >= self.target, \
+                f"{name}: {steady:.2f} decoded bits per cycle in steady state, target {self.target}"
+
+
+@pyuvm.test()
+class Throughput5Bit(Throughput):
+    """The throughput case with 5-bit HARQ buffers."""
+
+    harq_fmt = FMT_5
+
+
+@pyuvm.test()
+class Throughput4Bit(Throughput):
+    """The throughput case with 4-bit HARQ buffers."""
+
+    harq_fmt = FMT_4
 
 
 @pyuvm.test()
@@ -145,6 +176,20 @@ class ThroughputDdr(Throughput):
     memory_ready = 0.8
     memory_name = "DDR-like memory"
     target = DDR_TARGET_BITS_PER_CYCLE
+
+
+@pyuvm.test()
+class ThroughputDdr5Bit(ThroughputDdr):
+    """The DDR-like case with 5-bit HARQ buffers."""
+
+    harq_fmt = FMT_5
+
+
+@pyuvm.test()
+class ThroughputDdr4Bit(ThroughputDdr):
+    """The DDR-like case with 4-bit HARQ buffers."""
+
+    harq_fmt = FMT_4
 
 
 @pyuvm.test()
