@@ -2,6 +2,7 @@
 """Frame error rate of the fixed-point decoder model"""
 import argparse
 import math
+import os
 import sys
 import time
 import zlib
@@ -11,7 +12,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent / "model"))
-from nrv_model import decoder, encode, graph, params, ratematch  # noqa: E402
+from nrv_model import decoder, encode, graph, harq, params, ratematch  # noqa: E402
 
 TARGET_FER = 1e-2
 GAP_LIMIT_DB = 0.3
@@ -73,9 +74,9 @@ def code_by_name(name):
     return next(code for code in CODES if code["name"] == name)
 
 
-def code_params(code):
+def code_params(code, rv=0):
     desc = {"opcode": 1, "bg2": int(code["bg"] == 2), "A": code["a"], "G": code["e"], "Qm": 2, "NL": 1,
-            "rv": 0, "lbrm_en": 0, "tbs_lbrm": 0, "max_iter": MAX_ITER, "pool_en": 0, "iter_cap": 0,
+            "rv": rv, "lbrm_en": 0, "tbs_lbrm": 0, "max_iter": MAX_ITER, "pool_en": 0, "iter_cap": 0,
             "harq_en": 0, "harq_addr": 0}
     tbp = params.derive(desc)
     assert not tbp["ERR"], tbp["error"]
@@ -392,9 +393,7 @@ class Curve:
         added = False
         while len(errors) < min_errors and frames < max_frames:
             chunks = range(frames // CHUNK, frames // CHUNK + 2)
-            jobs = [(self.code, self.decoder_name, self.setting, self.seed_set, key, chunk, CHUNK, self.cache)
-                    for chunk in chunks]
-            errors = np.concatenate([errors] + self.pool.map(run_chunk, jobs))
+            errors = np.concatenate([errors] + self.chunk_errors(key, chunks))
             frames += CHUNK * len(chunks)
             added = True
         self.points[key] = (errors, frames)
@@ -402,6 +401,11 @@ class Curve:
             self.log(f"  {self.decoder_name:11s} {self.code['name']}: Es/N0 {key:5.2f} dB  "
                      f"FER {len(errors)}/{frames} = {len(errors) / frames:.4f}")
         return len(errors) / frames
+
+    def chunk_errors(self, snr_db, chunks):
+        jobs = [(self.code, self.decoder_name, self.setting, self.seed_set, snr_db, chunk, CHUNK, self.cache)
+                for chunk in chunks]
+        return self.pool.map(run_chunk, jobs)
 
     def coarse(self, start, step, scout_errors, scout_frames):
         """Lower of two points step apart on either side of FER 1e-2."""
@@ -706,6 +710,397 @@ def tune_table(args, log):
                 + ", ".join(f"shift {s} offset {o}: {e}" for e, s, o in results[:4]) + f" of {frames}")
 
 
+# HARQ combining over three transmissions, every format on the same frames and noise
+HARQ_CODES = ("BG1 R=2/3", "BG2 R=1/2")
+HARQ_RVS = (0, 2, 3)
+HARQ_DECODED = (2, 3)
+HARQ_FORMATS = (harq.FMT_8, harq.FMT_5, harq.FMT_4)
+HARQ_BUDGET_DB = {harq.FMT_5: 0.1, harq.FMT_4: 0.3}
+FORMAT_NAMES = {harq.FMT_8: "8-bit", harq.FMT_5: "5-bit", harq.FMT_4: "4-bit"}
+
+# Es/N0 in dB where the model with 8-bit buffers crosses FER 1e-2 after the second and the third transmission
+# (measured by this script on the tuning seeds), which starts the searches and sets the tuning point
+HARQ_START_DB = {
+    "BG1 R=2/3": {2: -0.4, 3: -2.1},
+    "BG2 R=1/2": {2: -1.8, 3: -3.5},
+}
+
+
+def harq_frames(code, snr_db, seed, frames, demapper=DEMAPPER_SCALE):
+    """Codewords and the 8-bit soft bits of every transmission at its circular-buffer positions.
+
+    Each transmission draws its own unit noise from the frame seed after the bits, so every format and every SNR
+    point sees the same frames and the same noise shape.
+    """
+    tbp = code_params(code)
+    bg, zc, e = code["bg"], tbp["ZC"], code["e"]
+    rng = np.random.default_rng(seed)
+    bits = np.zeros((frames, tbp["K"]), dtype=np.uint8)
+    bits[:, :tbp["KPRIME"]] = rng.integers(0, 2, (frames, tbp["KPRIME"]))
+    codewords = encode.encode(bits, bg, zc)
+    n0 = 10 ** (-snr_db / 10)
+    sent = []
+    for rv in HARQ_RVS:
+        rv_tbp = code_params(code, rv)
+        positions = ratematch.selection(e, rv_tbp["K0"], rv_tbp["NCB"], ratematch.filler_range(rv_tbp))
+        assert len(np.unique(positions)) == e, "a HARQ transmission carries no repetition"
+        noise = rng.standard_normal((frames, e))
+        received = (1 - 2 * codewords[:, positions + 2 * zc].astype(float)) / math.sqrt(2) + math.sqrt(n0 / 2) * noise
+        llr = 2 * math.sqrt(2) * received / n0
+        soft = np.clip(np.round(llr * demapper), -harq.LLR_MAX, harq.LLR_MAX).astype(np.int64)
+        sent.append((positions, soft))
+    return tbp, codewords, sent
+
+
+def harq_transmissions(code, setting, tbp, sent, fmt, levels=None, decoded=HARQ_DECODED):
+    """Combined buffer and hard decisions after every transmission in one format, as (combined, hard) pairs.
+
+    The buffer holds compress(sat8(expand(H) + S)) between transmissions, and the core decodes the 8-bit sum.
+    hard is None for a transmission that is not in decoded.
+    """
+    bg, ncb = code["bg"], tbp["NCB"]
+    frames = len(sent[0][1])
+    length = graph.COLUMNS[bg] * ZC
+    start, stop = ratematch.filler_range(tbp)
+    filler = np.zeros(length, dtype=bool)
+    filler[tbp["KPRIME"]:tbp["K"]] = True
+    held = np.zeros((frames, ncb), dtype=np.int64)
+    steps = []
+    for number, (positions, soft) in enumerate(sent, 1):
+        sums = np.zeros((frames, ncb), dtype=np.int64)
+        sums[:, positions] = soft
+        combined = np.clip(held + sums, -harq.LLR_MAX, harq.LLR_MAX)
+        combined[:, start:stop] = harq.LLR_MAX
+        hard = None
+        if number in decoded:
+            llr = np.zeros((frames, length), dtype=np.int64)
+            llr[:, 2 * ZC:2 * ZC + ncb] = combined
+            channel = decoder.quantize(llr, filler[None, :], setting["shift"])
+            posterior, _, _ = fast_min_sum(channel, bg, ZC, MAX_ITER, setting["offset"],
+                                           correction=setting.get("correction", True), adjust=setting["adjust"],
+                                           scale=setting.get("scale"), order=setting.get("order"))
+            hard = (posterior < 0).astype(np.uint8)
+        steps.append((combined, hard))
+        held = harq.quantize(combined, fmt, levels)
+    return steps
+
+
+def run_harq_chunk(job):
+    """Indices of the frames of one chunk that each format gets wrong after one transmission."""
+    code, setting, formats, seed_set, snr_db, number, chunk, frames = job
+    tbp, codewords, sent = harq_frames(code, snr_db, chunk_seed(code, seed_set, chunk), frames, setting["demapper"])
+    kprime = tbp["KPRIME"]
+    wrong = {}
+    for name, (fmt, levels) in formats.items():
+        steps = harq_transmissions(code, setting, tbp, sent[:number], fmt, levels, decoded=(number,))
+        hard = steps[-1][1]
+        wrong[name] = np.nonzero(np.any(hard[:, :kprime] != codewords[:, :kprime], axis=1))[0] + chunk * frames
+    return wrong
+
+
+class HarqRun:
+    """Frame errors of several formats on one frame stream, kept per SNR point, transmission and chunk."""
+
+    def __init__(self, pool, code, setting, formats, seed_set):
+        self.pool, self.code, self.setting, self.formats, self.seed_set = pool, code, setting, formats, seed_set
+        self.results = {}
+
+    def errors(self, snr_db, number, chunks, names=None):
+        """Errors of every format of names (all when None) in each chunk, decoding only what is missing."""
+        names = list(self.formats) if names is None else names
+        missing = sorted({chunk for chunk in chunks for name in names
+                          if (snr_db, number, chunk, name) not in self.results})
+        if missing:
+            formats = {name: self.formats[name] for name in names
+                       if any((snr_db, number, chunk, name) not in self.results for chunk in missing)}
+            jobs = [(self.code, self.setting, formats, self.seed_set, snr_db, number, chunk, CHUNK)
+                    for chunk in missing]
+            for chunk, wrong in zip(missing, self.pool.map(run_harq_chunk, jobs)):
+                for name, indices in wrong.items():
+                    self.results.setdefault((snr_db, number, chunk, name), indices)
+        return {name: [self.results[snr_db, number, chunk, name] for chunk in chunks] for name in names}
+
+
+class HarqCurve(Curve):
+    """One format after one transmission, measured through a shared HarqRun."""
+
+    def __init__(self, run, name, number, log):
+        super().__init__(run.pool, run.code, f"{name} tx {number}", run.setting, run.seed_set, log)
+        self.run, self.name, self.number = run, name, number
+
+    def chunk_errors(self, snr_db, chunks):
+        return self.run.errors(snr_db, self.number, chunks)[self.name]
+
+
+def strictly_rising(levels):
+    return levels[0] == 0 and levels[-1] == harq.LLR_MAX and all(b > a for a, b in zip(levels, levels[1:]))
+
+
+def power_levels(count, power):
+    """round(127 (i / (count - 1))^power), pushed up where needed to rise strictly."""
+    levels = [0]
+    for i in range(1, count):
+        levels.append(max(round(harq.LLR_MAX * (i / (count - 1)) ** power), levels[-1] + 1))
+    return tuple(levels)
+
+
+def linear_levels(count, step, knee, upper):
+    """Steps of step up to level knee, steps of upper above it, and 127 on top."""
+    levels = [step * i for i in range(knee + 1)]
+    while len(levels) < count - 1:
+        levels.append(levels[-1] + upper)
+    return tuple(levels + [harq.LLR_MAX])
+
+
+def odd_levels(count, knee, top):
+    """Odd levels 1, 3, ... up to the knee, then odd levels rising by a constant ratio to top.
+
+    At shift 1 the channel quantizer maps 2c - 1 and 2c to c, and a tie goes to the lower level, so steps of 2
+    between odd levels keep every channel value below the knee.
+    """
+    levels = [0] + [2 * i - 1 for i in range(1, knee + 1)]
+    above = count - 2 - knee
+    ratio = (top / levels[-1]) ** (1 / above)
+    for i in range(1, above + 1):
+        levels.append(max(round(levels[knee] * ratio ** i) | 1, levels[-1] + 2))
+    return tuple(levels + [harq.LLR_MAX])
+
+
+def fitted_levels(count, histogram, equal_mass=False):
+    """Levels fitted to a magnitude histogram with 0 and 127 fixed.
+
+    Lloyd iterations give the least squared error under nearest-level compression. equal_mass instead puts the
+    same share of the magnitudes above zero into every inner cell.
+    """
+    magnitude = np.arange(len(histogram))
+    weight = np.asarray(histogram, dtype=float)
+    if equal_mass:
+        share = np.cumsum(weight[1:]) / weight[1:].sum()
+        inner = [1 + int(np.searchsorted(share, (i - 0.5) / (count - 1))) for i in range(1, count - 1)]
+        levels = [0] + inner + [harq.LLR_MAX]
+    else:
+        levels = list(power_levels(count, 2.0))
+        for _ in range(200):
+            index = harq.level_index(magnitude, levels)
+            moved = list(levels)
+            for i in range(1, count - 1):
+                cell = index == i
+                if weight[cell].sum():
+                    moved[i] = int(round((weight[cell] * magnitude[cell]).sum() / weight[cell].sum()))
+            if moved == levels:
+                break
+            levels = moved
+    for i in range(1, count):
+        levels[i] = max(levels[i], levels[i - 1] + 1)
+    for i in range(count - 2, 0, -1):
+        levels[i] = min(levels[i], levels[i + 1] - 1)
+    return tuple(levels)
+
+
+def combined_histogram(code, setting, snr_db, frames):
+    """Magnitudes of the combined 8-bit values after two transmissions at received, non-filler positions."""
+    tbp, _, sent = harq_frames(code, snr_db, chunk_seed(code, "tune", 0), frames, setting["demapper"])
+    combined = harq_transmissions(code, setting, tbp, sent[:2], harq.FMT_8, decoded=())[-1][0]
+    received = np.zeros(tbp["NCB"], dtype=bool)
+    for positions, _ in sent[:2]:
+        received[positions] = True
+    return np.bincount(np.abs(combined[:, received]).ravel(), minlength=harq.LLR_MAX + 1)
+
+
+def candidate_tables(count, histograms, families=None):
+    """Candidate level tables of one format by family, of the named families only when families is given."""
+    candidates = {}
+    for power in (1.25, 1.5, 1.75, 2.0, 2.5):
+        candidates[f"power {power:g}"] = power_levels(count, power)
+    knees = {16: ((2, 5, 4), (2, 7, 4), (2, 7, 6), (2, 9, 5), (3, 6, 5), (3, 8, 6), (4, 13, 8)),
+             8: ((4, 3, 8), (5, 3, 10), (6, 2, 12), (6, 4, 14), (8, 4, 16), (8, 5, 16))}
+    for step, knee, upper in knees[count]:
+        candidates[f"linear {step} to {step * knee}, then {upper}"] = linear_levels(count, step, knee, upper)
+    odd = {16: ((9, 33), (9, 45), (11, 33), (11, 41), (11, 51), (12, 31), (12, 41), (13, 33)),
+           8: ((2, 21), (2, 27), (2, 35), (3, 21), (3, 27), (3, 35), (4, 25), (4, 33))}
+    for knee, top in odd[count]:
+        candidates[f"odd to {2 * knee - 1}, top {top}"] = odd_levels(count, knee, top)
+    for name, histogram in histograms.items():
+        candidates[f"fit {name}"] = fitted_levels(count, histogram)
+        candidates[f"equal mass {name}"] = fitted_levels(count, histogram, equal_mass=True)
+    candidates["specification"] = tuple(harq.LEVELS[harq.FMT_5 if count == 16 else harq.FMT_4])
+    if families:
+        candidates = {name: levels for name, levels in candidates.items()
+                      if any(name.startswith(family) for family in families)}
+    unique = {}
+    for name, levels in candidates.items():
+        assert len(levels) == count and strictly_rising(levels), (name, levels)
+        if levels not in unique.values():
+            unique[name] = levels
+    return unique
+
+
+def tune_levels(args, log):
+    """Rank candidate level tables by frame errors near the 8-bit crossings on the tuning seeds, then refine the
+    best table of each format one level at a time."""
+    frames = args.tune_frames
+    settings = {name: chosen_setting(code_by_name(name), args) for name in HARQ_CODES}
+    points = [(name, number) for name in HARQ_CODES for number in HARQ_DECODED]
+    snrs = {(name, number): round(HARQ_START_DB[name][number] + args.tune_offset_db, 2) for name, number in points}
+    cache = {}
+
+    with Pool(args.workers) as pool:
+        runs = {name: HarqRun(pool, code_by_name(name), settings[name], {}, "tune") for name in HARQ_CODES}
+
+        def errors_of(tables):
+            """Frame errors per point of each table in tables, which maps a name to (fmt, levels)."""
+            result = {}
+            for name, number in points:
+                run = runs[name]
+                for label, table in tables.items():
+                    run.formats[label] = table
+                chunks = range(frames // CHUNK)
+                counts = run.errors(snrs[name, number], number, chunks, list(tables))
+                for label in tables:
+                    result.setdefault(label, []).append(sum(len(e) for e in counts[label]))
+            return result
+
+        reference = errors_of({"8-bit": (harq.FMT_8, None)})["8-bit"]
+        log("tune-levels: 8-bit errors in " + ", ".join(f"{name} tx {number} at {snrs[name, number]:.2f} dB: "
+                                                         f"{errors}/{frames}"
+                                                         for (name, number), errors in zip(points, reference)))
+
+        # Take histograms of the combined values after two transmissions at the tuning points
+        histograms = {}
+        for name in HARQ_CODES:
+            histograms[name.replace(" ", "")] = combined_histogram(code_by_name(name), settings[name],
+                                                                   snrs[name, 2], CHUNK)
+        histograms["both"] = sum(histograms.values())
+
+        chosen = {}
+        for fmt in [{5: harq.FMT_5, 4: harq.FMT_4}[bits] for bits in args.tune_formats]:
+            count = len(harq.LEVELS[fmt])
+            candidates = candidate_tables(count, histograms, args.tune_families)
+            tables = {f"{FORMAT_NAMES[fmt]} {label}": (fmt, levels) for label, levels in candidates.items()}
+            counts = errors_of(tables)
+            ranked = sorted(tables, key=lambda label: (sum(counts[label]), label))
+            for label in ranked:
+                log(f"  {label}: {' '.join(str(v) for v in tables[label][1])}: errors "
+                    f"{' '.join(str(e) for e in counts[label])}, total {sum(counts[label])} "
+                    f"(8-bit {sum(reference)})")
+
+            # Refine the best table one inner level at a time
+            best_label = ranked[0]
+            levels, best = list(tables[best_label][1]), sum(counts[best_label])
+            first = 1
+            if args.tune_above_knee:
+                while levels[first] == 2 * first - 1:
+                    first += 1
+            log(f"tune-levels: {FORMAT_NAMES[fmt]} refining {best_label} from level {first}")
+            for sweep in range(args.tune_sweeps):
+                moved = False
+                for i in range(first, count - 1):
+                    for direction in (-1, 1):
+                        while True:
+                            # Move the larger levels in larger steps, about a tenth of their value
+                            trial = list(levels)
+                            trial[i] += direction * max(1, levels[i] // 10)
+                            if not strictly_rising(trial):
+                                break
+                            key = (fmt, tuple(trial))
+                            if key not in cache:
+                                label = f"{FORMAT_NAMES[fmt]} {' '.join(str(v) for v in trial)}"
+                                cache[key] = sum(errors_of({label: (fmt, tuple(trial))})[label])
+                            log(f"  sweep {sweep + 1} level {i} {trial[i]}: errors {cache[key]}"
+                                f"{' (kept)' if cache[key] < best else ''}")
+                            if cache[key] >= best:
+                                break
+                            levels, best, moved = trial, cache[key], True
+                if not moved:
+                    break
+            chosen[fmt] = tuple(levels)
+            log(f"tune-levels: {FORMAT_NAMES[fmt]} chosen {' '.join(str(v) for v in levels)}: errors {best} "
+                f"(8-bit {sum(reference)})")
+    return chosen
+
+
+def harq_levels(args):
+    levels = {fmt: tuple(harq.LEVELS[fmt]) for fmt in (harq.FMT_5, harq.FMT_4)}
+    for fmt, text in ((harq.FMT_5, args.levels_5), (harq.FMT_4, args.levels_4)):
+        if text:
+            levels[fmt] = tuple(int(value) for value in text.split(","))
+            assert len(levels[fmt]) == len(harq.LEVELS[fmt]) and strictly_rising(levels[fmt]), text
+    return levels
+
+
+def harq_evaluate(args, log):
+    """Loss of each compressed format against 8-bit buffers at FER 1e-2 after the second and third transmission."""
+    levels = harq_levels(args)
+    formats = {FORMAT_NAMES[fmt]: (fmt, levels.get(fmt)) for fmt in HARQ_FORMATS}
+    for fmt in (harq.FMT_5, harq.FMT_4):
+        log(f"harq: {FORMAT_NAMES[fmt]} levels {' '.join(str(v) for v in levels[fmt])}")
+    rows = []
+    with Pool(args.workers) as pool:
+        for name in HARQ_CODES:
+            code = code_by_name(name)
+            setting = chosen_setting(code, args)
+            log(f"harq: {name}, A={code['a']}, E={code['e']} per transmission, redundancy versions "
+                f"{', '.join(str(rv) for rv in HARQ_RVS)}, Zc={ZC}, {args.seeds} seeds, {describe(setting)}")
+            run = HarqRun(pool, code, setting, formats, args.seeds)
+            for number in HARQ_DECODED:
+                curves, brackets = {}, {}
+                start = HARQ_START_DB[name][number] - args.step
+                for label in formats:
+                    curves[label] = HarqCurve(run, label, number, log)
+                    brackets[label] = curves[label].bracket(start, args.step, args.errors, args.max_frames,
+                                                            args.scout_errors, args.scout_frames)
+                    start = brackets["8-bit"][0]
+                for label in formats:
+                    points = [curves[label].points[snr_db] for snr_db in brackets[label]]
+                    ones = np.ones((1, max(frames for _, frames in points)))
+                    crossing_db = crossing(point_rates(curves[label], brackets[label], ones), *brackets[label])[0]
+                    row = {"code": name, "number": number, "format": label, "snr": crossing_db,
+                           "frames": [frames for _, frames in points],
+                           "errors": [len(errors) for errors, _ in points]}
+                    if label != "8-bit":
+                        row["loss"] = gap_interval(curves[label], brackets[label], curves["8-bit"],
+                                                   brackets["8-bit"])
+                        row["budget"] = HARQ_BUDGET_DB[formats[label][0]]
+                        loss, low, high = row["loss"]
+                        log(f"harq: {name} after transmission {number}: {label} {crossing_db:.3f} dB, loss "
+                            f"{loss:.3f} dB (95 % {low:.3f} to {high:.3f}), budget {row['budget']} dB")
+                    rows.append(row)
+    return rows
+
+
+def harq_report(rows, log):
+    """Print the HARQ figures and return whether every loss and the upper end of its interval meet the budget."""
+    print()
+    print("Es/N0 in dB at FER 1e-2 after each transmission, loss against 8-bit buffers with 95 % bootstrap intervals")
+    print(f"{'Code':10s} {'tx':>2s} {'format':>6s} {'8-bit':>7s} {'format':>7s} {'loss':>6s} {'interval':>16s} "
+          f"{'budget':>6s} {'frames at both points':>21s} {'errors':>9s}")
+    passed = True
+    reference = {(row["code"], row["number"]): row["snr"] for row in rows if row["format"] == "8-bit"}
+    for row in rows:
+        line = (f"{row['code']:10s} {row['number']:2d} {row['format']:>6s} "
+                f"{reference[row['code'], row['number']]:7.3f} {row['snr']:7.3f}")
+        if "loss" in row:
+            loss, low, high = row["loss"]
+            met = bool(loss <= row["budget"] and high <= row["budget"])
+            passed &= met
+            line += f" {loss:6.3f} {f'{low:.3f} to {high:.3f}':>16s} {row['budget']:6.1f}"
+        else:
+            line += f" {'':6s} {'':>16s} {'':6s}"
+            passed &= bool(np.isfinite(row["snr"]))
+        frames = " and ".join(str(count) for count in row["frames"])
+        errors = " and ".join(str(count) for count in row["errors"])
+        print(line + f" {frames:>21s} {errors:>9s}")
+    print()
+    log(f"harq: loss at FER 1e-2 against 8-bit buffers within budget: {'pass' if passed else 'FAIL'}")
+    return passed
+
+
+def processor_seconds():
+    """User and system time of this process and of its finished workers."""
+    times = os.times()
+    return times.user + times.system + times.children_user + times.children_system
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--workers", type=int, default=2)
@@ -747,6 +1142,19 @@ def main():
     parser.add_argument("--tune-offsets", type=int, nargs="+", help="job offsets that --tune ranks")
     parser.add_argument("--tune-scales", nargs="+", metavar="C,C,C", help="class scale codes that --tune ranks")
     parser.add_argument("--tune-demappers", type=float, nargs="+", help="demapper scales that --tune ranks")
+    parser.add_argument("--harq-only", action="store_true", help="run the HARQ buffer case alone")
+    parser.add_argument("--no-harq", dest="harq", action="store_false", help="skip the HARQ buffer case")
+    parser.add_argument("--tune-levels", action="store_true",
+                        help="choose the level tables of the compressed HARQ formats on the tuning seeds")
+    parser.add_argument("--tune-formats", type=int, nargs="+", choices=(5, 4), default=[5, 4],
+                        help="compressed formats that --tune-levels chooses, by bits per entry")
+    parser.add_argument("--tune-families", nargs="+", metavar="NAME",
+                        help="candidate families of --tune-levels (\"power\", \"linear\", \"odd\", \"fit\", "
+                             "\"equal mass\", \"specification\"), all when not given")
+    parser.add_argument("--tune-above-knee", action="store_true",
+                        help="refine only the levels above the run of odd levels 1, 3, 5, ...")
+    parser.add_argument("--levels-5", metavar="L,...", help="5-bit levels in place of the specification's")
+    parser.add_argument("--levels-4", metavar="L,...", help="4-bit levels in place of the specification's")
     parser.add_argument("--tune-frames", type=int, default=3000)
     parser.add_argument("--tune-offset-db", type=float, default=0.25)
     args = parser.parse_args()
@@ -764,9 +1172,20 @@ def main():
     if args.tune_table:
         tune_table(args, log)
         return 0
+    if args.tune_levels:
+        tune_levels(args, log)
+        return 0
     log(f"fer: {MAX_ITER} iterations, {args.errors} errors per bracket point, {args.step} dB steps, "
         f"{args.workers} workers")
-    return 0 if report(evaluate(args, log), log) else 1
+    passed = True
+    if not args.harq_only:
+        passed &= report(evaluate(args, log), log)
+        log(f"fer: gaps to the peers took {processor_seconds():.0f} s of processor time")
+    if args.harq or args.harq_only:
+        before = processor_seconds()
+        passed &= harq_report(harq_evaluate(args, log), log)
+        log(f"fer: HARQ case took {processor_seconds() - before:.0f} s of processor time")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
