@@ -10,16 +10,20 @@ Verilog-2005 on one 450 MHz clock, with ASAP7 as the reference flow.
 ```
             AXI4-Lite                          AXI4 512-bit manager
                |                                      ^
-       +-------v--------+   descriptors    +----------+---------+
-       | register file  |<---------------->|     DMA engine     |
-       | and job queues |   records        +--+-----+-----+--+--+
-       +---+--------+---+                    |     |     |  |
-   encode  |        | decode          TB in  |     |soft |  | HARQ
-   jobs    v        v jobs                   v     v bits|  v
- +-----------+   +-----------+         +---------+ +-----------+  +---------+
- | encode    |   | dispatch  |-------->| seg_tx, | | rate      |->| HARQ    |
- | control   |   | and TB    |         | encoder,| | recovery  |  | combine |
- +-----------+   | params    |         | rate    | +-----------+  +----+----+
+       +-------v--------+   descriptors    +----------+-----------------------+
+       | register file  |<---------------->|            DMA engine            |
+       | and job queues |   records        +--+-----+------------------+---+--+
+       +---+--------+---+                    |     |                  |   ^
+   encode  |        | decode          TB in  |     | soft       HARQ  v   |  8, 5 or 4
+   jobs    v        v jobs                   |     | bits         +-------+--+  bits an
+                                             |     |              | expand,  |  entry
+                                             |     |              | compress |
+                                             |     |              +--+---^---+
+                                             v     v                 v   |  8 bits
+ +-----------+   +-----------+         +---------+ +-----------+  +--+---+---+
+ | encode    |   | dispatch  |-------->| seg_tx, | | rate      |->| HARQ     |
+ | control   |   | and TB    |         | encoder,| | recovery  |  | combine  |
+ +-----------+   | params    |         | rate    | +-----------+  +----+-----+
                  +-----+-----+         | matcher |                     |
                        | order         +---------+          +----------+--------+
                        v                                    v                   v
