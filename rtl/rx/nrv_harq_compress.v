@@ -186,12 +186,19 @@ module nrv_harq_compress (
         localparam [LLR_W-1:0] LIMIT_4 = BOUNDS_4[bound*LLR_W+:LLR_W];
         localparam [LLR_W-1:0] NEG_LIMIT_5 = {LLR_W{1'b0}} - LIMIT_5;
         localparam [LLR_W-1:0] NEG_LIMIT_4 = {LLR_W{1'b0}} - LIMIT_4;
-        // Compare against the bound of the value's own sign to avoid a negation
-        assign above_5[bound] = value[LLR_W-1] ? (value < NEG_LIMIT_5) : (value > LIMIT_5);
-        if (bound < 7) begin : g_bound_4
-          assign above_4[bound] = value[LLR_W-1] ? (value < NEG_LIMIT_4) : (value > LIMIT_4);
-        end else begin : g_pad_4
+        // Compare against the bound of the value's own sign to avoid a negation. A bound of
+        // zero (levels 0 and 1) has no negative twin, and every nonzero value lies above it.
+        if (LIMIT_5 == {LLR_W{1'b0}}) begin : g_zero_5
+          assign above_5[bound] = (value != {LLR_W{1'b0}});
+        end else begin : g_bound_5
+          assign above_5[bound] = value[LLR_W-1] ? (value < NEG_LIMIT_5) : (value > LIMIT_5);
+        end
+        if (bound >= 7) begin : g_pad_4
           assign above_4[bound] = 1'b0;
+        end else if (LIMIT_4 == {LLR_W{1'b0}}) begin : g_zero_4
+          assign above_4[bound] = (value != {LLR_W{1'b0}});
+        end else begin : g_bound_4
+          assign above_4[bound] = value[LLR_W-1] ? (value < NEG_LIMIT_4) : (value > LIMIT_4);
         end
       end
       wire [3:0] index_5 = thermometer_index(above_5);
