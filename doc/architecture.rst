@@ -1776,6 +1776,74 @@ Every gap is now smaller, and that crossing is 0.133 dB earlier. A BG2 table
 tuned again with the correction on moved one entry (row 6 to +2) and was
 worse on the evaluation seeds (study table below), so the tables stay.
 
+HARQ buffer formats
+~~~~~~~~~~~~~~~~~~~
+
+After the gaps to the peers, ``make fer`` runs the HARQ case. Each frame is
+sent three times, at redundancy versions 0, 2 and 3, with the A and E of the
+codes BG1 R=2/3 and BG2 R=1/2 in every transmission and new noise at the same
+Es/N0. After every transmission the buffer holds
+``compress(sat8(expand(H) + S))`` in the format under test, and the model
+decodes the 8-bit sum after the second and the third transmission with the
+recommended settings. Redundancy version 3 wraps onto positions of version 0,
+so the third transmission adds onto entries that were stored twice. Every
+format sees the same frames and noise, so the loss against 8-bit buffers is
+paired frame by frame, and the bootstrap gives its 95 % interval. A frame
+counts as an error after transmission t when the decode after t
+transmissions is wrong, whatever the earlier decodes gave. The run fails when
+a loss or the upper end of its interval exceeds 0.1 dB at 5 bits or 0.3 dB at
+4 bits. ``--harq-only`` runs this case alone, ``--no-harq`` leaves it out,
+``--tune-levels`` ranks candidate tables on the tuning seeds, and
+``--levels-5`` and ``--levels-4`` try other tables.
+
+The candidate tables came from five families: power laws
+``round(127 (i/(n-1))^p)`` for p from 1.25 to 2.5, piecewise-linear tables
+with a fine step up to a knee, odd levels 1, 3, 5 and so on up to a knee with
+a constant ratio above it, and least-squares and equal-mass fits to the
+magnitude histogram of the combined values after two transmissions. Each
+candidate was ranked by its frame errors in 4,000 tuning frames at four
+points (both codes, after the second and the third transmission, 0.05 dB
+below the 8-bit crossing), where 8-bit buffers gave 275 errors in all. The
+best table of each format was then refined one level at a time, and for 5
+bits only the levels above the odd run were moved.
+
+======  ========================================  ============================================================  ======
+Format  Candidate                                 Levels                                                        Errors
+======  ========================================  ============================================================  ======
+5 bits  odd levels to 21, refined (chosen)        0, 1, 3, ..., 21, 27, 30, 37, 127                             271
+5 bits  odd levels to 21, top inner level 41      0, 1, 3, ..., 21, 27, 33, 41, 127                             277
+5 bits  equal-mass fit                            0, 1, 3, 5, 7, 9, 11, 13, 16, 18, 20, 23, 26, 29, 34, 127     284
+5 bits  least-squares fit                         0, 1, 2, 5, 9, 14, 21, 28, 36, 42, 48, 54, 61, 69, 111, 127   352
+5 bits  power law, p = 2                          0, 1, 2, 5, 9, 14, 20, 28, 36, 46, 56, 68, 81, 95, 111, 127   382
+4 bits  equal-mass fit, refined (chosen)          0, 3, 8, 11, 16, 19, 27, 127                                  359
+4 bits  equal-mass fit                            0, 3, 7, 11, 16, 21, 27, 127                                  364
+4 bits  least-squares fit                         0, 7, 14, 22, 30, 38, 48, 127                                 484
+4 bits  power law, p = 2                          0, 3, 10, 23, 41, 65, 93, 127                                 1,080
+======  ========================================  ============================================================  ======
+
+Two effects shape the tables. At shift 1 the core maps the magnitudes 2c - 1
+and 2c to the channel value c, so odd levels 2 apart keep every channel value
+up to the last of them, and the 5-bit table loses nothing below 22. Large
+magnitudes are rare near the crossings and the core saturates from 61 on, so
+the top inner levels are small (37 and 27). A magnitude above 82 (5 bits) or
+77 (4 bits) is stored as 127. The refinement steps lie within the noise of
+4,000 frames (271 against 277 errors, and 359 against 364), so only the
+evaluation seeds support the figures below.
+
+``python3 dv/fer.py --harq-only --workers 3`` (the HARQ case of ``make fer``)
+on the evaluation seeds took 2,330 processor seconds and gave these losses at
+FER 1e-2, with at least 100 frame errors at each bracket point.
+
+=========  ============  ==========  ===========================  ===========================
+Code       Transmission  8 bits      5-bit loss (95 % interval)   4-bit loss (95 % interval)
+                         (dB)        (dB)                         (dB)
+=========  ============  ==========  ===========================  ===========================
+BG1 R=2/3  2             -0.418      -0.002 (-0.012, 0.008)       0.036 (0.021, 0.047)
+BG1 R=2/3  3             -2.112      0.014 (0.001, 0.024)         0.051 (0.039, 0.063)
+BG2 R=1/2  2             -1.748      -0.007 (-0.019, 0.003)       0.008 (-0.005, 0.020)
+BG2 R=1/2  3             -3.529      -0.003 (-0.013, 0.008)       0.031 (0.013, 0.045)
+=========  ============  ==========  ===========================  ===========================
+
 Check-node magnitude study
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2121,14 +2189,14 @@ Test                                                  What it checks
 ``inline_harq_order.abort_with_responses_held``       CMD_CTRL abort with a command's write responses held: it and
                                                       the command behind it end aborted, the first after its last B
                                                       response, and a command pushed after the abort runs
-``harq_expand_tests.*``, ``harq_compress_tests.*``   each unit alone against the model in every format: the last
+``harq_expand_tests.*``, ``harq_compress_tests.*``    each unit alone against the model in every format: the last
                                                       5-bit entry at all 512 bit positions of its beat, Ncb of 100,
                                                       132, 9,421 and 25,344, one group a cycle at full rate, random
                                                       backpressure, back-to-back transfers of mixed formats, every
                                                       value from -127 to 127, read errors on the first, a middle and
                                                       the last beat (expander), and a reset with a partly filled
                                                       gearbox followed by a transfer in the first cycle after it
-``test_rx_front.harq_*_compressed``, ``harq_mixed_*``  rate recovery, combining, expander and compressor together:
+``test_rx_front`` compressed cases                    rate recovery, combining, expander and compressor together:
                                                       four transmissions, mixed formats, Zc 2 and limited Ncb,
                                                       fetch errors by beat, aborts and resets during compressed
                                                       transfers, planted entries, and 820 cycles per BG1 Zc 384 code
