@@ -366,9 +366,8 @@ class Scoreboard(uvm_subscriber):
             return
         start = burst["addr"]
         stop = start + BEAT * burst["beats"]
-        for ring in self.env.rings.values():
-            if ring.cpl_base <= start < ring.cpl_base + 64 * ring.size:
-                return
+        if any(low <= start < high for low, high in self.env.record_regions):
+            return
         pending = self.pending()
         allowed = [region for item in pending for region in write_regions(item)]
         if any(low <= start and stop <= high for low, high in allowed):
@@ -661,6 +660,9 @@ class TopEnv(uvm_env):
         self.lanes = lanes
         self.rng = random.Random(seed)
         self.rings = {}
+        # Completion rings ever configured, which stay legal write targets while a test checks a ring's
+        # records itself
+        self.record_regions = []
 
     def build_phase(self):
         self.registers = RegisterAgent("registers", self, self.dut, self.clk, random.Random(self.rng.random()))
@@ -683,6 +685,7 @@ class TopEnv(uvm_env):
             cpl_base = self.memory.allocate(64 << size_log2, align=4096)
             ring = Ring(number, size_log2, desc_base, cpl_base, encode)
             self.rings[number] = ring
+            self.record_regions.append((cpl_base, cpl_base + (64 << size_log2)))
         write = self.registers.write
         await write(ring_register(number, RING_DESC_LO), ring.desc_base & 0xFFFFFFFF)
         await write(ring_register(number, RING_DESC_HI), ring.desc_base >> 32)
