@@ -1412,15 +1412,26 @@ The throughput cases of ``top_wide_tests`` (run by
 at 384 lanes. Each rate is taken over the jobs after the first two, and each
 case reports the unit that limits it from the busy fraction of every unit.
 
-=====================  ===========  ============  ===================================
-Case                   Decoded      Target        Limited by
-                       bits per
-                       cycle
-=====================  ===========  ============  ===================================
-``Throughput``         12.21        at least 8.0  the cores
-``ThroughputDdr``      4.89         at least 4.0  the soft-bit read and rate recovery
-``SingleBlockStream``  13.90        none          the read channel
-=====================  ===========  ============  ===================================
+=========================  ===========  ============  ===================================
+Case                       Decoded      Target        Limited by
+                           bits per
+                           cycle
+=========================  ===========  ============  ===================================
+``Throughput``             12.21        at least 8.0  the cores
+``Throughput5Bit``         12.21        at least 8.0  the cores
+``Throughput4Bit``         12.21        at least 8.0  the cores
+``ThroughputDdr``          4.66         at least 4.0  the soft-bit read and rate recovery
+``ThroughputDdr5Bit``      6.28         at least 4.0  the soft-bit read and rate recovery
+``ThroughputDdr4Bit``      6.80         at least 4.0  the soft-bit read and rate recovery
+``SingleBlockStream``      13.93        none          the read channel
+=========================  ===========  ============  ===================================
+
+The cases without a suffix use 8-bit HARQ buffers, and the others the same
+jobs with 5- and 4-bit buffers. A compressed buffer leaves the read channel
+more room for soft bits on the DDR-like memory. That memory draws its
+latencies from one random stream per simulation, so the DDR figures depend on
+the cases that run before them: ``ThroughputDdr`` alone gives 4.89, as in
+release 1.1, and 4.66 behind the three ``Throughput`` cases.
 
 Two circulants of one layer per cycle were considered first and rejected,
 because they cannot reach 85 % check-node use. Every layer that reads a

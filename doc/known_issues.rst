@@ -150,7 +150,26 @@ data corruption or hang.
        rework moved M04 (its line was formatted again) and M18 (now in
        ``nrv_sched_half.v``), whose old case no longer reached a third block
        in one half, so M18 now names ``sweep``. M35 to M40 were drawn on the
-       lines that the two-half rework changed.
+       lines that the two-half rework changed, and M41 to M50 on the lines
+       that the HARQ formats changed. M43 and M46 survived and are proved
+       equivalent by eqy (``dv/mutants/M43.eqy`` and ``M46.eqy``), because
+       one widens a zero fill that the assignment truncates again and the
+       other changes a default that the following field assignments
+       overwrite in every bit.
+   * - Multi-block TBs with compressed HARQ buffers
+     - The 64-lane builds decode single-block TBs only, so compressed
+       buffers of TBs with two or more code blocks are tested in the
+       384-lane lookaside case ``top_wide_harq_fmt_tests``, in the
+       ``rx_front`` bench and, for the inline top, only in ``make
+       test-long`` (``test_inline_harq_fmt_multi_block``). No full-size
+       buffer (Ncb = N) puts the last 5-bit entry across a beat boundary, so
+       the tests that need one use a limited Ncb.
+   * - DDR throughput figures
+     - The DDR-like memory of the lookaside bench draws its latencies from
+       one random stream per simulation, so a ThroughputDdr figure depends
+       on the cases that run before it. The 8-bit case gives 4.89 bits a
+       cycle run alone and 4.66 in ``test_top_lanes384`` behind the three
+       Throughput cases, both above the 4.0 target.
    * - Hard-decision output rate
      - For Zc below 64 the output stage of a core sends Zc bits a cycle, and
        it idles about nine cycles between code blocks. Neither limits the

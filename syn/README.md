@@ -238,13 +238,11 @@ The tables below give the figures of the last runs. Slack is in ps at the WC
 corner before placement, and the worst path is the one with the least setup
 slack.
 
-The runs below come from one `make synth` of this version of the tree
-(6.1 minutes with three runs at a time). The flow kept the netlists of the
-nine runs whose RTL had not changed since their last synthesis
-(`nrv_dec_cnu`, `nrv_dec_half`, `nrv_dec_core`, `nrv_rx_front`,
-`nrv_dispatch`, `nrv_iter_pool`, `nrv_reassembly`, `nrv_inline_in` and
-`nrv_dec_path`, synthesized from the same RTL earlier) and timed them again,
-and it synthesized the others. Each row is one run, and its report is
+The runs below come from one `make synth` of a clean copy of the tree with
+nothing kept from earlier runs (52 minutes with three runs at a time on a
+shared eight-core machine), followed by `make synth UNITS=nrv_rx_front` after
+the last change to the HARQ compressor and its level tables, which ran
+`nrv_rx_front` and every glue level again (21 minutes). Each row is one run, and its report is
 `build/syn/synth/<run>_384_synth.rpt`. The total negative slack of every run
 is 0, and no endpoint of any run is untimed.
 
@@ -253,15 +251,15 @@ is 0, and no endpoint of any run is untimed.
 | `nrv_dec_cnu` (one lane) | 1,040 | 0 | 137 | 158 | input `w_fin_sel` to output `w_changed`, 16 levels, against the 840 ps unit budget |
 | `nrv_dec_half` (lanes as 384 instances of the lane run) | 256,534 | 191 | 110,924 | 734 | `u_input.lane_pos_reg` to output `s_load_ready`, 15 levels |
 | `nrv_dec_core` (scheduler and output stage, both halves as instances of the half run) | 78,106 | 14 | 13,664 | 561 | `abort_ring` to `done_converged`, 9 levels |
-| `nrv_rx_front` | 162,362 | 48 | 34,267 | 315 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 26 levels |
-| `nrv_dispatch` | 28,036 | 0 | 3,747 | 400 | `abort_ring` to `soft_skip`, 12 levels |
+| `nrv_rx_front` (with the HARQ expander and compressor) | 201,843 | 48 | 38,990 | 364 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 23 levels |
+| `nrv_dispatch` | 28,545 | 0 | 3,832 | 386 | `abort_ring` to `soft_skip`, 13 levels |
 | `nrv_iter_pool` | 6,659 | 0 | 758 | 178 | `pool_req_tag` to `pool_req_ready`, 16 levels |
 | `nrv_reassembly` | 11,291 | 0 | 1,494 | 381 | `s_order_data` to `s_order_ready`, 12 levels |
-| `nrv_enc_path` | 142,110 | 14 | 21,307 | 395 | `abort_ring` to `u_encoder.in_buf_reg`, 29 levels |
+| `nrv_enc_path` | 142,901 | 14 | 21,362 | 370 | `abort_ring` to `u_encoder.in_buf_reg`, 27 levels |
 | `nrv_dma` | 239,934 | 72 | 46,078 | 622 | `rd_req_len` to a read command FIFO entry, 15 levels |
 | `nrv_job_queue` | 42,212 | 8 | 7,405 | 200 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 19 levels |
-| `nrv_regfile` | 14,494 | 0 | 1,837 | 993 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
-| `nrv_regfile_inline` | 18,986 | 0 | 2,398 | 1,027 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
+| `nrv_regfile` | 14,669 | 0 | 1,851 | 984 | `stat_job_err` to `stat_errors_reg`, 8 levels |
+| `nrv_regfile_inline` | 18,517 | 0 | 2,356 | 1,024 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
 | `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 815 | `push` to `drop`, 2 levels |
 | `nrv_inline_in` | 2,045 | 0 | 199 | 346 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
 | `nrv_inline_out` | 5,220 | 0 | 723 | 507 | `s_cpl_record` to `m_axis_tuser`, 9 levels |
@@ -274,9 +272,9 @@ that the path passes no cell of the level itself.
 
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_path` | 70 | 6 | 400 | `abort_ring` through `nrv_dispatch` to `soft_skip`, 2 levels |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 400 | the same path through `u_dec_path`, 2 levels |
-| `nrv_ldpc_lookaside_top` | 1 | 3 | 645 | `u_enc_path` into `u_job_queue` (`s_enc_cpl_valid`), 0 levels |
+| `nrv_dec_path` | 70 | 6 | 386 | `abort_ring` through `nrv_dispatch` to `soft_skip`, 2 levels |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 386 | the same path through `u_dec_path`, 2 levels |
+| `nrv_ldpc_lookaside_top` | 1 | 3 | 686 | `u_enc_path` into `u_job_queue` (`s_enc_cpl_valid`), 0 levels |
 | `nrv_ldpc_inline_top` | 7 | 4 | 433 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
 The worst path of the decode path and of both shells runs from the abort
@@ -286,7 +284,7 @@ counter behind its `idle` output.
 
 Two decoder cores (each of two halves of 256,534 cells and 384 lanes of
 1,040, and 78,106 cells of scheduler, output stage and glue) and the other
-units add up to about 3.43 million cells and 0.80 mm2 of cell and macro area
+units add up to about 3.47 million cells and 0.80 mm2 of cell and macro area
 in the lookaside build.
 
 Every lane-wide control of the decoder core leaves a register copy per group
@@ -309,6 +307,12 @@ other slew or
 capacitance violation of the units is on a logic cell that drives 4 to 24
 macro pins. Buffering in layout is expected to fix these, and the glue
 levels have none.
+
+The HARQ expander and compressor add about 39,500 cells to `nrv_rx_front`
+(162,362 in release 1.1), mostly their 512-bit beat and group registers and
+the 64 entry lookups and level searches. The unit's worst path stays in the
+rate-recovery setup (+364 ps), none of its slew or capacitance violators is
+in the two units, and none of their nets has more than 256 loads.
 
 The transmit path has no data net with more than 256 loads at 384 lanes. In
 `nrv_enc_path` the only such nets are the clock and two constant nets that
