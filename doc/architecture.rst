@@ -1428,10 +1428,12 @@ Case                       Decoded      Target        Limited by
 
 The cases without a suffix use 8-bit HARQ buffers, and the others the same
 jobs with 5- and 4-bit buffers. A compressed buffer leaves the read channel
-more room for soft bits on the DDR-like memory. That memory draws its
-latencies from one random stream per simulation, so the DDR figures depend on
-the cases that run before them: ``ThroughputDdr`` alone gives 4.89, as in
-release 1.1, and 4.66 behind the three ``Throughput`` cases.
+more room for soft bits on the DDR-like memory. The DDR figures move with the
+random latencies of that memory by about 0.1 bits a cycle. ``ThroughputDdr``
+(seed 6) gives 4.66 with this RTL and 4.89 with release 1.1's, and the same
+case on seeds 7, 8 and 9 gives 4.78, 4.78 and 4.66 with this RTL and 4.72,
+4.66 and 4.66 with release 1.1's, so the HARQ formats leave the 8-bit rate
+as it was within that spread.
 
 Two circulants of one layer per cycle were considered first and rejected,
 because they cannot reach 85 % check-node use. Every layer that reads a

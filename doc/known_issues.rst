@@ -165,11 +165,13 @@ data corruption or hang.
        buffer (Ncb = N) puts the last 5-bit entry across a beat boundary, so
        the tests that need one use a limited Ncb.
    * - DDR throughput figures
-     - The DDR-like memory of the lookaside bench draws its latencies from
-       one random stream per simulation, so a ThroughputDdr figure depends
-       on the cases that run before it. The 8-bit case gives 4.89 bits a
-       cycle run alone and 4.66 in ``test_top_lanes384`` behind the three
-       Throughput cases, both above the 4.0 target.
+     - The 8-bit ThroughputDdr case (seed 6) measures 4.66 bits a cycle on
+       this tree against 4.89 in release 1.1. Its figure moves with the
+       random latencies of the DDR-like memory by about 0.1 bits a cycle:
+       on seeds 7, 8 and 9 this RTL gives 4.78, 4.78 and 4.66 and release
+       1.1's RTL 4.72, 4.66 and 4.66, all with this testbench's scenario. The
+       four seeds average 4.72 and 4.73, so no loss is attributed to the
+       HARQ formats. Every figure is above the 4.0 target.
    * - Hard-decision output rate
      - For Zc below 64 the output stage of a core sends Zc bits a cycle, and
        it idles about nine cycles between code blocks. Neither limits the
