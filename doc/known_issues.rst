@@ -168,10 +168,12 @@ data corruption or hang.
      - The 8-bit ThroughputDdr case (seed 6) measures 4.66 bits a cycle on
        this tree against 4.89 in release 1.1. Its figure moves with the
        random latencies of the DDR-like memory by about 0.1 bits a cycle:
-       on seeds 7, 8 and 9 this RTL gives 4.78, 4.78 and 4.66 and release
-       1.1's RTL 4.72, 4.66 and 4.66, all with this testbench's scenario. The
-       four seeds average 4.72 and 4.73, so no loss is attributed to the
-       HARQ formats. Every figure is above the 4.0 target.
+       on seeds 7, 8 and 9 this tree gives 4.78, 4.78 and 4.66 and the
+       release 1.1 tree 4.72, 4.66 and 4.66. This RTL gives the same 4.66 on
+       seed 6 with release 1.1's testbench, so the difference comes from the
+       RTL's timing, not from the bench. The four seeds average 4.72 and
+       4.73, so no loss is attributed to the HARQ formats. Every figure is
+       above the 4.0 target.
    * - Hard-decision output rate
      - For Zc below 64 the output stage of a core sends Zc bits a cycle, and
        it idles about nine cycles between code blocks. Neither limits the

@@ -58,28 +58,36 @@ The status of each unit is listed under Results, and every gap is in
   shift and offset, an offset adjustment per base-graph row, a min1
   correction that can be switched off per base graph, early termination and
   an iteration pool per TB.
-- HARQ combining with saturating 8-bit buffers held in memory.
+- HARQ combining with saturating 8-bit sums and buffers held in memory at
+  8, 5 or 4 bits a position, chosen per job (`harq_fmt`). An expander and a
+  compressor on the combiner's memory side keep the combine pass and the
+  decoder load at 8 bits, and the 5- and 4-bit level tables cost at most
+  0.05 dB over three transmissions.
 
-## Release 1.1
+## Release 1.2
 
-Release 1.1 adds the first item of the requirements' later work, two
-circulants per cycle in each decoder core, to release 1.0. Each core decodes
-two code blocks side by side in two lane halves under one layer scheduler,
-and its VERSION register reads 0x00010100. The release checks and their
-results, measured on this tree:
+Release 1.2 adds the second item of the requirements' later work, HARQ
+buffer compression, to release 1.1. A decode job keeps its HARQ buffers at
+8, 5 or 4 bits per circular-buffer position, which cuts HARQ memory and its
+traffic by 37 % or 50 %. The format is the descriptor and command field
+`harq_fmt`, and the layout, level tables and rules are in the specification
+(section "HARQ buffers"). VERSION reads 0x00010200. The release checks and
+their results, measured on this tree:
 
 | Check | Result | Run by |
 | --- | --- | --- |
-| Lint, tests, coverage, elaboration, proofs and mutants | passed | `make ci` |
-| Long tests | passed | `make test-long` |
+| Lint, tests, coverage, elaboration, proofs and mutants | {{CI_RESULT}} | `make ci` |
+| Long tests | {{LONG_RESULT}} | `make test-long` |
 | Synthesis of both tops at 384 lanes, slow corner | every run with positive slack | `make synth` |
-| Layout of the decoder core units at 16 lanes, and the two-half core assembled from them | every net routed, no DRC violation, setup and hold met at both corners, at least 10 ps of hold slack in the assembled core | `make pnr` |
-| Core tests on the routed netlists, from X, with joins and stream changes | passed | `make gate` |
-| Fixed-point FER gap to sum-product | not run again, because the model and the check-node arithmetic are those of release 1.0; release 1.0 measured three codes within 0.3 dB and BG2 rate 1/5 missed by 0.004 dB at the upper end of its interval | `make fer` |
+| Frame-error-rate loss of the 5- and 4-bit buffers over three transmissions | within 0.1 dB and 0.3 dB, with the upper end of every interval | `make fer`, HARQ case |
+| Layout of the decoder core units at 16 lanes and the assembled core, and the core tests on the routed netlists | not run again, because no file of the decoder core changed since release 1.1 (the shared definitions gained only the new fields, the level tables and VERSION, which no core file reads), so the figures under Results are release 1.1's | `make pnr`, `make gate` |
+| Fixed-point FER gap to sum-product | not run again, because the model's decoder is unchanged since release 1.0 | `make fer` |
 
-The figures are under Results, and the FER miss and the other open points
-are listed in [doc/known_issues.rst](doc/known_issues.rst). Release 1.0 issued
-one circulant per cycle in each core and read VERSION 0x00010000.
+Release 1.1 added two circulants per cycle in each decoder core and read
+VERSION 0x00010100. Release 1.0 issued one circulant per cycle in each core
+and read 0x00010000. The figures are under Results, and the FER miss of
+release 1.0 and the other open points are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
@@ -150,10 +158,12 @@ those of the requirements.
 | Core, BG2 Zc 384, cycles per stream iteration, both halves decoding | 229 (86.0 % in each half), core rows last | at most 231 (85 %) | `dec_core` test_dec_core_lanes384, perf_bg2 |
 | Core, BG1 Zc 384, 8 iterations, early termination off, blocks back to back in both halves | 1,344 cycles per 8,448-bit block in steady state, 2.83 Gb/s at 450 MHz | at most 1,900 cycles (2.0 Gb/s) | `dec_core` test_dec_core_lanes384, perf_bg1 |
 | Core, BG2 Zc 384, the same | 916 cycles per block | | `dec_core` test_dec_core_lanes384, perf_bg2 |
-| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations, 20-cycle memory | 12.21 bits per cycle in steady state (5.49 Gb/s at 450 MHz), limited by the cores | at least 8.0 (3.6 Gb/s) | `top` test_top_lanes384, Throughput |
-| The same with DDR-like memory (reads 100 to 200 cycles, ready 80 %) | 4.89 bits per cycle in steady state (2.20 Gb/s), limited by the soft-bit read | at least 4.0 (1.8 Gb/s) | `top` test_top_lanes384, ThroughputDdr |
+| Lookaside decode, both cores, HARQ fetch and write-back, BG1 Zc 384, 8 iterations, 20-cycle memory | 12.21 bits per cycle in steady state (5.49 Gb/s at 450 MHz) with 8-, 5- and 4-bit buffers alike, limited by the cores | at least 8.0 (3.6 Gb/s) with every format | `top` test_top_lanes384, Throughput, Throughput5Bit, Throughput4Bit |
+| The same with DDR-like memory (reads 100 to 200 cycles, ready 80 %) | 4.66 bits per cycle in steady state (2.10 Gb/s) with 8-bit buffers, 6.28 with 5-bit and 6.80 with 4-bit, limited by the soft-bit read and rate recovery | at least 4.0 (1.8 Gb/s) with every format | `top` test_top_lanes384, ThroughputDdr, ThroughputDdr5Bit, ThroughputDdr4Bit |
+| HARQ traffic per BG1 Zc 384 code block (Ncb = 25,344) | 396, 248 and 198 beats each way with 8-, 5- and 4-bit buffers | 396, 248, 198 | `top` test_top_lanes384, throughput cases |
 | Lookaside decode of single-block jobs back to back, BG1 Zc 384, HARQ on with zeroed buffers, early termination on, 20-cycle memory | 13.90 bits per cycle, limited by the read channel | | `top` test_top_lanes384, SingleBlockStream |
-| Rate recovery and combine, BG1 Zc 384, E = Ncb, HARQ on | 818 cycles per code block | about (E + N)/64 plus two latencies (832) | `rx_front` throughput_bg1_zc384 |
+| Rate recovery and combine, BG1 Zc 384, E = Ncb, HARQ on | 820 cycles per code block with 8-, 5- and 4-bit buffers | about (E + N)/64 plus two latencies (832), and no cycles added by a format | `rx_front` throughput_bg1_zc384 |
+| HARQ expander and compressor, Ncb = 25,344 | one 64-entry group a cycle in every format (396 groups in 396 cycles) | one group a cycle | `harq_gearbox` full_rate |
 | Encoder, BG1 Zc 384 | 322 cycles per code block | one circulant a cycle | `encoder` |
 | Rate matcher, E = 25,344, Qm 2 | 411 cycles per code block | | `rate_match` |
 | DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
@@ -162,6 +172,7 @@ those of the requirements.
 | Coverage of `make test` | 99.7 % of lines, 99.4 % of branches, 65 of 70 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
+| FER loss at 1e-2 of 5- and 4-bit HARQ buffers against 8-bit ones, three transmissions (rv 0, 2, 3), BG1 R 2/3 and BG2 R 1/2 per transmission, Zc 64, QPSK (95 % interval) | 5 bits: at most 0.014 dB (upper ends at most 0.024 dB); 4 bits: at most 0.051 dB (upper ends at most 0.063 dB), after the second and the third transmission | at most 0.1 dB (5 bits) and 0.3 dB (4 bits) | `make fer` HARQ case, run as `python3 dv/fer.py --harq-only --workers 3` (2,330 processor seconds) |
 | Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +734.4 ps (256,534 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +561.4 ps (78,106 cells, 14 macros, both halves as timing models), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget. Release 1.0's one-stream core: +545.3 ps, 328,426 cells and 198 macros | 2,222 ps | `make synth` |
 | Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +400.3 ps, `nrv_rx_front` +314.9 ps, `nrv_dec_path` +400.3 ps, total negative slack 0 | 2,222 ps | `make synth` |
 | Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +199.7 ps (`nrv_job_queue`) to +1,026.9 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` (6.1 minutes, nine unchanged runs timed again from their earlier netlists) |
