@@ -16,6 +16,7 @@ BUILDS = {
     "top/test_top.py::test_top_lanes384": "top384",
     "top/test_top.py::test_top_halves_lanes384": "top384",
     "top/test_top.py::test_top_harq_fmt_lanes384": "top384",
+    "top/test_top.py::test_top_throughput_formats_lanes384": "top384",
     "top/test_top.py": "top64",
     "inline/test_inline.py::test_inline_multi_block": "inline_lanes384",
     "inline/test_inline.py::test_inline_harq_wait_multi_block": "inline_lanes384",
@@ -27,7 +28,7 @@ BUILDS = {
 # Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first
 MINUTES = {
     "dec_core_384": 11,
-    "top384": 24,
+    "top384": 13,
     "top64": 9,
     "inline_lanes384": 8,
     "inline": 6,

@@ -16,11 +16,18 @@ TOP = "nrv_ldpc_lookaside_top"
 # the same RTL and line instrumentation more than doubles its compile time. Its cover points are needed for the
 # DMA clients that reach 16 writes in flight only above 64 lanes. Its C++ is compiled at -O0, which saves more
 # build time than its short run loses.
-def build(name, lanes, module):
+def build(name, lanes, module, testcase=None):
     wide = lanes > 64
     run(name, TOP, module, filelists=FILELISTS, parameters={"LANES": lanes}, defines={"NRV_LANES": lanes},
         test_dir=HERE, public_depth=1, build_args=["--no-coverage-line"] if wide else [],
-        cxx_opt="-O0" if wide else None)
+        cxx_opt="-O0" if wide else None, testcase=testcase)
+
+
+# The 5- and 4-bit throughput cases and the 384-lane HARQ format module add about 14 processor minutes to the
+# 384-lane build's share of make test, which would take CI past an hour on two cores, so make test-long runs them
+WIDE_CASES = ("EncodeThenDecodeZc384,BackToBackMultiBlock,Throughput,ThroughputDdr,SingleBlockStream,ClientWrites,"
+              "AbortOnBothCores,FailedMultiBlockHarq")
+WIDE_FORMAT_CASES = "Throughput5Bit,Throughput4Bit,ThroughputDdr5Bit,ThroughputDdr4Bit"
 
 
 def test_top_lanes64():
@@ -32,7 +39,12 @@ def test_top_errors_lanes64():
 
 
 def test_top_lanes384():
-    build("top384", 384, "top_wide_tests")
+    build("top384", 384, "top_wide_tests", WIDE_CASES)
+
+
+@pytest.mark.long
+def test_top_throughput_formats_lanes384():
+    build("top384", 384, "top_wide_tests", WIDE_FORMAT_CASES)
 
 
 def test_top_halves_lanes64():
@@ -43,6 +55,7 @@ def test_top_halves_lanes384():
     build("top384", 384, "top_wide_halves_tests")
 
 
+@pytest.mark.long
 def test_top_harq_fmt_lanes384():
     build("top384", 384, "top_wide_harq_fmt_tests")
 
