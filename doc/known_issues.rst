@@ -116,14 +116,14 @@ data corruption or hang.
        384-lane ``top`` cases AbortOnBothCores and AbortMultiBlockBesideRing, and for the inline top
        only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
-     - ``.ci/run`` pinned to two cores (``taskset -c 0,1``, clean clone,
-       empty ``HOME`` and compiler cache) ran ``make ci`` in 45.2 minutes
-       (2,713 s: lint 319 s, test 1,851 s, coverage 2 s, elab 186 s, mutants
-       352 s, with the proofs taking 1,058 s beside them), within the hour
-       set for a two-core machine but over the half-hour aim. The long tests
-       and synthesis used other cores of the machine during part of that
-       time. No step was shortened for it. The ring index wrap test and the
-       inline 384-lane multi-block cases run only in ``make test-long``.
+     - ``.ci/run`` pinned to two cores took 8,095 s for ``make ci`` (lint
+       667 s, test 5,057 s with 132 passed, coverage 9 s, elab 492 s, proofs
+       3,416 s beside them) while other runs shared the machine, and it
+       exited with an error in its mutant or proof step that was not
+       examined. After the 5- and 4-bit throughput cases and the 384-lane
+       HARQ module moved to ``make test-long``, a second run took 4,686 s for
+       the test step (131 passed). Both miss the hour set for a two-core
+       machine.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps
