@@ -116,14 +116,23 @@ data corruption or hang.
        384-lane ``top`` cases AbortOnBothCores and AbortMultiBlockBesideRing, and for the inline top
        only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
-     - ``.ci/run`` pinned to two cores took 8,095 s for ``make ci`` (lint
-       667 s, test 5,057 s with 132 passed, coverage 9 s, elab 492 s, proofs
-       3,416 s beside them) while other runs shared the machine, and it
-       exited with an error in its mutant or proof step that was not
-       examined. After the 5- and 4-bit throughput cases and the 384-lane
-       HARQ module moved to ``make test-long``, a second run took 4,686 s for
-       the test step (131 passed). Both miss the hour set for a two-core
-       machine.
+     - ``.ci/run`` in a clean clone with an empty ``HOME``, pinned to two
+       cores (``taskset -c 0,1``), passed in 8,357 s (139.3 minutes, 15,396 s
+       of user processor time): lint 591 s, test 4,350 s (131 passed),
+       coverage 6 s, elab 393 s, mutants 3,015 s, and the proofs 3,429 s
+       beside them. This misses the hour set for a two-core machine after two
+       attempts (moving the 5- and 4-bit throughput cases and the 384-lane
+       HARQ module to ``make test-long``, and this measurement on a quiet pair
+       of cores); release 1.1 took 47.0 minutes. Measured causes: the 64-lane
+       lookaside build takes 510 processor seconds against 356 s for release
+       1.1 (the expander, the compressor and their checkers in every top
+       build), the test step gained the HARQ format benches, and the mutant
+       step gained ten rows and three eqy proofs. The six eqy proofs took 25
+       minutes of the mutant step's wall time, of which M47, M50 (the whole
+       combiner, 4,028 partitions each) and M49 (the whole compressor, 5,408
+       partitions) took 21. Not yet tried: sharing compiled objects between
+       mutant builds of one unit, smaller eqy scopes for these three rows, and
+       builds of the 384-lane core without line coverage.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

@@ -24,7 +24,7 @@ def build(name, lanes, module, testcase=None):
 
 
 # The 5- and 4-bit throughput cases and the 384-lane HARQ format module add about 14 processor minutes to the
-# 384-lane build's share of make test, which would take CI past an hour on two cores, so make test-long runs them
+# 384-lane build's share of make test, so make test-long runs them to shorten CI on two cores
 WIDE_CASES = ("EncodeThenDecodeZc384,BackToBackMultiBlock,Throughput,ThroughputDdr,SingleBlockStream,ClientWrites,"
               "AbortOnBothCores,FailedMultiBlockHarq")
 WIDE_FORMAT_CASES = "Throughput5Bit,Throughput4Bit,ThroughputDdr5Bit,ThroughputDdr4Bit"

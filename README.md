@@ -76,7 +76,7 @@ their results, measured on this tree:
 
 | Check | Result | Run by |
 | --- | --- | --- |
-| Lint, tests, coverage, elaboration, proofs and mutants | lint, test (132 passed), coverage (98.7 % lines, 99.2 % branches, 83 of 88 cover points, 5 waived) and elab passed on two cores; the run took 135 minutes and ended with an error in its last steps that was not examined, see known issues | `make ci` |
+| Lint, tests, coverage, elaboration, proofs and mutants | passed on two cores in 139.3 minutes, over the hour set for a two-core machine (see known issues): lint, test (131 passed), coverage (98.7 % lines, 99.2 % branches, 83 of 88 cover points, 5 waived), elab, mutants (48 rows: 40 killed, M03 and M05 waived, M30, M43, M46, M47, M49 and M50 proved by eqy) and the proofs | `make ci`, run as `taskset -c 0,1 bash .ci/run` |
 | Long tests | passed, 7 tests in separate runs on this RTL | `make test-long` |
 | Synthesis of both tops at 384 lanes, slow corner | every run with positive slack | `make synth` |
 | Frame-error-rate loss of the 5- and 4-bit buffers over three transmissions | within 0.1 dB and 0.3 dB, with the upper end of every interval | `make fer`, HARQ case |
@@ -126,9 +126,9 @@ coverage at `-O0`, one make job each, and run side by side, each against the
 test named in its row of `dv/mutants/mutants.tsv`.
 
 The CI figure under Results comes from `bash .ci/run` in a clean clone with an
-empty `HOME` and compiler cache, pinned with `taskset` to two cores while the
-long tests and synthesis used three of the other four cores for part of the
-time, so the time depends on the load beside it. The packages were
+empty `HOME` and compiler cache, pinned with `taskset` to cores 0 and 1 of an
+eight-core machine, while builds and eqy runs of at most six jobs used the
+other cores for part of the time, so the time depends on the load beside it. The packages were
 already installed on that machine, so a fresh one adds the time of `apt-get`
 and `pip`.
 
@@ -137,7 +137,7 @@ and `pip`.
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make ci` | lint, test, coverage, elab, formal and mutants |
 | `make test` | every unit and top-level cocotb test and the model checks, on fixed seeds, writing coverage data |
-| `make test-long` | the 16-bit ring index wrap (about a million cycles), the inline top's multi-block cases, which need their own 384-lane build, and the lookaside 384-lane HARQ format module and throughput cases with 5- and 4-bit buffers, left out of `make test` to keep CI within an hour on two cores |
+| `make test-long` | the 16-bit ring index wrap (about a million cycles), the inline top's multi-block cases, which need their own 384-lane build, and the lookaside 384-lane HARQ format module and throughput cases with 5- and 4-bit buffers, left out of `make test` to shorten CI on two cores |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs, side by side |
 | `make mutants` | one-line RTL mutants (deliberate test bugs on copies) against the tests that should catch them |
@@ -181,7 +181,7 @@ those of the requirements.
 | Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), unit clocks balanced to one latency | WC setup +159.3 ps, WC hold +46.4 ps, BC setup +694.9 ps, BC hold +11.6 ps; hold between units +24.0 ps at the fast corner (release 1.0: +0.5 ps) | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists of the two-half core from X | 13 blocks bit-exact in 9,166 cycles, joins at stream iterations 3 and 2, two stream changes with a waiting block, reset from X | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases, lookaside 384-lane HARQ formats and throughput with 5- and 4-bit buffers) | 7 passed, in separate runs on this RTL: the wrap and four inline cases as `pytest -m long -n 2` (the wrap again after a bench fix, 717 s), the lookaside HARQ module (875 s with its build) and the throughput cases inside the full `top_wide_tests` module | pass | `make test-long` |
-| CI on two cores | 45.2 minutes for `make ci` (2,713 s): lint 319 s, test 1,851 s (104 passed), coverage 2 s (99.7 % lines, 99.4 % branches, 65 of 70 cover points, 5 waived), elab 186 s, mutants 352 s (38 rows: 35 killed, M03 and M05 waived, M30 proved by eqy), with the proofs (1,058 s) beside them | half an hour, and at most an hour on two cores | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores | 139.3 minutes for `make ci` (8,357 s; 15,396 s user processor time): lint 591 s, test 4,350 s (131 passed), coverage 6 s (98.7 % lines, 99.2 % branches, 83 of 88 cover points, 5 waived), elab 393 s, mutants 3,015 s (48 rows: 40 killed, M03 and M05 waived, M30, M43, M46, M47, M49 and M50 proved by eqy), with the proofs (3,429 s) beside them; release 1.1 took 47.0 minutes | half an hour, and at most an hour on two cores (missed) | `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
