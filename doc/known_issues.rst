@@ -120,10 +120,10 @@ data corruption or hang.
        cores (``taskset -c 0,1``), passed in 8,357 s (139.3 minutes, 15,396 s
        of user processor time): lint 591 s, test 4,350 s (131 passed),
        coverage 6 s, elab 393 s, mutants 3,015 s, and the proofs 3,429 s
-       beside them. This misses the hour set for a two-core machine after two
-       attempts (moving the 5- and 4-bit throughput cases and the 384-lane
-       HARQ module to ``make test-long``, and this measurement on a quiet pair
-       of cores); release 1.1 took 47.0 minutes. Measured causes: the 64-lane
+       beside them. This misses the hour set for a two-core machine. One reduction
+       was made (the 5- and 4-bit throughput cases and the 384-lane HARQ
+       module moved to ``make test-long``), and this figure was measured
+       after it; release 1.1 took 47.0 minutes. Measured causes: the 64-lane
        lookaside build takes 510 processor seconds against 356 s for release
        1.1 (the expander, the compressor and their checkers in every top
        build), the test step gained the HARQ format benches, and the mutant
