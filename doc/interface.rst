@@ -53,6 +53,8 @@ Word   Bits    Field             Meaning
 3      20:16   max_iter          decode only: maximum iterations 1 to 31
 3      28:24   iter_cap          decode only: iteration cap with the pool
 4      31:0    tbs_lbrm          TBS_LBRM when lbrm_en is set
+5      4:0     skip_thr          decode only: layer-skipping threshold 0 to 31, 0 off
+                                 (see Layer skipping)
 6-7    63:0    in_addr           soft bits (decode) or TB bytes (encode)
 8-9    63:0    out_addr          decoded TB (decode) or coded bits (encode)
 10-11  63:0    harq_addr         decode only: HARQ buffer of code block 0
@@ -194,6 +196,98 @@ DEC_CTRL bit 0 switches the correction for BG1 and bit 1 for BG2, and both
 are on after reset (0x3). With a bit cleared, that graph decodes with the
 layer offsets alone, and with DEC_CTRL and both tables at zero the core is
 plain offset min-sum with the descriptor's offset.
+
+Layer skipping
+--------------
+
+Once a code block has nearly converged, most of its layers change nothing,
+and a core can leave them out to save cycles. A code block decides which
+layers to skip from its own messages alone, so its decoded bits, iteration
+count and converged flag never depend on the code block in the other half,
+on the core that decodes it or on timing. You enable skipping per job with
+``skip_thr``. At 0 every layer is processed in every iteration and the block
+decodes exactly as the other sections describe.
+
+A processing of the layer of base-graph row r is settled when both of these
+hold in every lane below Zc:
+
+* the smallest check-node input magnitude ``min(|Q|, 31)`` over the edges of
+  row r, leaving out the edge on the row's degree-one column, is at least
+  ``skip_thr``;
+* the XOR of the hard decisions of the posteriors that the layer reads is
+  zero.
+
+Rows 0 to 3 have no degree-one column, so their magnitude test takes min1.
+Every row r from 4 on has exactly one, its extension parity column, which is
+column r + 22 in BG1 (columns 26 to 67) and column r + 10 in BG2 (columns 14
+to 51). The Q of that edge is its own channel LLR in every iteration, and 0
+where the column was not transmitted, so it is left out of the magnitude test
+but kept in the parity. For these rows the test takes min2 when the index of min1
+names the degree-one edge and min1 otherwise. The parity term is exactly the
+one that early termination evaluates for the layer (microarchitecture,
+section "Decoding algorithm"), so the core reuses that reduction.
+
+The layer of row r is skipped in iteration t of a code block when all of
+these hold:
+
+* ``skip_thr`` is not 0;
+* t is even and at least 4;
+* the two most recent processings of the layer in this code block were both
+  settled.
+
+Every layer is processed in every odd iteration, so no layer is skipped twice
+in a row and iterations 1 to 3 process every layer. An iteration in which the
+layer was skipped is not a processing. A layer that settles in iterations 2
+and 3 is skipped in iteration 4, and if it settles again in iteration 5 it is
+skipped in iteration 6 as well. The settled state of every layer is cleared
+when a code block starts.
+
+A skipped layer reads and writes nothing. Its words in the minimum and sign
+memories keep the messages of its last processing, and the posteriors of its
+columns keep their values. The layers keep their order, and a skipped layer
+counts toward its iteration. Iterations used, max_iter, iter_cap and the
+iteration pool count iterations exactly as without skipping, and the
+completion record is unchanged.
+
+The settled state of a layer is updated only by a processing whose writes
+are enabled, at the point where the layer's minimum-memory word is written.
+In a core, a layer issued while its half is masked, a layer drained with its
+writes off after a stream pause and a layer of an aborted code block leave it
+unchanged, so a stream iteration that restarts takes the same decisions.
+
+A code block has converged after iteration t when no posterior changed sign
+and the parity (the XOR above) of every processed layer was zero during t,
+and, if any layer was skipped in t, the same held during iteration t - 1.
+With no layer skipped in t this is the rule without skipping, in which every
+layer is processed.
+Every layer skipped in t was processed in t - 1, so the hard decisions of a
+converged code block have not changed since iteration t - 1 began and satisfy
+every parity check. The flag of a code block that runs to its last
+iteration, with early termination off or without converging, follows the
+same rule. With early termination on, a code block therefore never stops
+after an even iteration in which it skipped a layer, because it would have
+stopped after the iteration before.
+
+A core leaves a layer out of its issue stream for a stream iteration when no
+half may write it, that is, when each half skips it, is empty or is known to
+be masked for that iteration. A half that skips a layer its partner
+processes runs the layer with its writes off. The saving in cycles therefore
+depends on which code blocks share a core, while the decoded result does
+not.
+
+The recommended ``skip_thr`` is 4 for both base graphs. The frame-error-rate
+study in the microarchitecture (section "Frame error rate") chose it and
+found no loss at FER 1e-2 on any of its four codes. With early termination on
+near that point, skipping saves about 1 % of the edges and can add up to 3 %,
+because a code block that skips a layer in an even iteration stops after the
+next odd one at the earliest.
+
+Note that the decoder cores of this version do not implement layer skipping
+yet. They ignore ``skip_thr`` and process every layer, and STAT_SKIPPED and
+STAT_LEFT_OUT read zero (see the known issues).
+
+STAT_SKIPPED and STAT_LEFT_OUT show how often layers were skipped (section
+"Registers").
 
 Derived parameters
 ------------------
@@ -458,6 +552,9 @@ Offset  Register           Access  Contents
 0x028   STAT_CB_FAIL       RO      decoded code blocks that did not converge
 0x02C   STAT_ITERS         RO      iterations of all decoded code blocks
 0x030   STAT_ERRORS        RO      jobs completed with a status other than ok
+0x034   STAT_SKIPPED       RO      layer processings that a half skipped (see Layer
+                                   skipping)
+0x038   STAT_LEFT_OUT      RO      layers left out of a core's issue stream
 0x300   OFFSET_BG1_0..5    RW      BG1 offset adjustments, eight 4-bit entries a word,
                                    at 0x300 + 4 w for word w (0 to 5)
 0x320   OFFSET_BG2_0..5    RW      BG2 offset adjustments, at 0x320 + 4 w
@@ -467,9 +564,18 @@ Statistics counters are 32 bits, wrap, and clear on reset. Every job counts
 in STAT_JOBS whatever its status, flushed and aborted jobs included, and
 STAT_ERRORS counts the jobs whose status is not ok. A lookaside job is counted
 by the time CPL_HEAD covers its record, and an inline one by the time its
-TLAST beat is sent. STAT_CBS, STAT_CB_FAIL and STAT_ITERS count the code
-blocks that a core decoded to the end, including those of a job that failed
-later. A code block cut short by an abort is not counted.
+TLAST beat is sent. STAT_CBS, STAT_CB_FAIL, STAT_ITERS and STAT_SKIPPED count
+the code blocks that a core decoded to the end, including those of a job that
+failed later. A code block cut short by an abort is not counted.
+
+STAT_SKIPPED adds the layer processings that a code block skipped when the
+code block finishes, so it equals their sum over those code blocks under the
+rule of section "Layer skipping". STAT_LEFT_OUT counts the layers left out of
+the issue stream of either core at the time each is left out, and a stream
+iteration that restarts after a pause counts them again. It depends on how
+code blocks pair up in the halves and on timing. While each core holds at
+most one code block at a time, no stream pauses and no job is aborted, it
+equals STAT_SKIPPED. Both stay at zero while every job has ``skip_thr`` 0.
 
 Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 n``.
 
@@ -676,8 +782,9 @@ depend on the timing of the memory, of rate recovery and of the output:
   the cores.
 
 None of these changes a decoded TB, an iteration count, a converged flag, a
-HARQ buffer or a completion record. A code block decodes from its own LLRs and
-parameters alone, with the layer order of its base graph, and never takes a
+HARQ buffer or a completion record. This holds with layer skipping on as
+well, because every code block takes its own skip decisions (section "Layer
+skipping"). A code block decodes from its own LLRs and parameters alone, with the layer order of its base graph, and never takes a
 value from the code block beside it. With pool_en set, a code block that has
 run max_iter iterations without converging may run further iterations, up to
 iter_cap, only from the credit that the lower-numbered code blocks of its own
@@ -759,10 +866,11 @@ Inline variant
 --------------
 
 Commands have the layout of a decode descriptor, and their in_addr and
-out_addr are ignored. The tag of each command must be one more (modulo 2^16)
-than the tag of the command pushed before it, and the soft bits of a TB carry
-that tag in TUSER on every beat. The block takes the TB's G soft bits from
-the stream, and TLAST marks its last beat.
+out_addr are ignored, so CMD_WORD5 carries ``skip_thr`` in bits 4:0. The tag
+of each command must be one more (modulo 2^16) than the tag of the command
+pushed before it, and the soft bits of a TB carry that tag in TUSER on every
+beat. The block takes the TB's G soft bits from the stream, and TLAST marks
+its last beat.
 
 * While no command is queued the soft-bit stream is stalled.
 * A TB whose tag equals the tag of the oldest queued command belongs to it.

@@ -1,5 +1,6 @@
 """Layered offset min-sum decoder"""
 import importlib.util
+from functools import lru_cache
 from pathlib import Path
 
 import numpy as np
@@ -21,6 +22,9 @@ LOW_DEGREE_MAX = 4
 RAISE_GAP = 0
 LOWER_GAPS = (4, 11)
 LAYER_ORDER_FILE = Path(__file__).resolve().parents[1] / "nrv_layer_order.py"
+# Layer skipping: a layer may be skipped from this iteration on, in even iterations only
+SKIP_FIRST_ITERATION = 4
+SKIP_THR_MAX = 31
 
 
 def _load_orders():
@@ -58,6 +62,20 @@ def layer_order(bg):
 def read_positions(bg, row):
     """Positions in column order of the row's edges, in the order the core reads them."""
     return READ_POSITIONS[bg][row]
+
+
+@lru_cache(maxsize=None)
+def degree_one_slots(bg):
+    """Position in column order of every row's edge on a degree-one column, or -1 on the core rows."""
+    degree = np.zeros(COLUMNS[bg], dtype=np.int64)
+    for _, col, _ in edges(bg):
+        degree[col] += 1
+    slots = []
+    for row, columns in enumerate(_table_columns(bg)):
+        single = [slot for slot, col in enumerate(columns) if degree[col] == 1]
+        assert len(single) == (0 if row < CORE_ROWS else 1), f"BG{bg} row {row} has {len(single)} degree-one edges"
+        slots.append(single[0] if single else -1)
+    return tuple(slots)
 
 
 def layer_offsets(bg, offset, adjust=None):
@@ -170,7 +188,7 @@ def corrected_offsets(min1, min2, offset):
 
 
 def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=None, adjust=None, scale=None,
-                 correction=True, observe=None):
+                 correction=True, observe=None, skip_thr=0, skip_counts=None, trace=None):
     """Decode a batch of code blocks from 6-bit channel LLRs of shape (frames, columns * Zc).
 
     extra is the number of iterations past max_iter that an unconverged block may run (pool credits).
@@ -178,19 +196,28 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
     scale is the three class codes of the graph's check-node scale, or None for a scale of 1. The scaled
     minima are what a layer stores, so the old message of the next iteration subtracts only the offset.
     correction switches the min1 correction (corrected_offsets) on, as the core has it after reset.
+    skip_thr is the layer-skipping threshold, 0 for off. skip_counts, when given, is an int64 array of shape
+    (frames, 2) that receives the skipped layer processings (column 0) and skipped edges (column 1) of every
+    frame.
     observe, when given, is called after every layer's minima with the row, min1 and min2 of shape
-    (running frames, Zc) and the layer offset, for test statistics only.
+    (processing frames, Zc) and the layer offset, for test statistics only.
+    trace, when given, is called after every layer with the iteration, the running frame numbers, the row,
+    the skipped flag of every running frame, and Q, the posteriors read and the posteriors after the layer,
+    each of shape (running frames, degree, Zc), for tests only. Q of a skipped frame is never used.
     Returns the final posteriors, iteration counts and convergence flags.
     """
     channel = np.atleast_2d(np.asarray(channel, dtype=np.int16))
     frames = channel.shape[0]
     assert channel.shape[1] == COLUMNS[bg] * zc
+    assert 0 <= skip_thr <= SKIP_THR_MAX, f"skip_thr {skip_thr} outside 0..{SKIP_THR_MAX}"
+    assert skip_counts is None or skip_counts.shape == (frames, 2), "skip_counts must have shape (frames, 2)"
     order = layer_order(bg) if order is None else order
     rows = row_edges(bg, zc)
     index = row_index(bg, zc)
     edge_count = sum(len(r[0]) for r in rows)
     offsets = layer_offsets(bg, offset, adjust)
     scales = layer_scales(bg, scale)
+    single = degree_one_slots(bg)
 
     posterior = channel.copy()
     messages = np.zeros((frames, edge_count, zc), dtype=np.int16)
@@ -198,6 +225,12 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
     converged = np.zeros(frames, dtype=bool)
     extra = np.broadcast_to(np.asarray(extra, dtype=np.int64), (frames,))
     limit = max_iter + extra
+
+    # Clear the settled state of every layer when a code block starts
+    settled_run = np.zeros((frames, ROWS[bg]), dtype=np.int8)
+    last_clean = np.zeros(frames, dtype=bool)
+    skipped_layers = np.zeros(frames, dtype=np.int64)
+    skipped_edges = np.zeros(frames, dtype=np.int64)
 
     iteration = 0
     while True:
@@ -214,10 +247,19 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
         post = posterior[frames_now]
         msg = messages[frames_now]
         clean = np.ones(len(frames_now), dtype=bool)
+        any_skipped = np.zeros(len(frames_now), dtype=bool)
+        may_skip = skip_thr != 0 and iteration % 2 == 0 and iteration >= SKIP_FIRST_ITERATION
 
         for layer in order:
             edges_of_row = rows[layer][0]
             variables = index[layer]
+
+            # Skip the layers settled in their two most recent processings
+            if may_skip:
+                skipped = settled_run[frames_now, layer] >= 2
+            else:
+                skipped = np.zeros(len(frames_now), dtype=bool)
+            skipping = skipped.any()
 
             # Read phase
             read = post[:, variables]
@@ -235,7 +277,8 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
             min2 = masked.min(axis=1, keepdims=True)
             parity = np.bitwise_xor.reduce(sign, axis=1, keepdims=True)
             if observe is not None:
-                observe(layer, min1[:, 0], min2[:, 0], offsets[layer])
+                processed = ~skipped
+                observe(layer, min1[processed, 0], min2[processed, 0], offsets[layer])
             is_min = np.arange(len(edges_of_row))[None, :, None] == position[:, None, :]
             chosen = scale_magnitude(np.where(is_min, min2, min1), scales[layer])
             if correction:
@@ -247,28 +290,58 @@ def decode_batch(channel, bg, zc, max_iter, offset, et_en=True, extra=0, order=N
 
             # Write phase
             written = np.clip(q + new_message, -POST_MAX, POST_MAX).astype(np.int16)
+            if skipping:
+                # A skipped layer keeps its messages and leaves its columns as they were read
+                new_message = np.where(skipped[:, None, None], msg[:, edges_of_row], new_message)
+                written = np.where(skipped[:, None, None], read, written)
             msg[:, edges_of_row] = new_message
             post[:, variables] = written
+            if trace is not None:
+                trace(iteration, frames_now, layer, skipped, q, read, written)
 
             # Convergence terms
             read_hard = read < 0
             check_bad = np.bitwise_xor.reduce(read_hard, axis=1).any(axis=1)
             sign_flip = ((written < 0) != read_hard).any(axis=(1, 2))
-            clean &= ~(check_bad | sign_flip)
+            clean &= ~((check_bad & ~skipped) | sign_flip)
+
+            # Update the settled state of the processed layers
+            if skip_thr:
+                # The degree-one edge is left out of the magnitude test, so min2 stands in where it holds min1
+                if single[layer] >= 0:
+                    smallest = np.where(position == single[layer], min2[:, 0], min1[:, 0])
+                else:
+                    smallest = min1[:, 0]
+                settled = (smallest >= skip_thr).all(axis=1) & ~check_bad
+                run = np.where(settled, np.minimum(settled_run[frames_now, layer] + 1, 2), 0)
+                settled_run[frames_now, layer] = np.where(skipped, settled_run[frames_now, layer], run)
+            if skipping:
+                any_skipped |= skipped
+                skipped_layers[frames_now] += skipped
+                skipped_edges[frames_now] += skipped * len(edges_of_row)
 
         posterior[frames_now] = post
         messages[frames_now] = msg
         iterations[frames_now] = iteration
-        converged[frames_now] = clean
+
+        # Take the previous iteration as well when a layer was skipped
+        converged[frames_now] = clean & (~any_skipped | last_clean[frames_now])
+        last_clean[frames_now] = clean
+    if skip_counts is not None:
+        skip_counts[:, 0] = skipped_layers
+        skip_counts[:, 1] = skipped_edges
     return posterior, iterations, converged
 
 
 def decode(llr, filler, bg, zc, kprime, max_iter, shift, offset, et_en=True, extra=0, order=None, adjust=None,
-           scale=None, correction=True):
-    """Decode one code block from its loaded 8-bit LLRs into K' hard decisions, iterations and the flag."""
+           scale=None, correction=True, skip_thr=0):
+    """Decode one code block from its loaded 8-bit LLRs into K' hard decisions, iterations, the flag and skips."""
     channel = quantize(llr, filler, shift)
+    counts = np.zeros((1, 2), dtype=np.int64)
     posterior, iterations, converged = decode_batch(channel[None, :], bg, zc, max_iter, offset, et_en, extra, order,
-                                                    adjust, scale, correction)
+                                                    adjust, scale, correction, skip_thr=skip_thr,
+                                                    skip_counts=counts)
     hard = (posterior[0] < 0).astype(np.uint8)
     return {"hard": hard[:kprime], "full_hard": hard, "iterations": int(iterations[0]),
-            "converged": bool(converged[0])}
+            "converged": bool(converged[0]), "skipped_layers": int(counts[0, 0]),
+            "skipped_edges": int(counts[0, 1])}

@@ -38,6 +38,7 @@ DESC_FIELDS = {
     "max_iter": (116, 112),
     "iter_cap": (124, 120),
     "tbs_lbrm": (159, 128),
+    "skip_thr": (164, 160),
     "in_addr": (255, 192),
     "out_addr": (319, 256),
     "harq_addr": (383, 320),
@@ -139,7 +140,7 @@ def decode_code_block(soft, tbp, desc, harq=None, extra=0, tables=None, correcti
     bg = 2 if tbp["BG2"] else 1
     result = decoder.decode(llr, filler, bg, tbp["ZC"], tbp["KPRIME"], desc["max_iter"], desc["shift"],
                             desc["offset"], bool(desc["et_en"]), extra, adjust=graph_table(tbp, tables),
-                            correction=graph_correction(tbp, corrections))
+                            correction=graph_correction(tbp, corrections), skip_thr=desc.get("skip_thr", 0))
     result.update(sums=sums, combined=combined, llr=llr, filler=filler)
     return result
 
