@@ -1956,6 +1956,150 @@ dB. The order 4 to 41 followed by 0 to 3 (236 cycles) gave 0.324 dB (0.309,
 against sum-product in the previous order, with the earlier script's
 ``--peer-model-order``.
 
+Layer skipping
+~~~~~~~~~~~~~~
+
+The gap run of ``make fer`` also runs a skipping case. For every code, the
+model decodes the same frames and noise again at the recommended ``skip_thr``
+of the code's base graph, with early termination on and the pool off, and its
+crossing of FER 1e-2 is bracketed as the other curves are. The loss is the
+crossing with skipping minus the crossing without it, and the bootstrap over
+the shared frames gives its paired 95 % interval. The run fails when a loss or
+the upper end of its interval exceeds 0.05 dB. It also fails when a code whose
+gap to sum-product meets 0.3 dB with skipping off, upper end included, misses
+it with skipping on. A graph whose recommended value is 0 decodes exactly as
+with skipping off, and the run lists its codes as skipping off.
+``--skip-only`` runs this case alone (sum-product, the model and the model
+with skipping), ``--no-skip`` leaves it out, and ``--skip-thr`` tries another
+value on both graphs. The vectorized decoder of the run takes ``skip_thr`` as
+the model does, and the short FER test checks the two bit-exact, with the skip
+counts, at ``skip_thr`` 1, 16 and 31 with early termination on and off.
+
+The recommended ``skip_thr`` is 4 on both base graphs. The specification
+gives the rule (section "Layer skipping").
+
+Tuning
+^^^^^^
+
+``--tune-skip`` decodes every code on the tuning seeds, with skipping off and
+at every candidate value on the same frames. It takes 10,000 frames
+(``--tune-frames``) at each of two points 0.05 dB below and above the model's
+crossing on the evaluation seeds, and the loss and its interval come from the
+interpolation and bootstrap of the gap run. It then decodes a fifth as many
+frames 1 dB above that crossing with early termination off and counts the
+skipped edges of each code block as a share of the edges of its 8 iterations,
+the measure of the core's budget point. The value of a graph is the one with
+the most skipped edges, averaged over its two codes, whose loss and upper end
+stay within 0.025 dB (``--skip-margin``) on both codes. A graph without such
+a value gets 0. BG2 R=1/5 misses the 0.3 dB gap already with skipping off
+(see the known issues), so only the loss applies to it.
+
+``python3 dv/fer.py --tune-skip --tune-frames 10000 --workers 3`` screened 4,
+6, 8, 10, 12, 14, 16, 20, 24 and 31 in 1,246 s of wall time on three workers.
+At every value and on every code the frame errors were those of skipping off
+on the same frames, except for one frame of BG2 R=1/2 at value 4 that
+skipping decoded correctly, so every loss is 0.000 dB with an interval of at
+most 0.002 dB. The table gives the errors of skipping off, which every value
+repeated, and the skipped edges 1 dB above the crossing.
+
+======================  =========  =========  =========  =========
+Figure                  BG1 R=1/3  BG1 R=2/3  BG2 R=1/5  BG2 R=1/2
+======================  =========  =========  =========  =========
+Lower point (dB)        -0.47      3.82       -2.83      1.99
+Errors at it            168        185        161        144
+Upper point (dB)        -0.37      3.92       -2.73      2.09
+Errors at it            37         46         75         62
+Skipped edges, value 4  16.7 %     22.1 %     17.4 %     21.5 %
+value 6                 16.5 %     21.9 %     17.1 %     21.3 %
+value 8                 16.3 %     21.6 %     16.9 %     21.1 %
+value 10                16.2 %     21.4 %     16.7 %     20.8 %
+value 12                16.0 %     21.1 %     16.4 %     20.5 %
+value 14                15.8 %     20.8 %     16.2 %     20.1 %
+value 16                15.5 %     20.5 %     15.8 %     19.5 %
+value 20                14.9 %     19.7 %     15.0 %     18.3 %
+value 24                14.1 %     18.8 %     13.9 %     17.0 %
+value 31                12.5 %     17.4 %     11.9 %     15.5 %
+======================  =========  =========  =========  =========
+
+Every value lost nothing, so the lowest one skips the most, on both graphs.
+Values below 4 were not screened. Near the crossing, with early termination
+on, skipping saves almost nothing. At value 4, 0.7 % to 1.5 % of the edges of
+the iterations run were skipped at the two tuning points, and the edges
+processed changed by -0.8 % (BG1 R=1/3), +1.9 % (BG1 R=2/3), +0.2 % (BG2
+R=1/5) and +2.8 % (BG2 R=1/2) against skipping off. They can rise, because a
+code block that skips a layer in an even iteration can stop only after the
+next odd one.
+
+Evaluation
+^^^^^^^^^^
+
+``python3 dv/fer.py --skip-only --workers 3 --peer-cache`` with a folder took
+599 s of processor time on the evaluation seeds and passed. Skipping changed
+no frame at the bracket points of any code, so both crossings and their
+gaps to sum-product are equal.
+
+=========  ========  ==============  ====================  =====================  =====================
+Code       skip_thr  Crossing (dB)   Loss (95 % interval)  Gap, skipping off      Gap, skipping on
+=========  ========  ==============  ====================  =====================  =====================
+BG1 R=1/3  4         -0.422          0.000 (0.000, 0.000)  0.222 (0.209, 0.236)   0.222 (0.209, 0.236)
+BG1 R=2/3  4         3.874           0.000 (0.000, 0.000)  0.117 (0.101, 0.135)   0.117 (0.101, 0.135)
+BG2 R=1/5  4         -2.784          0.000 (0.000, 0.000)  0.284 (0.261, 0.304)   0.284 (0.261, 0.304)
+BG2 R=1/2  4         2.041           0.000 (0.000, 0.000)  0.132 (0.112, 0.158)   0.132 (0.112, 0.158)
+=========  ========  ==============  ====================  =====================  =====================
+
+Every bracket point of the skipping curves had at least 101 frame errors.
+
+Core budget point
+^^^^^^^^^^^^^^^^^
+
+``--skip-budget`` measures the model's skipped edges at the core's budget
+point. The rate-1/3 code at Zc 384 is BG1 with A = 8,424 (CRC24A, so
+K' = K = 8,448 and no filler) and E = Ncb = N = 25,344 on QPSK. The rate-1/5
+code is BG2 with A = 3,824 (CRC16, so K' = K = 3,840) and E = Ncb = N =
+19,200. Each uses the shift, job offset and adjustment table of the Zc 64
+code of the same graph and rate. The run first brackets the model's crossing
+of FER 1e-2 without skipping, with early termination off, at least 50 frame
+errors per point and 0.05 dB steps on the evaluation seeds. It then decodes
+600 other frames 1 dB above the crossing (the same 1 dB in Eb/N0 as in Es/N0)
+with skipping off and at value 4, with early termination off and on, on the
+same frames. Cycles are not modelled, so the table gives edges and
+iterations. Shares are of the edges of the iterations that a code block
+runs, and ET stands for early termination.
+
+``python3 dv/fer.py --skip-budget --workers 3 --step 0.05`` gave these
+figures in 310 s of wall time on three workers. No frame was in error at
+either point.
+
+=====================================================  ==================  ==================
+Figure                                                 BG1 R=1/3 Zc 384    BG2 R=1/5 Zc 384
+=====================================================  ==================  ==================
+Crossing of FER 1e-2, skipping off (dB)                -0.578              -3.094
+Budget point (dB)                                      0.42                -2.09
+ET off, skipped edges per code block, mean             12.19 %             12.18 %
+ET off, skipped edges per code block, least            9.45 %              4.12 %
+ET off, skipped edges per code block, most             13.77 %             14.53 %
+ET off, share of iteration 4 skipped                   0.0 %               0.0 %
+ET off, share of iteration 6 skipped                   0.7 %               1.1 %
+ET off, share of iteration 8 skipped                   96.8 %              96.3 %
+ET on, mean iterations, skipping off                   6.172               6.208
+ET on, mean iterations, skipping on                    6.562               6.407
+ET on, edges processed per code block, skipping off    1,950.2             1,223.0
+ET on, edges processed per code block, skipping on     2,049.4 (+5.09 %)   1,259.5 (+2.98 %)
+ET on, skipped edges per code block, mean              0.96 %              0.19 %
+=====================================================  ==================  ==================
+
+With early termination off the model skips 12.2 % of the edges of both
+codes, well short of the 20 % fewer cycles that the core's budget asks for
+and of the 37.5 % that iterations 4, 6 and 8 allow. The lowest value does not
+change that: ``--skip-budget --skip-thr 1`` gave 12.50 % (BG1) and 12.63 %
+(BG2) on the same frames. A layer is skipped only
+after two settled processings, and at this point the layers of most code
+blocks first settle in iteration 5 or later, so iteration 8 is skipped
+almost whole while iterations 4 and 6 are processed. With early termination
+on, the same code blocks stop after 6.2 iterations on average, and skipping
+costs edges, because a code block that skips a layer in iteration 6 stops
+after iteration 7 at the earliest.
+
 Formal proofs
 -------------
 

@@ -6,6 +6,7 @@ import os
 import sys
 import time
 import zlib
+from functools import lru_cache
 from multiprocessing import Pool
 from pathlib import Path
 
@@ -23,13 +24,14 @@ FILLER_FLOAT_LLR = 100.0
 # Soft bits carry the channel LLR times this scale, rounded and saturated to 8 bits
 DEMAPPER_SCALE = 8.0
 
-# Lifting size 64 on both graphs, two code rates each, with the Es/N0 in dB where the sum-product decoder
-# crosses FER 1e-2 (measured by this script), which starts the searches and sets the tuning point
+# Lifting size 64 on both graphs, two code rates each, with the Es/N0 in dB where the sum-product decoder and the
+# model cross FER 1e-2 (measured by this script on the evaluation seeds), which start the searches and set the
+# tuning points
 CODES = [
-    {"name": "BG1 R=1/3", "bg": 1, "a": 1392, "e": 4224, "sum_product_db": -0.66},
-    {"name": "BG1 R=2/3", "bg": 1, "a": 1392, "e": 2112, "sum_product_db": 3.76},
-    {"name": "BG2 R=1/5", "bg": 2, "a": 552, "e": 2840, "sum_product_db": -3.07},
-    {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "sum_product_db": 1.91},
+    {"name": "BG1 R=1/3", "bg": 1, "a": 1392, "e": 4224, "sum_product_db": -0.66, "model_db": -0.42},
+    {"name": "BG1 R=2/3", "bg": 1, "a": 1392, "e": 2112, "sum_product_db": 3.76, "model_db": 3.87},
+    {"name": "BG2 R=1/5", "bg": 2, "a": 552, "e": 2840, "sum_product_db": -3.07, "model_db": -2.78},
+    {"name": "BG2 R=1/2", "bg": 2, "a": 552, "e": 1136, "sum_product_db": 1.91, "model_db": 2.04},
 ]
 
 # Recommended LLR shift and job offset per code, used with the adjustment table of the code's graph. BG2 rate 1/2
@@ -61,6 +63,12 @@ def recommended(code):
     return dict(SETTINGS[code["name"]], adjust=OFFSET_ADJUST[code["bg"]], scale=None, demapper=DEMAPPER_SCALE,
                 correction=True)
 
+# Recommended layer-skipping threshold per base graph, chosen on the tuning seeds by --tune-skip. The skipping
+# case of the gap run repeats the model with it and limits the loss against skipping off at FER 1e-2.
+SKIP_THR = {1: 4, 2: 4}
+SKIP_LOSS_DB = 0.05
+SKIP_CANDIDATES = (4, 6, 8, 10, 12, 14, 16, 20, 24, 31)
+
 # Candidate settings for the high-rate code of each graph in --tune-table
 TABLE_SHIFTS = (1, 2)
 TABLE_OFFSETS = (0, 1, 2, 3, 4)
@@ -80,7 +88,7 @@ def code_params(code, rv=0):
             "harq_en": 0, "harq_addr": 0}
     tbp = params.derive(desc)
     assert not tbp["ERR"], tbp["error"]
-    assert tbp["ZC"] == ZC and tbp["C"] == 1, code["name"]
+    assert tbp["ZC"] == code.get("zc", ZC) and tbp["C"] == 1, code["name"]
     return tbp
 
 
@@ -129,14 +137,30 @@ def layer_offsets(bg, offset, adjust):
     return [min(max(offset + value, 0), LAYER_OFFSET_MAX) for value in adjust]
 
 
+@lru_cache(maxsize=None)
+def degree_one_positions(bg):
+    """Position in its row, in column order, of the edge on a degree-one column, or -1 on rows without one."""
+    degree = np.zeros(graph.COLUMNS[bg], dtype=np.int64)
+    for _, col, _ in graph.edges(bg):
+        degree[col] += 1
+    positions = []
+    for _, cols, _ in graph.row_edges(bg, ZC):
+        single = np.nonzero(degree[cols] == 1)[0]
+        assert len(single) <= 1
+        positions.append(int(single[0]) if len(single) else -1)
+    return positions
+
+
 def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, correction=True, adjust=None, scale=None,
-                 order=None):
+                 order=None, skip_thr=0, skip_counts=None):
     """Layered offset min-sum of decoder.decode_batch over frames in the last axis.
 
     With the defaults this is the model's decoder, checked bit-exact by the short FER test. offset is the job's
     offset, or a sequence indexed by base-graph row. adjust is the graph's adjustment table and scale its three
     check-node scale class codes, applied as the core does. correction switches the min1 correction, and order
-    replaces the model's layer order.
+    replaces the model's layer order. skip_thr is the layer-skipping threshold (0 for none), and skip_counts, when
+    given, is an int64 array of shape (frames, 2) that receives the skipped layer processings and skipped edges of
+    every frame.
     """
     if adjust is not None:
         offset = layer_offsets(bg, offset, adjust)
@@ -158,18 +182,43 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, correction=True,
     live = np.arange(frames)
     post = posterior_all
     msg = messages_all
+
+    # Settled flags of the two most recent processings of every layer, and the clean flag of the last iteration
+    single = degree_one_positions(bg)
+    settled_last = np.zeros((graph.ROWS[bg], frames), dtype=bool)
+    settled_before = np.zeros((graph.ROWS[bg], frames), dtype=bool)
+    clean_before = np.zeros(frames, dtype=bool)
+    if skip_counts is not None:
+        assert skip_counts.shape == (frames, 2) and skip_counts.dtype == np.int64
+        skip_counts[:] = 0
     for iteration in range(1, max_iter + 1):
         clean = np.ones(len(live), dtype=bool)
+        skipped_any = np.zeros(len(live), dtype=bool)
+        may_skip = skip_thr != 0 and iteration % 2 == 0 and iteration >= 4
         for layer in order:
             edges_of_row = slice(rows[layer][0][0], rows[layer][0][-1] + 1)
             variables = index[layer]
 
+            # Leave the layer out of the frames whose last two processings of it were settled
+            pick, post_index = slice(None), variables
+            if may_skip:
+                skip = settled_last[layer, live] & settled_before[layer, live]
+                if skip.any():
+                    skipped_any |= skip
+                    if skip_counts is not None:
+                        skip_counts[live[skip], 0] += 1
+                        skip_counts[live[skip], 1] += len(rows[layer][0])
+                    if skip.all():
+                        continue
+                    pick, post_index = np.nonzero(~skip)[0], variables[..., None]
+
             # Read phase
-            read = post[variables]
-            q = read - msg[edges_of_row]
+            read = post[post_index, pick]
+            q = read - msg[edges_of_row, :, pick]
             np.clip(q, -post_max, post_max, out=q)
             magnitude = np.abs(q)
             np.clip(magnitude, 0, mag_max, out=magnitude)
+            check_bad = (np.bitwise_xor.reduce(read, axis=0) < 0).any(axis=0)
 
             # Find min1 and min2, min1 held by the first of equal magnitudes in the core's read order
             reads = decoder.read_positions(bg, layer)
@@ -181,6 +230,13 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, correction=True,
                 np.copyto(holder, position, where=magnitude[position] < min1)
                 np.minimum(min1, magnitude[position], out=min1)
             is_min = np.arange(magnitude.shape[0], dtype=np.int16)[:, None, None] == holder
+
+            # Settle the layer on the smallest magnitude off its degree-one edge and a zero parity in every lane
+            if skip_thr:
+                smallest = np.where(holder == single[layer], min2, min1) if single[layer] >= 0 else min1
+                frames_read = live[pick]
+                settled_before[layer, frames_read] = settled_last[layer, frames_read]
+                settled_last[layer, frames_read] = (smallest >= skip_thr).all(axis=0) & ~check_bad
 
             # Raise or lower the offset of the min1 messages by the gap to min2
             layer_offset = int(offset[layer]) if np.ndim(offset) else offset
@@ -211,20 +267,22 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, correction=True,
             # Write phase
             q += new_message
             np.clip(q, -post_max, post_max, out=q)
-            msg[edges_of_row] = new_message
-            post[variables] = q
+            msg[edges_of_row, :, pick] = new_message
+            post[post_index, pick] = q
 
             # Convergence terms
-            check_bad = (np.bitwise_xor.reduce(read, axis=0) < 0).any(axis=0)
             sign_flip = ((q ^ read) < 0).any(axis=(0, 1))
-            clean &= ~(check_bad | sign_flip)
+            clean[pick] &= ~(check_bad | sign_flip)
 
+        # Require a clean previous iteration as well when a layer was left out
+        done = clean & (~skipped_any | clean_before[live])
+        clean_before[live] = clean
         iterations[live] = iteration
-        converged[live] = clean
-        if et_en and clean.any():
+        converged[live] = done
+        if et_en and done.any():
             posterior_all[:, live] = post
             messages_all[:, :, live] = msg
-            keep = ~clean
+            keep = ~done
             live = live[keep]
             post = post[:, keep]
             msg = msg[:, :, keep]
@@ -235,21 +293,26 @@ def fast_min_sum(channel, bg, zc, max_iter, offset, et_en=True, correction=True,
 
 
 def decode_model(code, llr, filler, shift, offset, demapper=DEMAPPER_SCALE, adjust=None, scale=None, correction=True,
-                 order=None, floor=False):
+                 order=None, floor=False, skip_thr=0, et_en=True, statistics=None):
     """Hard decisions of the fixed-point decoder on 8-bit soft bits, as a core loads them.
 
     demapper is the soft-bit scale of the channel LLRs. adjust is an offset adjustment table for the code's
     graph (none gives one offset in every layer) and scale its check-node scale class codes (none gives 1).
-    correction and order are those of fast_min_sum. floor quantizes with the arithmetic shift that the core
-    used before it rounded half away from zero.
+    correction, order, skip_thr and et_en are those of fast_min_sum. floor quantizes with the arithmetic shift
+    that the core used before it rounded half away from zero. statistics, when given, is a dict that receives
+    the iterations and skip counts of every frame.
     """
     if floor:
         channel = np.clip(soft_bits(llr, filler, demapper) >> shift, -decoder.CH_MAX, decoder.CH_MAX)
         channel[:, filler] = decoder.CH_MAX
     else:
         channel = decoder.quantize(soft_bits(llr, filler, demapper), filler[None, :], shift)
-    posterior, _, _ = fast_min_sum(channel, code["bg"], ZC, MAX_ITER, offset, correction=correction, adjust=adjust,
-                                   scale=scale, order=order)
+    skip_counts = np.zeros((len(channel), 2), dtype=np.int64)
+    posterior, iterations, _ = fast_min_sum(channel, code["bg"], code.get("zc", ZC), MAX_ITER, offset, et_en=et_en,
+                                            correction=correction, adjust=adjust, scale=scale, order=order,
+                                            skip_thr=skip_thr, skip_counts=skip_counts)
+    if statistics is not None:
+        statistics.update(iterations=iterations, skipped_layers=skip_counts[:, 0], skipped_edges=skip_counts[:, 1])
     return (posterior < 0).astype(np.uint8)
 
 
@@ -348,13 +411,17 @@ def decode_py3gpp(code, llr, filler):
     return hard.T.astype(np.uint8)
 
 
+# Curves of the fixed-point decoder, which the peer cache never keeps
+FIXED_POINT = ("model", "skipping")
+
+
 def run_chunk(job):
     """Indices of the frames of one chunk that one decoder gets wrong."""
     code, decoder_name, setting, seed_set, snr_db, chunk, frames = job[:7]
     cache = job[7] if len(job) > 7 else None
 
     # Reuse a peer's errors from an earlier run, because they never depend on the setting
-    if cache and decoder_name != "model":
+    if cache and decoder_name not in FIXED_POINT:
         name = f"{code['name']} {decoder_name} {seed_set} {snr_db:.2f} {chunk} {frames}"
         if decoder_name == "sum-product":
             order = setting.get("order") or decoder.layer_order(code["bg"])
@@ -368,7 +435,7 @@ def run_chunk(job):
         return wrong
 
     tbp, codewords, llr, filler = channel_frames(code, snr_db, chunk_seed(code, seed_set, chunk), frames)
-    if decoder_name == "model":
+    if decoder_name in FIXED_POINT:
         hard = decode_model(code, llr, filler, **setting)
     elif decoder_name == "sum-product":
         hard = decode_sum_product(code, llr, filler, setting.get("order"))
@@ -482,6 +549,10 @@ def describe(setting):
         text += ", floor quantizer"
     if setting.get("order") is not None:
         text += f", layer order {','.join(str(row) for row in setting['order'])}"
+    if setting.get("skip_thr"):
+        text += f", skip_thr {setting['skip_thr']}"
+    if not setting.get("et_en", True):
+        text += ", early termination off"
     return text
 
 
@@ -516,17 +587,30 @@ def evaluate(args, log):
             brackets = {}
             peers = ["sum-product"] + (["py3gpp"] if args.py3gpp else [])
             start = round(code["sum_product_db"], 1) - args.step
-            for name in ["sum-product", "model"] + peers[1:]:
+            skip_thr = skip_threshold(code, args)
+            fixed = ["model", "skipping"] if args.skip and skip_thr else ["model"]
+            for name in ["sum-product"] + fixed + peers[1:]:
                 peer_setting = dict(setting, order=None) if args.peer_model_order else setting
-                curves[name] = Curve(pool, code, name, setting if name == "model" else peer_setting, args.seeds, log,
-                                     args.peer_cache)
+                if name == "skipping":
+                    log(f"fer: {code['name']}: skipping case at skip_thr {skip_thr}")
+                    curves[name] = Curve(pool, code, name, dict(setting, skip_thr=skip_thr), args.seeds, log)
+                else:
+                    curves[name] = Curve(pool, code, name, setting if name == "model" else peer_setting, args.seeds,
+                                         log, args.peer_cache)
                 errors = args.errors if name != "py3gpp" else args.peer_errors
                 brackets[name] = curves[name].bracket(start, args.step, errors, args.max_frames, args.scout_errors,
                                                       args.scout_frames)
                 start = brackets[name][0]
-            result = {"code": code["name"], "setting": setting}
+            result = {"code": code["name"], "setting": setting, "skip_thr": skip_thr if args.skip else None}
             for name in peers:
                 result[name] = gap_interval(curves["model"], brackets["model"], curves[name], brackets[name])
+            if "skipping" in curves:
+                result["skip loss"] = gap_interval(curves["skipping"], brackets["skipping"], curves["model"],
+                                                   brackets["model"])
+                result["skip gap"] = gap_interval(curves["skipping"], brackets["skipping"], curves["sum-product"],
+                                                  brackets["sum-product"])
+                loss, low, high = result["skip loss"]
+                log(f"fer: {code['name']}: skip_thr {skip_thr} loss {loss:.3f} dB (95 % {low:.3f} to {high:.3f})")
             for name in curves:
                 points = [curves[name].points[snr_db] for snr_db in brackets[name]]
                 ones = np.ones((1, max(frames for _, frames in points)))
@@ -564,6 +648,209 @@ def report(rows, log):
     log(f"fer: largest upper bound of a gap to sum-product {worst:.3f} dB, limit {GAP_LIMIT_DB} dB: "
         f"{'pass' if passed else 'FAIL'}")
     return passed
+
+
+def skip_threshold(code, args):
+    """skip_thr of the code's graph, from the command line or the recommended table."""
+    return SKIP_THR[code["bg"]] if args.skip_thr is None else args.skip_thr
+
+
+def skip_report(rows, log):
+    """Print the skipping figures and return whether every code meets the loss limit and keeps its gap."""
+    print()
+    print("Es/N0 in dB at FER 1e-2 with layer skipping, loss against skipping off and gaps to sum-product with 95 % "
+          "bootstrap intervals")
+    print(f"{'Code':10s} {'thr':>3s} {'off':>7s} {'on':>7s} {'loss':>6s} {'interval':>16s} {'gap off':>7s} "
+          f"{'interval':>16s} {'gap on':>6s} {'interval':>16s} {'errors':>6s}")
+    passed = True
+    for row in rows:
+        gap, low, high = row["sum-product"]
+        if not row["skip_thr"]:
+            print(f"{row['code']:10s} {0:3d} {row['model snr']:7.3f} {'':7s} skipping off")
+            continue
+        loss, loss_low, loss_high = row["skip loss"]
+        skip_gap, skip_low, skip_high = row["skip gap"]
+        met = bool(loss <= SKIP_LOSS_DB and loss_high <= SKIP_LOSS_DB)
+        if gap <= GAP_LIMIT_DB and high <= GAP_LIMIT_DB:
+            met &= bool(skip_gap <= GAP_LIMIT_DB and skip_high <= GAP_LIMIT_DB)
+        passed &= met
+        print(f"{row['code']:10s} {row['skip_thr']:3d} {row['model snr']:7.3f} {row['skipping snr']:7.3f} "
+              f"{loss:6.3f} {f'{loss_low:.3f} to {loss_high:.3f}':>16s} {gap:7.3f} {f'{low:.3f} to {high:.3f}':>16s} "
+              f"{skip_gap:6.3f} {f'{skip_low:.3f} to {skip_high:.3f}':>16s} {row['skipping errors']:6d}"
+              f"{'' if met else '  FAIL'}")
+    print()
+    log(f"fer: skipping loss within {SKIP_LOSS_DB} dB and gaps kept within {GAP_LIMIT_DB} dB: "
+        f"{'pass' if passed else 'FAIL'}")
+    return passed
+
+
+def run_skip_chunk(job):
+    """Frame errors, iterations and skipped edges of one chunk at every threshold, all on the same frames."""
+    code, setting, thresholds, seed_set, snr_db, chunk, frames = job
+    tbp, codewords, llr, filler = channel_frames(code, snr_db, chunk_seed(code, seed_set, chunk), frames)
+    kprime = tbp["KPRIME"]
+    result = {}
+    for skip_thr in thresholds:
+        statistics = {}
+        hard = decode_model(code, llr, filler, **dict(setting, skip_thr=skip_thr), statistics=statistics)
+        wrong = np.nonzero(np.any(hard[:, :kprime] != codewords[:, :kprime], axis=1))[0] + chunk * frames
+        result[skip_thr] = (wrong, statistics["iterations"], statistics["skipped_edges"])
+    return result
+
+
+def tune_skip(args, log):
+    """Loss of every candidate skip_thr on the tuning seeds at two points around each code's crossing, its skipped
+    edges 1 dB higher with early termination off, and the recommended value per graph: the most skipped edges whose
+    loss and interval stay within the margin on every code."""
+    thresholds = [0] + list(args.skip_candidates)
+    chunks = range(args.tune_frames // CHUNK)
+    with Pool(args.workers) as pool:
+        for bg in args.graphs:
+            edges = sum(len(r[0]) for r in graph.row_edges(bg, ZC))
+            codes = [code for code in CODES if code["bg"] == bg and code["name"] in args.codes]
+            figures = {skip_thr: [] for skip_thr in thresholds[1:]}
+            for code in codes:
+                setting = chosen_setting(code, args)
+                points = (round(code["model_db"] - args.step / 2, 2), round(code["model_db"] + args.step / 2, 2))
+                log(f"tune-skip: {code['name']} at {points[0]:.2f} and {points[1]:.2f} dB, {len(chunks) * CHUNK} "
+                    f"tuning frames per point, {describe(setting)}")
+                curves = {skip_thr: Curve(pool, code, f"skip_thr {skip_thr}", setting, "tune", log)
+                          for skip_thr in thresholds}
+                processed = {skip_thr: 0 for skip_thr in thresholds}
+                skipped = {skip_thr: 0 for skip_thr in thresholds}
+                for snr_db in points:
+                    jobs = [(code, setting, thresholds, "tune", snr_db, chunk, CHUNK) for chunk in chunks]
+                    results = pool.map(run_skip_chunk, jobs)
+                    for skip_thr in thresholds:
+                        wrong = np.concatenate([result[skip_thr][0] for result in results])
+                        iterations = sum(int(result[skip_thr][1].sum()) for result in results)
+                        skipped_edges = sum(int(result[skip_thr][2].sum()) for result in results)
+                        curves[skip_thr].points[snr_db] = (wrong, len(chunks) * CHUNK)
+                        processed[skip_thr] += iterations * edges - skipped_edges
+                        skipped[skip_thr] += skipped_edges
+                    counts = [f"{skip_thr}: {len(curves[skip_thr].points[snr_db][0])}" for skip_thr in thresholds]
+                    log(f"  {code['name']} at {snr_db:.2f} dB: frame errors " + ", ".join(counts))
+
+                # Count the skipped edges with early termination off 1 dB above the crossing, as at the core's budget
+                high_db = round(code["model_db"] + BUDGET_ABOVE_DB, 2)
+                jobs = [(code, dict(setting, et_en=False), thresholds, "tune", high_db, chunk, CHUNK)
+                        for chunk in range(max(1, len(chunks) // 5))]
+                results = pool.map(run_skip_chunk, jobs)
+                saved = {}
+                for skip_thr in thresholds:
+                    iterations = np.concatenate([result[skip_thr][1] for result in results])
+                    fraction = np.concatenate([result[skip_thr][2] for result in results]) / (iterations * edges)
+                    saved[skip_thr] = fraction.mean()
+                log(f"  {code['name']} at {high_db:.2f} dB, {len(jobs) * CHUNK} frames, early termination off: skipped "
+                    "edges per code block " + ", ".join(f"{skip_thr}: {100 * saved[skip_thr]:.1f} %"
+                                                        for skip_thr in thresholds[1:]))
+
+                for skip_thr in thresholds[1:]:
+                    loss = gap_interval(curves[skip_thr], points, curves[0], points)
+                    change = processed[skip_thr] / processed[0] - 1
+                    share = skipped[skip_thr] / (processed[skip_thr] + skipped[skip_thr])
+                    figures[skip_thr].append((code["name"], loss, saved[skip_thr]))
+                    log(f"  {code['name']} skip_thr {skip_thr:2d}: loss {loss[0]:6.3f} dB (95 % {loss[1]:6.3f} to "
+                        f"{loss[2]:6.3f}), at the crossing {100 * share:.1f} % of the edges of the iterations run "
+                        f"skipped and edges processed {100 * change:+.1f} % against skipping off")
+
+            # Keep the value that saves the most edges with every code's loss and interval inside the margin
+            passing = []
+            for skip_thr, rows in figures.items():
+                inside = all(loss[0] <= args.skip_margin and loss[2] <= args.skip_margin for _, loss, _ in rows)
+                mean_saving = sum(saving for _, _, saving in rows) / len(rows)
+                log(f"tune-skip: BG{bg} skip_thr {skip_thr:2d}: mean skipped edges {100 * mean_saving:.1f} % with "
+                    f"early termination off, worst upper end of the loss {max(loss[2] for _, loss, _ in rows):.3f} dB"
+                    f"{'' if inside else f', outside {args.skip_margin} dB'}")
+                if inside:
+                    passing.append((mean_saving, skip_thr))
+            chosen = max(passing)[1] if passing else 0
+            log(f"tune-skip: BG{bg} recommended skip_thr {chosen}")
+    log(f"tune-skip: took {processor_seconds():.0f} s of processor time")
+
+
+# The core's budget point of layer skipping: one rate-1/3 and one rate-1/5 code block at Zc 384 with K' = K and
+# E = Ncb = N, decoded with the settings of the Zc 64 code of the same graph and rate. BG2 takes CRC16, so A = 3824.
+BUDGET_CODES = [
+    {"name": "BG1 R=1/3 Zc 384", "bg": 1, "a": 8424, "e": 25344, "zc": 384, "like": "BG1 R=1/3", "start_db": -1.0},
+    {"name": "BG2 R=1/5 Zc 384", "bg": 2, "a": 3824, "e": 19200, "zc": 384, "like": "BG2 R=1/5", "start_db": -3.4},
+]
+BUDGET_ABOVE_DB = 1.0
+BUDGET_CHUNK = 100
+
+
+def run_budget_chunk(job):
+    """Frame errors, iterations and skipped edges of one chunk with skipping off and on, early termination off and
+    on, all on the same frames, and the skipped edges up to iterations 4 and 6 with early termination off."""
+    code, setting, skip_thr, seed_set, snr_db, chunk, frames = job
+    tbp, codewords, llr, filler = channel_frames(code, snr_db, chunk_seed(code, seed_set, chunk), frames)
+    kprime = tbp["KPRIME"]
+    result = {}
+    for et_en in (False, True):
+        for thr in (0, skip_thr):
+            statistics = {}
+            hard = decode_model(code, llr, filler, **dict(setting, skip_thr=thr, et_en=et_en), statistics=statistics)
+            errors = int(np.any(hard[:, :kprime] != codewords[:, :kprime], axis=1).sum())
+            result[et_en, thr] = (errors, statistics["iterations"], statistics["skipped_edges"])
+
+    # Decode again with 4 and 6 iterations, which repeats the first iterations exactly, to split the skips
+    channel = decoder.quantize(soft_bits(llr, filler, setting["demapper"]), filler[None, :], setting["shift"])
+    for limit in (4, 6):
+        counts = np.zeros((frames, 2), dtype=np.int64)
+        fast_min_sum(channel, code["bg"], code["zc"], limit, setting["offset"], et_en=False, adjust=setting["adjust"],
+                     skip_thr=skip_thr, skip_counts=counts)
+        result["up to", limit] = counts[:, 1]
+    return result
+
+
+def skip_budget(args, log):
+    """Skipped-edge fraction of the model at Zc 384, 1 dB above the Es/N0 where the model without skipping crosses
+    FER 1e-2 with early termination off, with early termination off and on."""
+    with Pool(args.workers) as pool:
+        for code in [code for code in BUDGET_CODES if code["like"] in args.codes]:
+            setting = dict(recommended(code_by_name(code["like"])), et_en=False)
+            skip_thr = skip_threshold(code, args)
+            edges = sum(len(r[0]) for r in graph.row_edges(code["bg"], code["zc"]))
+            log(f"skip-budget: {code['name']}, A={code['a']}, E={code['e']}, {args.seeds} seeds, {describe(setting)}")
+            curve = Curve(pool, code, "model", setting, args.seeds, log)
+            bracket = curve.bracket(code["start_db"], args.step, args.budget_errors, args.max_frames, args.scout_errors,
+                                    args.scout_frames)
+            ones = np.ones((1, max(curve.points[snr_db][1] for snr_db in bracket)))
+            crossing_db = crossing(point_rates(curve, bracket, ones), *bracket)[0]
+            snr_db = round(crossing_db + BUDGET_ABOVE_DB, 2)
+            errors = [len(curve.points[point][0]) for point in bracket]
+            log(f"skip-budget: {code['name']} crosses FER 1e-2 at {crossing_db:.3f} dB ({errors[0]} and {errors[1]} "
+                f"errors at {bracket[0]:.2f} and {bracket[1]:.2f} dB), budget point {snr_db:.2f} dB, "
+                f"skip_thr {skip_thr}")
+
+            # Take chunks beyond those of the crossing search, so the budget frames are new ones
+            chunks = range(10000, 10000 + args.budget_frames // BUDGET_CHUNK)
+            jobs = [(code, setting, skip_thr, args.seeds, snr_db, chunk, BUDGET_CHUNK) for chunk in chunks]
+            results = pool.map(run_budget_chunk, jobs)
+            frames = len(chunks) * BUDGET_CHUNK
+            for et_en in (False, True):
+                figures = {}
+                for thr in (0, skip_thr):
+                    iterations = np.concatenate([result[et_en, thr][1] for result in results])
+                    skipped = np.concatenate([result[et_en, thr][2] for result in results])
+                    fraction = skipped / (iterations * edges)
+                    figures[thr] = (iterations.mean(), (iterations * edges - skipped).mean(), fraction)
+                    log(f"skip-budget: {code['name']} early termination {'on' if et_en else 'off'}, skip_thr {thr}: "
+                        f"{frames} frames, {sum(result[et_en, thr][0] for result in results)} frame errors, mean "
+                        f"iterations {iterations.mean():.3f}, mean edges processed {figures[thr][1]:.1f}, skipped "
+                        f"edges per code block {100 * fraction.mean():.2f} % of those of its iterations (least "
+                        f"{100 * fraction.min():.2f} %, most {100 * fraction.max():.2f} %)")
+                if skip_thr:
+                    log(f"skip-budget: {code['name']} early termination {'on' if et_en else 'off'}: edges processed "
+                        f"{100 * (figures[skip_thr][1] / figures[0][1] - 1):+.2f} % with skipping")
+
+            # Split the skipped edges by iteration with early termination off
+            skipped = {limit: np.concatenate([result["up to", limit] for result in results]).mean() for limit in (4, 6)}
+            skipped[8] = np.concatenate([result[False, skip_thr][2] for result in results]).mean()
+            log(f"skip-budget: {code['name']} early termination off, skip_thr {skip_thr}: edges skipped in iterations "
+                f"4, 6 and 8 {100 * skipped[4] / edges:.1f} %, {100 * (skipped[6] - skipped[4]) / edges:.1f} % and "
+                f"{100 * (skipped[8] - skipped[6]) / edges:.1f} % of the edges of one iteration")
+    log(f"skip-budget: took {processor_seconds():.0f} s of processor time")
 
 
 def tune(args, log):
@@ -1155,6 +1442,21 @@ def main():
                         help="refine only the levels above the run of odd levels 1, 3, 5, ...")
     parser.add_argument("--levels-5", metavar="L,...", help="5-bit levels in place of the specification's")
     parser.add_argument("--levels-4", metavar="L,...", help="4-bit levels in place of the specification's")
+    parser.add_argument("--skip-only", action="store_true",
+                        help="run the layer-skipping case alone, without py3gpp's decoder and the HARQ case")
+    parser.add_argument("--no-skip", dest="skip", action="store_false", help="skip the layer-skipping case")
+    parser.add_argument("--skip-thr", type=int, help="skip_thr of every graph in place of the recommended one")
+    parser.add_argument("--tune-skip", action="store_true",
+                        help="screen skip_thr values per graph on the tuning seeds")
+    parser.add_argument("--skip-candidates", type=int, nargs="+", default=list(SKIP_CANDIDATES),
+                        help="skip_thr values that --tune-skip screens")
+    parser.add_argument("--skip-margin", type=float, default=SKIP_LOSS_DB / 2,
+                        help="largest loss and upper end that --tune-skip accepts, in dB")
+    parser.add_argument("--skip-budget", action="store_true",
+                        help="skipped-edge fraction of the model at the core's budget point at Zc 384")
+    parser.add_argument("--budget-errors", type=int, default=50,
+                        help="frame errors at each bracket point of the Zc 384 crossing")
+    parser.add_argument("--budget-frames", type=int, default=600, help="frames at the Zc 384 budget point")
     parser.add_argument("--tune-frames", type=int, default=3000)
     parser.add_argument("--tune-offset-db", type=float, default=0.25)
     args = parser.parse_args()
@@ -1175,11 +1477,23 @@ def main():
     if args.tune_levels:
         tune_levels(args, log)
         return 0
+    if args.tune_skip:
+        tune_skip(args, log)
+        return 0
+    if args.skip_budget:
+        skip_budget(args, log)
+        return 0
+    if args.skip_only:
+        args.py3gpp, args.harq, args.skip = False, False, True
     log(f"fer: {MAX_ITER} iterations, {args.errors} errors per bracket point, {args.step} dB steps, "
         f"{args.workers} workers")
     passed = True
     if not args.harq_only:
-        passed &= report(evaluate(args, log), log)
+        rows = evaluate(args, log)
+        if not args.skip_only:
+            passed &= report(rows, log)
+        if args.skip:
+            passed &= skip_report(rows, log)
         log(f"fer: gaps to the peers took {processor_seconds():.0f} s of processor time")
     if args.harq or args.harq_only:
         before = processor_seconds()

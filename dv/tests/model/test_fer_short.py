@@ -66,6 +66,44 @@ def test_fast_decoder_matches_model(code, correction):
                                                f"offset {offset} scale {scale}: {name} differ")
 
 
+# Layer-skipping thresholds of the comparison with the model: the smallest, a middle value and the largest
+SKIP_VALUES = (1, 16, 31)
+SKIP_FRAMES = 24
+
+
+@pytest.mark.parametrize("code", fer.CODES, ids=lambda code: code["name"])
+def test_fast_decoder_skips_as_model(code):
+    """With layer skipping on, the vectorized copy gives the model's posteriors, iterations, flags and skip counts,
+    with early termination on and off, on frames at the model's crossing and 1 dB above it."""
+    bg = code["bg"]
+    setting = fer.SETTINGS[code["name"]]
+    table = fer.OFFSET_ADJUST[bg]
+    halves = [frames_of(code, code["model_db"] + above, SKIP_FRAMES // 2) for above in (0.0, 1.0)]
+    llr = np.concatenate([half[2] for half in halves])
+    filler = halves[0][3]
+    channel = decoder.quantize(fer.soft_bits(llr, filler), filler[None, :], setting["shift"])
+
+    for skip_thr in SKIP_VALUES:
+        for et_en in (True, False):
+            expected_counts = np.zeros((len(channel), 2), dtype=np.int64)
+            seen_counts = np.zeros((len(channel), 2), dtype=np.int64)
+            expected = decoder.decode_batch(channel, bg, fer.ZC, fer.MAX_ITER, setting["offset"], et_en=et_en,
+                                            adjust=table, skip_thr=skip_thr, skip_counts=expected_counts)
+            seen = fer.fast_min_sum(channel, bg, fer.ZC, fer.MAX_ITER, setting["offset"], et_en=et_en,
+                                    adjust=table, skip_thr=skip_thr, skip_counts=seen_counts)
+            log.info("%s skip_thr %d et_en %d: %d frames, mean iterations %.2f, %d converged, %d skipped layers, "
+                     "%d skipped edges", code["name"], skip_thr, et_en, len(channel), expected[1].mean(),
+                     expected[2].sum(), expected_counts[:, 0].sum(), expected_counts[:, 1].sum())
+            for name, want, got in zip(("posteriors", "iterations", "converged"), expected, seen):
+                assert np.array_equal(want, got), f"{code['name']} skip_thr {skip_thr} et_en {et_en}: {name} differ"
+            assert np.array_equal(expected_counts, seen_counts), \
+                f"{code['name']} skip_thr {skip_thr} et_en {et_en}: skip counts differ"
+
+            # Make sure the frames leave layers out, so the comparison exercises the rule
+            if not et_en:
+                assert expected_counts[:, 1].any(), f"{code['name']} skip_thr {skip_thr}: no layer skipped"
+
+
 def test_default_is_the_core():
     """The FER run decodes as the core does after reset, in the model's layer order with the min1 correction."""
     for code in fer.CODES:
