@@ -18,7 +18,8 @@ constraints of the decoder core units and the timing report of the core
 assembled from them (rows 34 to 38), from the requirements, the constraint
 file and the routed units. An eighth reading covered two circulants per cycle
 in each decoder core (rows 39 to 42, in their own section below), and a ninth
-HARQ buffer compression (rows 43 to 46, in the last section). Each row
+HARQ buffer compression (rows 43 to 46), and a tenth layer skipping (rows 47
+to 50, in the last section). Each row
 gives the failing case, its severity, the fix made in the plan and the test or
 run that covers it.
 
@@ -519,3 +520,77 @@ HARQ buffers at 5 or 4 bits per position. The plan was fixed for each finding.
 The reviewer also found that the plan left the HARQ address alignment and the
 8-bit -128 rule unstated. Both were already in the specification, and the
 plan now repeats them.
+
+Layer skipping
+--------------
+
+One reviewer who had no part in the change read the requirements and the plan
+with its section on layer skipping, in which each lane half leaves out the
+layers of its code block that have settled. The plan was fixed for each
+finding. The decoder cores do not implement skipping yet (see the known
+issues), so the rows that need a core or top-level test name the model test
+or the run that covers the rule today, and the core tests are still to be
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 47
+     - BG1 rate 1/3 at Zc 384, 1 dB above the FER 1e-2 point. Every row from
+       4 on has a degree-one parity column whose Q is its own channel LLR in
+       every iteration, and 0 where it was not transmitted. Some of its 384
+       lanes are always small, so no extension row settles, only the four
+       core rows can be skipped, and at most about 9 % of the BG1 edges (7 %
+       of BG2) are saved, under the 20 % budget.
+     - high
+     - The settled test leaves the degree-one edge out of the magnitude test
+       (a flag in the schedule table, min2 when the index of min1 names that
+       edge) and keeps it in the parity.
+     - ``test_skip_model.test_untransmitted_degree_one``, and the model's
+       skipped-edge fraction at the budget point in ``make fer`` (skipping
+       case). The core cycle test is not written yet.
+   * - 48
+     - Half A skips layer L and half B does not, so L is issued with the
+       writes of A off. The read of column c by layer M issues in the cycle in
+       which the write of c by L is formed. A takes its posterior from memory,
+       correctly, but a frame bypass that ignores the write enable rotates it
+       by the difference of the shifts of M and L instead of the shift of M
+       minus the own frame of A, so the result of A depends on B and on stall
+       timing.
+     - high
+     - The frame bypass follows the condition of the forwarded posterior
+       exactly: same half, write enable on, same hard-decision slot.
+       Otherwise the frame table is read.
+     - Not covered yet: the core test with one half skipping a layer that
+       the other processes and a stalled read of that layer's column, and the
+       frame assertion, come with the core's implementation.
+   * - 49
+     - Both code blocks settle layer L in iterations 2 and 3. With skipping
+       allowed in any iteration after two settled ones, each skips L in its
+       own iterations 4, 6 and 8. With the halves one iteration apart, L is
+       never left out of the stream, so the saving depends on load timing and
+       is capped at 25 % at any offset other than zero.
+     - high
+     - Skipping only in even iterations from 4 on, and a join that waits one
+       stream iteration, only on an unmasked decoding partner, to keep both
+       halves at the same iteration parity.
+     - ``test_skip_model.test_skip_iterations`` for the even-iteration rule.
+       The core cycle test with back-to-back code blocks in both halves and
+       the top-level test with joins at both parities are not written yet.
+   * - 50
+     - BG1 rate 1/3 lies 0.222 dB (to 0.236) behind sum-product and BG2 rate
+       1/5 0.284 dB (to 0.304). A skipping loss of up to 0.1 dB at the
+       recommended threshold takes BG1 rate 1/3 past the 0.3 dB of the
+       requirements.
+     - medium
+     - The loss is at most 0.05 dB on every code, and every code that meets
+       the 0.3 dB gap with skipping off still meets it at the recommended
+       value, which is set per base graph and may be 0.
+     - ``make fer`` (skipping case, on the evaluation seeds, which the
+       thresholds were not chosen on)

@@ -27,6 +27,34 @@ data corruption or hang.
        microarchitecture, section "Frame error rate". This is the best figure
        after two attempts at the check node (a scale, then the correction
        with the layer order).
+   * - Layer skipping in the cores
+     - Layer skipping is specified (interface, section "Layer skipping"),
+       built into the reference model and the frame-error-rate run, and
+       tested there (``test_skip_model``, ``test_fer_short``, ``make fer``
+       skipping case). The decoder cores are not changed yet. They ignore
+       ``skip_thr`` and process every layer, STAT_SKIPPED and STAT_LEFT_OUT
+       read zero, and the register header does not list the field and the
+       counters. A descriptor or command with ``skip_thr`` other than 0
+       therefore decodes as with skipping off, which differs from the model
+       only in the skip counts, because the study found no frame that
+       skipping decodes differently at FER 1e-2. The core, top-level, SVA,
+       formal, mutant and synthesis work of the feature is still to be done.
+   * - Layer-skipping cycle budget
+     - The architecture budgets at least 20 % fewer core cycles per code
+       block with skipping on, for BG1 rate 1/3 at Zc 384, early termination
+       off and 8 iterations, 1 dB above the model's FER 1e-2 point. At that
+       point the model skips 12.19 % of the edges at the recommended
+       ``skip_thr`` of 4 and 12.50 % at the lowest value, 1
+       (``python3 dv/fer.py --skip-budget``, and with ``--skip-thr 1``, 600
+       frames each), so no threshold reaches the budget. A layer is skipped only after
+       two settled processings, as the requirements ask, and only in even
+       iterations, and the layers of most code blocks first settle in
+       iteration 5 or later, so iteration 8 is skipped almost whole and
+       iterations 4 and 6 hardly at all. The core cannot save more cycles
+       than the edges it skips, so the budget is expected to be missed once
+       the cores are built. BG2 rate 1/5 at the same point skips 12.18 %.
+       With early termination on, skipping adds 5.09 % (BG1) and 2.98 %
+       (BG2) to the edges processed at that point.
    * - Decoder core timing, full size
      - ``make synth`` gives the 384-lane lane half ``nrv_dec_half``
        +734.4 ps and the core glue of two halves +561.4 ps of setup slack at
