@@ -25,6 +25,10 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "covera
 CXX_OPT = "-O1"
 BUILD_JOBS = int(os.environ.get("NRV_BUILD_JOBS", "2"))
 
+# Skip dead-store elimination, which takes about two thirds of the -O1 compile of the large evaluation
+# functions and gains the model almost nothing. At -O0 the flag has no effect.
+CXX_FLAGS = "-fno-tree-dse"
+
 
 def _rtl(path):
     path = Path(path)
@@ -66,12 +70,15 @@ def record_time(name, step, seconds, cpu):
 
 
 def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=None, build_args=(), public_depth=None,
-          coverage=True, cxx_opt=None):
+          coverage=True, cxx_opt=None, split=False):
     """Build toplevel into build/sim/<name> once; later calls with the same inputs reuse it.
 
     public_depth limits the signals that the testbench can reach to that many levels of hierarchy. Every
     signal of a large build made visible costs compile time, so the top-level builds expose their ports only.
     coverage=False leaves a build uninstrumented, and cxx_opt overrides the C++ level of its evaluation code.
+    split=True compiles the model in several files with a precompiled header, which the top-level, core and
+    larger unit builds gain from. A small unit build is compiled as one file, because its two precompiled
+    headers cost more processor time than its whole model.
     """
     coverage = coverage and COVERAGE
     cxx_opt = os.environ.get("NRV_CXX_OPT", cxx_opt or CXX_OPT)
@@ -87,7 +94,7 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
         "--assert", "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
         "-O2", "--output-split", "5000", "--output-split-cfuncs", "2000",
-        "-j", str(BUILD_JOBS),
+        "-j", str(BUILD_JOBS), "-CFLAGS", CXX_FLAGS,
         *(COVERAGE_ARGS if coverage else []),
         *(["--no-public-flat-rw", "--public-depth", str(public_depth), "--public-params"] if public_depth else []),
         *build_args,
@@ -95,7 +102,8 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
 
     # Set the make job count, which the runner otherwise fixes at four
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    os.environ["MAKEFLAGS"] = f"OPT_FAST={cxx_opt} OPT_GLOBAL={cxx_opt} OPT_SLOW=-O0"
+    os.environ["MAKEFLAGS"] = f"OPT_FAST={cxx_opt} OPT_GLOBAL={cxx_opt} OPT_SLOW=-O0" + \
+        ("" if split else " VM_PARALLEL_BUILDS=0")
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     if "OBJCACHE" not in os.environ and any((Path(p) / "ccache").is_file()
                                             for p in os.environ.get("PATH", "").split(os.pathsep)):
@@ -106,7 +114,8 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
     with open(BUILD / f"{name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         started, cpu = time.monotonic(), child_cpu()
-        log(f"building {name} ({toplevel}, C++ {cxx_opt}, coverage {'on' if coverage else 'off'})")
+        log(f"building {name} ({toplevel}, C++ {cxx_opt}, {'split' if split else 'one file'}, "
+            f"coverage {'on' if coverage else 'off'})")
         runner = get_runner("verilator")
         try:
             runner.build(
@@ -129,14 +138,14 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
 
 def run(name, toplevel, test_module, filelists=(), sources=(), parameters=None, defines=None,
         seed=1, test_dir=None, build_args=(), testcase=None, paths=(), public_depth=None, coverage=True,
-        cxx_opt=None):
+        cxx_opt=None, split=False):
     """Build toplevel into build/sim/<name>, run one or more test modules, fail on any failed test."""
     modules = [test_module] if isinstance(test_module, str) else list(test_module)
 
     # Let a mutant run narrow the modules to the one cocotb test that catches its fault
     testcase = testcase or os.environ.get("NRV_TESTCASE") or None
     runner, build_dir = build(name, toplevel, filelists, sources, parameters, defines, build_args, public_depth,
-                              coverage, cxx_opt)
+                              coverage, cxx_opt, split)
     coverage = coverage and COVERAGE
     label = "+".join(modules) + (f".{testcase}" if testcase else "")
 

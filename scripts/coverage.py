@@ -10,7 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 SIM = Path(os.environ.get("NRV_BUILD_ROOT", ROOT / "build" / "sim"))
-OUT = ROOT / "build" / "coverage"
+OUT = SIM.parent / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.tsv"
 CHECKERS = ROOT / "rtl" / "sva"
 TARGET = 90.0

@@ -24,7 +24,7 @@ def test_core_rtl():
     """The same tests on the RTL at the lane count of the layout"""
     os.environ["NRV_GATE_LANES"] = str(LANES)
     run(f"dec_core_tb_{LANES}", "nrv_dec_core", "gate_core_tests", parameters={"LANES": LANES},
-        defines={"NRV_LANES": LANES}, test_dir=HERE, filelists=["rtl/core.f"])
+        defines={"NRV_LANES": LANES}, test_dir=HERE, filelists=["rtl/core.f"], split=True)
 
 
 def glue_parameters(unit):

@@ -131,12 +131,24 @@ class AxiMemoryAgent:
         self.max_writes_in_flight = 0
         self.read_beats = 0
         self.write_beats = 0
+        self.handles = {}
+        self.driven = {}
         self._clear()
         self._drive_idle()
         self._task = cocotb.start_soon(self._run())
 
     def _signal(self, name):
-        return getattr(self.dut, self.prefix + name)
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(self.dut, self.prefix + name)
+        return handle
+
+    def _put(self, name, value):
+        # Write a port only when its value changes, because every write is a call into the simulator. Only this
+        # agent drives these ports.
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            self._signal(name).value = value
 
     def _clear(self):
         self.reads = deque()
@@ -150,10 +162,10 @@ class AxiMemoryAgent:
 
     def _drive_idle(self):
         for name in ("awready", "wready", "arready", "rvalid", "bvalid", "rlast"):
-            self._signal(name).value = 0
+            self._put(name, 0)
         for name in ("rid", "rresp", "bid", "bresp"):
-            self._signal(name).value = 0
-        self._signal("rdata").value = 0
+            self._put(name, 0)
+        self._put("rdata", 0)
 
     def add_error(self, low, high, resp=SLVERR, reads=True, writes=True, count=None, skip=0, per_beat=False,
                   owner=None):
@@ -220,9 +232,10 @@ class AxiMemoryAgent:
     def _drive(self):
         config = self.config
         rng = self.rng
-        self._signal("awready").value = int(rng.random() < config.aw_ready)
-        self._signal("wready").value = int(bool(self.write_addresses) and rng.random() < config.w_ready)
-        self._signal("arready").value = int(rng.random() < config.ar_ready)
+        put = self._put
+        put("awready", int(rng.random() < config.aw_ready))
+        put("wready", int(bool(self.write_addresses) and rng.random() < config.w_ready))
+        put("arready", int(rng.random() < config.ar_ready))
 
         # Choose the next read beat
         if self.read_burst is None:
@@ -238,24 +251,24 @@ class AxiMemoryAgent:
             self.read_shown = True
             beat = burst["next"]
             addr = burst["addr"] + beat * BEAT
-            self._signal("rvalid").value = 1
-            self._signal("rid").value = burst["id"]
-            self._signal("rdata").value = int.from_bytes(self.memory.read(addr, BEAT), "little")
-            self._signal("rresp").value = burst["beat_resp"][beat]
-            self._signal("rlast").value = int(beat == burst["beats"] - 1)
+            put("rvalid", 1)
+            put("rid", burst["id"])
+            put("rdata", int.from_bytes(self.memory.read(addr, BEAT), "little"))
+            put("rresp", burst["beat_resp"][beat])
+            put("rlast", int(beat == burst["beats"] - 1))
         else:
-            self._signal("rvalid").value = 0
+            put("rvalid", 0)
 
         # Choose the next write response
         if self.response is None and self.responses and self.responses[0]["due"] <= self.cycle:
             self.response = self.responses.popleft()
         if self.response is not None and (self.response_shown or rng.random() < config.b_valid):
             self.response_shown = True
-            self._signal("bvalid").value = 1
-            self._signal("bid").value = self.response["id"]
-            self._signal("bresp").value = self.response["resp"]
+            put("bvalid", 1)
+            put("bid", self.response["id"])
+            put("bresp", self.response["resp"])
         else:
-            self._signal("bvalid").value = 0
+            put("bvalid", 0)
 
     def _sample(self):
         signal = self._signal

@@ -25,14 +25,15 @@ BUILDS = {
     "inline/test_inline.py": "inline",
 }
 
-# Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first
+# Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first.
+# make test keeps this order (--no-loadscope-reorder), because xdist otherwise starts the groups with most tests.
 MINUTES = {
-    "dec_core_384": 11,
-    "top384": 13,
-    "top64": 9,
+    "top64": 11,
+    "top384": 10,
+    "dec_core_384": 9,
     "inline_lanes384": 8,
-    "inline": 6,
-    "dec_core_64": 3,
+    "inline": 7,
+    "dec_core_64": 4,
 }
 DEFAULT_MINUTES = 2
 

@@ -17,7 +17,7 @@ CHECKERS = ["rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv
 def core(lanes, modules):
     run(f"dec_core_{lanes}", "nrv_dec_core", modules, filelists=["rtl/core.f"], sources=CHECKERS,
         parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE, paths=[PERF],
-        public_depth=4)
+        public_depth=4, split=True)
 
 
 def test_dec_core_lanes64():

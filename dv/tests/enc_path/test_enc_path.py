@@ -451,4 +451,4 @@ def test_enc_path():
                  "rtl/tx/nrv_enc_path.v", "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv",
                  "rtl/sva/nrv_ldpc_encoder_sva.sv", "rtl/sva/nrv_rate_match_sva.sv",
                  "rtl/sva/nrv_enc_path_sva.sv"],
-        test_dir=Path(__file__).parent)
+        test_dir=Path(__file__).parent, split=True)

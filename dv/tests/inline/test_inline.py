@@ -18,7 +18,7 @@ def run_inline(module, lanes=64, testcase=None):
     name = f"inline_lanes{lanes}" if wide else "inline"
     run(name, "nrv_ldpc_inline_top", module, filelists=["rtl/inline.f", "rtl/sva_inline.f"],
         parameters={"LANES": lanes}, defines={"NRV_LANES": lanes}, test_dir=HERE,
-        public_depth=1, coverage=not wide, cxx_opt="-O0" if wide else None, testcase=testcase)
+        public_depth=1, coverage=not wide, cxx_opt="-O0" if wide else None, testcase=testcase, split=True)
 
 
 def test_inline_decode():

@@ -640,4 +640,4 @@ def test_rx_front():
                  "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_rate_recover_sva.sv", "rtl/sva/nrv_harq_combine_sva.sv",
                  "rtl/sva/nrv_harq_expand_sva.sv", "rtl/sva/nrv_harq_compress_sva.sv",
                  "rtl/sva/nrv_cover_rate_recover.sv", "rtl/sva/nrv_cover_harq_fmt.sv"],
-        test_dir=Path(__file__).parent)
+        test_dir=Path(__file__).parent, split=True)

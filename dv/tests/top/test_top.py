@@ -20,7 +20,7 @@ def build(name, lanes, module, testcase=None):
     wide = lanes > 64
     run(name, TOP, module, filelists=FILELISTS, parameters={"LANES": lanes}, defines={"NRV_LANES": lanes},
         test_dir=HERE, public_depth=1, build_args=["--no-coverage-line"] if wide else [],
-        cxx_opt="-O0" if wide else None, testcase=testcase)
+        cxx_opt="-O0" if wide else None, testcase=testcase, split=True)
 
 
 # The 5- and 4-bit throughput cases and the 384-lane HARQ format module add about 14 processor minutes to the
