@@ -21,62 +21,82 @@ export PYTHONPATH := $(CURDIR)/dv:$(CURDIR)/dv/model:$(PYTHONPATH)
 
 all: lint test elab
 
-# Everything the per-landing CI runs. The proofs start first and run beside the other targets,
-# because the three scoreboard proofs keep a core busy for five to seven minutes each. Each step
-# reports its processor time, which stays meaningful on a shared machine.
-CI_STEPS := lint test coverage elab mutants
+# Everything the per-landing CI runs. Each step uses every core, and the proofs run beside the steps
+# at the lowest priority, so they take the cores that a step leaves idle and finish on all cores at the
+# end. The proofs get a session of their own because the kernel shares processor time between sessions
+# (autogroups) before it looks at nice values, and each mutant test runs in a session of its own.
+CI_STEPS := lint elab test coverage mutants
 CI_TIME = TIMEFORMAT="ci: $(1) took %0R s of wall time, %0U s user and %0S s system processor time"
 
 ci:
 	@mkdir -p build
-	@echo "ci: formal started beside $(CI_STEPS)"
-	@$(call CI_TIME,formal); { time $(MAKE) --no-print-directory formal > build/formal.log 2>&1; } \
-	  2> build/formal.time & formal=$$!; \
+	@rm -f build/ci_times.log
+	@echo "ci: $(CI_STEPS) on $(CORES) cores, formal beside them at the lowest priority"
+	@$(call CI_TIME,formal); { time setsid -w bash -c 'echo 19 > /proc/self/autogroup 2> /dev/null; \
+	  exec nice -n 19 $(MAKE) --no-print-directory formal' > build/formal.log 2>&1; } 2> build/formal.time & formal=$$!; \
 	  status=0; \
 	  for step in $(CI_STEPS); do \
-	    $(call CI_TIME,$$step); time $(MAKE) --no-print-directory $$step || { status=1; break; }; \
+	    $(call CI_TIME,$$step); { time $(MAKE) --no-print-directory $$step 2>&3 || status=1; } 3>&2 2>> build/ci_times.log; \
+	    tail -n 1 build/ci_times.log; \
+	    [ $$status = 0 ] || { echo "ci: $$step failed"; break; }; \
 	  done; \
 	  echo "ci: waiting for formal"; wait $$formal || status=1; \
-	  cat build/formal.log build/formal.time; exit $$status
+	  cat build/formal.log; cat build/formal.time >> build/ci_times.log; \
+	  echo "ci: step times"; cat build/ci_times.log; \
+	  awk -v wall=$$SECONDS '{ user += $$9; sys_time += $$13 } END { printf "ci: total %d s of wall time, %d s user and %d s system processor time\n", wall, user, sys_time }' build/ci_times.log; \
+	  exit $$status
 
 # Generated constant tables
 gen:
 	$(PYTHON) scripts/gen_bg_rom.py rtl/core/nrv_bg_rom.v
 	$(PYTHON) scripts/gen_schedule.py
 
-# Verilator -Wall and slang on every shipped build
-lint: $(addprefix lint-,$(BUILDS))
+# Verilator -Wall and slang on every shipped build, the runs side by side
+LINT_RUNS := $(foreach build,$(BUILDS),$(addprefix lint-$(build).,rtl checkers slang))
+
+lint:
+	@$(MAKE) --no-print-directory -j $(CORES) -O $(LINT_RUNS)
 	@echo "lint: passed"
 
-lint-%:
+lint-%: lint-%.rtl lint-%.checkers lint-%.slang ;
+
+lint-%.rtl:
 	@echo "lint: verilator $*"
 	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$*.f --top-module $(TOP_$*)
+
+lint-%.checkers:
 	@echo "lint: verilator $* with checkers"
 	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f rtl/$*.f -f $(SVA_$*) --top-module $(TOP_$*)
+
+lint-%.slang:
 	@echo "lint: slang $*"
 	slang -q -Irtl/common -f rtl/$*.f -f $(SVA_$*) --top $(TOP_$*)
 
 # Self-checking unit and top-level tests; every build also writes coverage data
 test:
-	@mkdir -p build/sim
-	rm -f build/sim/*/coverage_*.dat build/sim/timing.tsv
-	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup -rfE --durations=15 -m "not long" dv/tests
+	@mkdir -p $${NRV_BUILD_ROOT:-build/sim}
+	rm -f $${NRV_BUILD_ROOT:-build/sim}/*/coverage_*.dat $${NRV_BUILD_ROOT:-build/sim}/timing.tsv
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder -rfE --durations=15 -m "not long" dv/tests
 	@echo "test: model, step, wall seconds, processor seconds"
-	@sort -t$$'\t' -k4,4 -rn build/sim/timing.tsv
+	@sort -t$$'\t' -k4,4 -rn $${NRV_BUILD_ROOT:-build/sim}/timing.tsv
 
 # Tests too long for every landing (the 16-bit ring index wrap and the 384-lane inline multi-block case)
 test-long:
 	$(PYTHON) -m pytest -p no:cacheprovider -rfE -m long dv/tests
 
-# Yosys reads each build and rejects latches, loops, undriven and multiply driven nets, builds side by side
+# Yosys reads each build and rejects latches, loops, undriven and multiply driven nets, builds side by side.
+# Each run holds about 8 GB, so no more runs start than there are cores.
+ELAB_JOBS := $(shell echo $$(( $(CORES) < 2 ? 1 : 2 )))
+
 elab:
-	@$(MAKE) --no-print-directory -j 2 $(addprefix elab-,$(BUILDS))
+	@$(MAKE) --no-print-directory -j $(ELAB_JOBS) $(addprefix elab-,$(BUILDS))
 	@echo "elab: passed"
 
 elab-%:
 	@mkdir -p build/elab
 	@echo "elab: $*"
-	yosys -q -l build/elab/$*.log -p "read_slang -Irtl/common -f rtl/$*.f --top $(TOP_$*); \
+	@TIMEFORMAT="elab: $* took %0R s of wall time, %0U s user and %0S s system processor time"; \
+	  time yosys -q -l build/elab/$*.log -p "read_slang -Irtl/common -f rtl/$*.f --top $(TOP_$*); \
 	  hierarchy -check -top $(TOP_$*); proc; flatten; opt_clean; check -assert -nolatches"
 
 # Frame error rate of the fixed-point model against the floating-point peer
@@ -86,16 +106,19 @@ fer:
 # SymbiYosys proofs at small sizes
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
-# Run the proofs side by side, longest first, each in its own folder
+# Run the proofs side by side, longest first by measured processor time, each in its own folder
+FORMAL_ORDER := scoreboard_cover scoreboard scoreboard_stream reassembly scoreboard_issue reassembly_order reassembly_retire
+
 formal:
-	@$(MAKE) --no-print-directory -j $(CORES) $(addprefix formal-,scoreboard_cover scoreboard_stream scoreboard \
-	  $(filter-out scoreboard scoreboard_cover scoreboard_stream,$(FORMAL_JOBS)))
+	@$(MAKE) --no-print-directory -j $(CORES) $(addprefix formal-,$(filter $(FORMAL_JOBS),$(FORMAL_ORDER)) \
+	  $(filter-out $(FORMAL_ORDER),$(FORMAL_JOBS)))
 	@echo "formal: passed"
 
 formal-%:
 	@mkdir -p build/formal
 	@echo "formal: $* started"
-	@sby -f -d build/formal/$* formal/$*.sby > build/formal/$*.log 2>&1 || \
+	@TIMEFORMAT="formal: $* took %0R s of wall time, %0U s user and %0S s system processor time"; \
+	  time sby -f -d build/formal/$* formal/$*.sby > build/formal/$*.log 2>&1 || \
 	  { tail -n 30 build/formal/$*.log; echo "formal: $* failed"; exit 1; }
 	@grep -h "DONE" build/formal/$*.log | tail -n 1
 
