@@ -3,12 +3,14 @@
 import argparse
 import hashlib
 import os
+import queue
 import re
 import shutil
 import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor, as_completed
+import threading
+import time
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -16,7 +18,7 @@ ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 UNITS = ROOT / "dv" / "mutants" / "units.tsv"
 SURVIVORS = ROOT / "dv" / "mutants" / "survivors.tsv"
-WORK = ROOT / "build" / "mutants"
+WORK = Path(os.environ.get("NRV_MUTANT_WORK", ROOT / "build" / "mutants"))
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -44,8 +46,15 @@ CXX_OPT = "-O0"
 WHOLE_TESTS = os.environ.get("NRV_MUTANT_WHOLE", "0") == "1"
 TIMEOUT = 3600
 SLOW_TESTS = ("dec_core", "enc_path", "encoder", "rx_front", "dispatch")
+
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|last|en|enable|start|done|busy|full|empty|stall|grant|req)\b"
                      r"|_valid|_ready|_state|_last|_en\b|_done|_busy|_full|_empty|_stall|_grant|_req")
+
+# Every row of one worker builds in that worker's own slot folder, so that Verilator writes the same source
+# paths into its C++ for every row and ccache can reuse the objects that the mutated line leaves unchanged.
+# The base folder makes the paths in the compiler commands relative, so the two slots share the objects that
+# hold no source path.
+CCACHE_ENV = {"CCACHE_BASEDIR": str(WORK), "CCACHE_NOHASHDIR": "1"}
 
 
 def read_units(in_ci_only=False):
@@ -202,9 +211,10 @@ def apply(row, work):
     return found
 
 
-def run_one(row):
-    """Apply one mutant to a copy of rtl/ and run its test: killed, survived, build error or line gone."""
-    work = WORK / row["id"]
+def run_one(row, slot=0):
+    """Apply one mutant to a copy of rtl/ in a worker slot and run its test: killed, survived, build error or
+    line gone."""
+    work = WORK / f"slot{slot}"
     landed = apply(row, work)
     if landed is None:
         return row, "line gone", f"{row['file']}: no line reads {row['old']!r}\n"
@@ -212,8 +222,9 @@ def run_one(row):
         print(f"mutants: {row['id']} found at {landed[0]}:{landed[1]}, table says {row['file']}:{row['line']}",
               flush=True)
     node, case = test_of(row)
+    shutil.rmtree(work / "sim", ignore_errors=True)
     env = dict(os.environ, NRV_RTL_ROOT=str(work), NRV_BUILD_ROOT=str(work / "sim"), NRV_COVERAGE="0",
-               NRV_BUILD_JOBS=str(BUILD_JOBS), NRV_CXX_OPT=CXX_OPT)
+               NRV_BUILD_JOBS=str(BUILD_JOBS), NRV_CXX_OPT=CXX_OPT, **CCACHE_ENV)
     env.pop("NRV_TESTCASE", None)
     if case and not WHOLE_TESTS:
         env["NRV_TESTCASE"] = case
@@ -278,28 +289,74 @@ def run(jobs, only_units):
     if not rows:
         print("mutants: no rows to run")
         return 1
+    listed = read_survivors()
+
+    def has_proof(row):
+        return listed.get(row["id"], ("", ""))[0].endswith(".eqy")
+
+    # Start the rows that a proof settles, then the rows with the longest builds. A proof joins the queue
+    # ahead of the remaining rows as soon as its row survives, so that both workers finish together.
+    rows.sort(key=lambda row: (not has_proof(row), not any(word in row["test"] for word in SLOW_TESTS), row["id"]))
+    tasks = queue.PriorityQueue()
+    for order, row in enumerate(rows):
+        tasks.put((1, order, "row", row))
+    results = queue.Queue()
+    lock = threading.Lock()
+    pending = [len(rows)]
+
+    def worker(slot):
+        while True:
+            with lock:
+                if not pending[0]:
+                    return
+            try:
+                _, order, kind, row = tasks.get(timeout=1)
+            except queue.Empty:
+                continue
+            try:
+                if kind == "row":
+                    outcome = run_one(row, slot)
+                    if outcome[1].startswith("survived") and has_proof(row):
+                        with lock:
+                            pending[0] += 1
+                        tasks.put((0, order, "proof", row))
+                    results.put(("row", outcome))
+                else:
+                    results.put(("proof", (row, prove(row, jobs=1))))
+            except Exception as error:  # a crash of one row must still be reported as a failure
+                results.put((kind, (row, f"script error: {error}", "")) if kind == "row" else (kind, (row, False)))
+            with lock:
+                pending[0] -= 1
+
     killed = broken = 0
-    survivors = []
-    # Start the rows with the longest builds first
-    rows.sort(key=lambda row: (not any(word in row["test"] for word in SLOW_TESTS), row["id"]))
+    survivors, proved = [], {}
     print(f"mutants: {len(rows)} rows on {jobs} workers", flush=True)
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for future in as_completed([pool.submit(run_one, row) for row in rows]):
-            row, outcome, output = future.result()
-            print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
-            if outcome.startswith("killed"):
-                killed += 1
-            elif outcome.startswith("survived"):
-                survivors.append(row["id"])
-            else:
-                broken += 1
-                (WORK / f"{row['id']}.log").write_text(output)
+    threads = [threading.Thread(target=worker, args=(slot,), daemon=True) for slot in range(jobs)]
+    for thread in threads:
+        thread.start()
+    while any(thread.is_alive() for thread in threads) or not results.empty():
+        try:
+            kind, result = results.get(timeout=1)
+        except queue.Empty:
+            continue
+        if kind == "proof":
+            proved[result[0]["id"]] = result[1]
+            continue
+        row, outcome, output = result
+        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
+        if outcome.startswith("killed"):
+            killed += 1
+        elif outcome.startswith("survived"):
+            survivors.append(row["id"])
+        else:
+            broken += 1
+            (WORK / f"{row['id']}.log").write_text(output)
     print(f"mutants: {killed} killed, {len(survivors)} survived, {broken} did not build or run")
-    unsettled = settle(survivors)
+    unsettled = settle(survivors, proved)
     print(f"{killed + len(survivors) - len(unsettled)} passed, {len(unsettled) + broken} failed")
     if broken:
         print("mutants: every row must build and run; a row whose line is gone or that does not build leaves "
-              "the table, see build/mutants/*.log")
+              f"the table, see {WORK}/*.log")
     return 0 if not unsettled and not broken else 1
 
 
@@ -331,7 +388,7 @@ def read_survivors():
     return out
 
 
-def prove(row):
+def prove(row, jobs=2):
     """Run the row's eqy proof between the tree and a mutated copy; return True when it passes."""
     template = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
     work = WORK / f"{row['id']}_eqy"
@@ -341,17 +398,32 @@ def prove(row):
     config = work / f"{row['id']}.eqy"
     config.write_text(template.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work / "gate")))
     print(f"mutants: {row['id']} proving with eqy", flush=True)
-    result = subprocess.run(["eqy", "-f", "-j", "2", config.name], cwd=work, capture_output=True, text=True,
-                            timeout=3600)
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    passed = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
-    print(f"mutants: {row['id']} eqy " + ("proved equivalent" if passed else f"failed, see {work / 'eqy.log'}"),
+    # Wait for eqy directly, so that its own processor time is known while other rows run beside it
+    started = time.monotonic()
+    log = work / "eqy.log"
+    with log.open("w") as output:
+        process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), config.name], cwd=work, stdout=output,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        timer = threading.Timer(TIMEOUT, os.killpg, (process.pid, signal.SIGKILL))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+    returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    text = log.read_text()
+    passed = returncode == 0 and "Successfully proved designs equivalent" in text
+    cost = f" in {time.monotonic() - started:.0f} s, {cpu:.0f} s of processor time"
+    print(f"mutants: {row['id']} eqy " + ("proved equivalent" if passed else f"failed, see {work / 'eqy.log'}") + cost,
           flush=True)
     return passed
 
 
-def settle(survivors):
-    """Check every survivor against its proof or waiver; return the ids left open."""
+def settle(survivors, proved=None):
+    """Check every survivor against its proof or waiver; return the ids left open.
+
+    proved holds the outcome of proofs already run beside the rows; a survivor without one is proved here.
+    """
+    proved = proved or {}
     listed = read_survivors()
     rows = {row["id"]: row for row in read_table()}
     waived = [row_id for row_id, (settled, _) in listed.items() if settled == "waived"]
@@ -363,7 +435,7 @@ def settle(survivors):
         settled, reason = listed.get(row_id, ("", ""))
         if settled == "waived":
             print(f"mutants: {row_id} survived, waived: {reason}")
-        elif settled.endswith(".eqy") and prove(rows[row_id]):
+        elif settled.endswith(".eqy") and (proved[row_id] if row_id in proved else prove(rows[row_id])):
             print(f"mutants: {row_id} survived and is proved equivalent by {settled}")
         else:
             print(f"mutants: {row_id} survived and is neither proved nor waived")

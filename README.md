@@ -107,13 +107,22 @@ The test command is:
 make ci
 ```
 
-It runs lint, test, coverage, elab, formal and mutants. The proofs start first and run
-beside the other steps, because the three scoreboard proofs keep one core
-busy for five to seven minutes each. Each step reports its wall and processor time.
-It needs Verilator, slang, Yosys, SymbiYosys and eqy on the path and the Python
-packages of `dv/requirements.txt`, which `.ci/run` installs (with make and
-ccache) before it runs the command. Test builds that share a top and a lane
-count are built once, and their C++ is compiled at `-O1` through ccache.
+It runs lint, test, coverage, elab, formal and mutants. The steps run one
+after another (lint, elab, test, coverage, mutants), and each uses every core.
+The proofs start first and run beside them at the lowest priority, in a
+process session of their own, so they take only the cores that a step leaves
+idle and finish on every core at the end. Each step, each elaboration and
+each proof reports its wall and processor time, and the run closes with the
+total. It needs Verilator, slang, Yosys, SymbiYosys and eqy on the path and
+the Python packages of `dv/requirements.txt`, which `.ci/run` installs (with
+make and ccache) before it runs the command. Test builds that share a top and
+a lane count are built once, and their C++ is compiled at `-O1` through
+ccache, without dead-store elimination (`-fno-tree-dse`), which took about
+two thirds of the compile time of the large models and gained their
+simulation nothing. The models of the tops, the core, `rx_front` and
+`enc_path` are compiled in several files with a precompiled header. Every
+other unit model is compiled as one file, because its two precompiled headers
+cost more than the model.
 
 The 384-lane builds of the two tops count no line coverage and are compiled
 at `-O0`, which brings each from about 17 to about 7 processor minutes. Their
@@ -173,6 +182,8 @@ those of the requirements.
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
 | FER loss at 1e-2 of 5- and 4-bit HARQ buffers against 8-bit ones, three transmissions (rv 0, 2, 3), BG1 R 2/3 and BG2 R 1/2 per transmission, Zc 64, QPSK (95 % interval) | 5 bits: at most 0.014 dB (upper ends at most 0.024 dB); 4 bits: at most 0.051 dB (upper ends at most 0.063 dB), after the second and the third transmission | at most 0.1 dB (5 bits) and 0.3 dB (4 bits) | `make fer` HARQ case, run as `python3 dv/fer.py --harq-only --workers 3` (2,330 processor seconds) |
+| FER loss at 1e-2 of layer skipping in the reference model, `skip_thr` 4 on both graphs, early termination on, Zc 64, QPSK (95 % interval) | 0.000 dB (0.000 to 0.000) on all four codes, every gap to sum-product unchanged; the cores do not skip yet | at most 0.05 dB, and no code newly past 0.3 dB | `make fer` skipping case, run as `python3 dv/fer.py --skip-only --workers 3` (599 processor seconds) |
+| Edges skipped by the reference model at the core's skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, 1 dB above the FER 1e-2 point) | 12.19 % at `skip_thr` 4, 12.50 % at 1 (BG2 R 1/5: 12.18 %); with early termination on, skipping adds 5.09 % to the edges processed | at least 20 % fewer core cycles (missed, see known issues) | `python3 dv/fer.py --skip-budget`, with and without `--skip-thr 1` |
 | Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +734.4 ps (256,534 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +561.4 ps (78,106 cells, 14 macros, both halves as timing models), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget. Release 1.0's one-stream core: +545.3 ps, 328,426 cells and 198 macros | 2,222 ps | `make synth` |
 | Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +385.9 ps, `nrv_rx_front` with the HARQ expander and compressor +364.3 ps (201,843 cells; release 1.1: +314.9 ps, 162,362 cells), `nrv_dec_path` +385.9 ps, total negative slack 0 | 2,222 ps | `make synth` |
 | Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +199.7 ps (`nrv_job_queue`) to +1,023.6 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` (52 minutes from a clean copy with three runs at a time, then 21 minutes for `nrv_rx_front` and the glue levels after the last compressor change) |
