@@ -24,7 +24,9 @@ all: lint test elab
 # Everything the per-landing CI runs. Each step uses every core, and the proofs run beside the steps
 # at the lowest priority, so they take the cores that a step leaves idle and finish on all cores at the
 # end. The proofs get a session of their own because the kernel shares processor time between sessions
-# (autogroups) before it looks at nice values, and each mutant test runs in a session of its own.
+# (autogroups) before it looks at nice values, and each mutant test runs in a session of its own. Each step
+# is timed in a subshell of its own, so that the proofs' processor time is never counted in the step during
+# which they end.
 CI_STEPS := lint elab test coverage mutants
 CI_TIME = TIMEFORMAT="ci: $(1) took %0R s of wall time, %0U s user and %0S s system processor time"
 
@@ -36,7 +38,7 @@ ci:
 	  exec nice -n 19 $(MAKE) --no-print-directory formal' > build/formal.log 2>&1; } 2> build/formal.time & formal=$$!; \
 	  status=0; \
 	  for step in $(CI_STEPS); do \
-	    $(call CI_TIME,$$step); { time $(MAKE) --no-print-directory $$step 2>&3 || status=1; } 3>&2 2>> build/ci_times.log; \
+	    ( $(call CI_TIME,$$step); time $(MAKE) --no-print-directory $$step 2>&3 ) 3>&2 2>> build/ci_times.log || status=1; \
 	    tail -n 1 build/ci_times.log; \
 	    [ $$status = 0 ] || { echo "ci: $$step failed"; break; }; \
 	  done; \
