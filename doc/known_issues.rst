@@ -145,22 +145,20 @@ data corruption or hang.
        only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
      - ``.ci/run`` in a clean clone with an empty ``HOME``, pinned to two
-       cores (``taskset -c 0,1``), passed in 8,357 s (139.3 minutes, 15,396 s
-       of user processor time): lint 591 s, test 4,350 s (131 passed),
-       coverage 6 s, elab 393 s, mutants 3,015 s, and the proofs 3,429 s
-       beside them. This misses the hour set for a two-core machine. One reduction
-       was made (the 5- and 4-bit throughput cases and the 384-lane HARQ
-       module moved to ``make test-long``), and this figure was measured
-       after it; release 1.1 took 47.0 minutes. Measured causes: the 64-lane
-       lookaside build takes 510 processor seconds against 356 s for release
-       1.1 (the expander, the compressor and their checkers in every top
-       build), the test step gained the HARQ format benches, and the mutant
-       step gained ten rows and three eqy proofs. The six eqy proofs took 25
-       minutes of the mutant step's wall time, of which M47, M50 (the whole
-       combiner, 4,028 partitions each) and M49 (the whole compressor, 5,408
-       partitions) took 21. Not yet tried: sharing compiled objects between
-       mutant builds of one unit, smaller eqy scopes for these three rows, and
-       builds of the 384-lane core without line coverage.
+       cores (``taskset -c 0,1``) on an otherwise idle machine, passed in
+       3,302 s (55.0 minutes, 6,497 s of processor time), within the hour
+       set for a two-core machine but with little margin: lint 105 s, elab
+       226 s, test 1,707 s, coverage 4 s, mutants 727 s, and the proofs
+       beside them at the lowest priority, which ended with the run (README,
+       Results). Release 1.2 took 139.3 minutes on a loaded machine. No test
+       moved to ``make test-long``, and every proof keeps its depth. The
+       largest items are the 384-lane core build and run (309 s and 455 s of
+       processor time), the 384-lane lookaside build and runs, the 64-lane
+       lookaside and inline builds, the three scoreboard proofs (360 s to
+       590 s each) and the two elaborations (about 200 s and 8 GB each).
+       On two cores every processor second that a new test or proof adds
+       costs about half a second of wall time, so the hour is at risk as
+       features are added.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps
