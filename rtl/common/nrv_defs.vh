@@ -158,7 +158,7 @@
 `define NRV_TBP_HARQ_BEATS 248:240
 
 // Code-block parameters into a decoder core
-`define NRV_CBP_W 62
+`define NRV_CBP_W 67
 `define NRV_CBP_BG2 0
 `define NRV_CBP_ZC 9:1
 `define NRV_CBP_ILS 12:10
@@ -170,6 +170,11 @@
 `define NRV_CBP_SHIFT 41:39
 `define NRV_CBP_OFFSET 45:42
 `define NRV_CBP_TAG 61:46
+`define NRV_CBP_SKIP_THR 66:62
+
+// Layer skipping: threshold width and the count of skipped layer processings per code block
+`define NRV_SKIP_W 5
+`define NRV_SKIP_CNT_W 11
 
 // Code-block result from a decoder core
 `define NRV_CBR_W 23
@@ -191,6 +196,8 @@
 `define NRV_REG_STAT_CB_FAIL 12'h028
 `define NRV_REG_STAT_ITERS 12'h02C
 `define NRV_REG_STAT_ERRORS 12'h030
+`define NRV_REG_STAT_SKIPPED 12'h034
+`define NRV_REG_STAT_LEFT_OUT 12'h038
 `define NRV_REG_RING_BASE 12'h100
 `define NRV_REG_RING_STRIDE 12'h040
 `define NRV_RING_DESC_LO 6'h00
