@@ -23,8 +23,11 @@ module nrv_dec_cnu #(
     input  wire [            3:0] r5_offset_up,
     input  wire [            3:0] r5_offset_down,
     input  wire                   r5_fin_sel,
+    input  wire                   r5_deg1,
+    input  wire [`NRV_SKIP_W-1:0] r5_skip_thr,
     output wire [     QBUF_W-1:0] r5_qword,
     output wire                   r5_parity_next,
+    output wire                   r5_low_next,
     // Write phase
     input  wire [     QBUF_W-1:0] w_qword,
     input  wire [      POS_W-1:0] w_pos,
@@ -165,6 +168,18 @@ module nrv_dec_cnu #(
   end
 
   assign r5_parity_next = parity_next;
+
+  // Track a magnitude below the skip threshold. The registered magnitude is compared with the
+  // registered threshold beside the minimum compares, and the degree-one edge is left out.
+  reg  low_reg;
+  wire low_edge = !r5_deg1 && (r5_mag_reg < r5_skip_thr);
+  wire low_next = (r5_first ? 1'b0 : low_reg) | low_edge;
+
+  always @(posedge clk) begin
+    if (r5_valid) low_reg <= low_next;
+  end
+
+  assign r5_low_next = low_next;
 
   // Correct the min1 offset by the gap to min2. The gap and both corrected minima are formed
   // beside the compares, so the final select adds only a few gates.

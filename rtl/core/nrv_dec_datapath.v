@@ -42,11 +42,14 @@ module nrv_dec_datapath #(
     input  wire [                3:0] r4_offset_up,
     input  wire [                3:0] r4_offset_down,
     input  wire                       r4_fin_sel,
+    input  wire                       r4_deg1,
+    input  wire [    `NRV_SKIP_W-1:0] r4_skip_thr,
     input  wire                       r5_valid,
     input  wire [                5:0] r5_qslot,
     input  wire [    QBUF_COPIES-1:0] qbuf_wr_en,
     input  wire [  QBUF_COPIES*6-1:0] qbuf_wr_slot,
     output wire                       r6_parity_any,
+    output wire                       r6_low_any,
     // Write phase
     input  wire                       q_rd_en,
     input  wire [                5:0] q_rd_slot,
@@ -72,6 +75,7 @@ module nrv_dec_datapath #(
   localparam QBUF_DEPTH = 64;
   localparam ZC_W = `NRV_ZC_W;
   localparam SH_W = `NRV_SHIFT_W;
+  localparam SKIP_W = `NRV_SKIP_W;
   localparam GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   wire [    LANES*POST_W-1:0] post_rd_data;
@@ -86,7 +90,10 @@ module nrv_dec_datapath #(
   wire [           LANES-1:0] wb_rsign;
   wire [           LANES-1:0] w_changed;
   wire [           LANES-1:0] parity_next;
+  wire [           LANES-1:0] low_next;
+  wire [           LANES-1:0] lane_live;
   wire [          GROUPS-1:0] group_parity;
+  wire [          GROUPS-1:0] group_low;
   wire [          GROUPS-1:0] group_changed;
   wire [     GROUPS*ZC_W-1:0] shift_zc;
   wire [     GROUPS*SH_W-1:0] shift_amount;
@@ -171,6 +178,20 @@ module nrv_dec_datapath #(
     wb_post_old_reg <= wb_post;
   end
 
+  // Stage Zc with the edge to the check-node update. Edges of two streams with different Zc can
+  // be in the pipeline together, so the lane mask of the low bits takes the Zc of its own edge.
+  reg [ZC_W-1:0] r1_mask_zc_reg;
+  reg [ZC_W-1:0] r2_mask_zc_reg;
+  reg [ZC_W-1:0] r3_mask_zc_reg;
+  reg [ZC_W-1:0] r4_mask_zc_reg;
+
+  always @(posedge clk) begin
+    r1_mask_zc_reg <= r0_zc;
+    r2_mask_zc_reg <= r1_mask_zc_reg;
+    r3_mask_zc_reg <= r2_mask_zc_reg;
+    r4_mask_zc_reg <= r3_mask_zc_reg;
+  end
+
   // Lane groups. Every lane-wide control is registered once per group from its value one stage
   // ahead, so each copy drives only the lanes of its group. The keep attribute sits on the
   // always block, because the slang frontend of Yosys carries it from there to the flip-flops
@@ -184,30 +205,34 @@ module nrv_dec_datapath #(
       localparam FIRST = group * GROUP_LANES;
       localparam LAST = ((group + 1) * GROUP_LANES < LANES) ? (group + 1) * GROUP_LANES : LANES;
 
-      reg            r1_from_ib_reg;
-      reg            r1_fwd_new_reg;
-      reg            r1_fwd_old_reg;
-      reg [ZC_W-1:0] r1_zc_reg;
-      reg [SH_W-1:0] r1_shift_reg;
-      reg            r1_old_load_reg;
-      reg            r1_old_zero_reg;
-      reg            r2_old_load_reg;
-      reg            r2_old_zero_reg;
-      reg [     4:0] r2_pos_reg;
-      reg            r5_valid_reg;
-      reg            r5_first_reg;
-      reg            r5_last_reg;
-      reg [     4:0] r5_pos_reg;
-      reg [     3:0] r5_offset_reg;
-      reg [     3:0] r5_offset_up_reg;
-      reg [     3:0] r5_offset_down_reg;
-      reg            r5_fin_sel_reg;
-      reg            min_fin_sel_reg;
-      reg            w_bypass_reg;
-      reg [     4:0] w_pos_reg;
-      reg            w_fin_sel_reg;
-      reg            r6_parity_reg;
-      reg            wb_changed_reg;
+      reg              r1_from_ib_reg;
+      reg              r1_fwd_new_reg;
+      reg              r1_fwd_old_reg;
+      reg [  ZC_W-1:0] r1_zc_reg;
+      reg [  SH_W-1:0] r1_shift_reg;
+      reg              r1_old_load_reg;
+      reg              r1_old_zero_reg;
+      reg              r2_old_load_reg;
+      reg              r2_old_zero_reg;
+      reg [       4:0] r2_pos_reg;
+      reg              r5_valid_reg;
+      reg              r5_first_reg;
+      reg              r5_last_reg;
+      reg [       4:0] r5_pos_reg;
+      reg [       3:0] r5_offset_reg;
+      reg [       3:0] r5_offset_up_reg;
+      reg [       3:0] r5_offset_down_reg;
+      reg              r5_fin_sel_reg;
+      reg              r5_deg1_reg;
+      reg [SKIP_W-1:0] r5_skip_thr_reg;
+      reg [  ZC_W-1:0] r5_zc_reg;
+      reg              min_fin_sel_reg;
+      reg              w_bypass_reg;
+      reg [       4:0] w_pos_reg;
+      reg              w_fin_sel_reg;
+      reg              r6_parity_reg;
+      reg              r6_low_reg;
+      reg              wb_changed_reg;
 
       // Register the control copies
       (* keep *)
@@ -224,6 +249,7 @@ module nrv_dec_datapath #(
           r5_first_reg    <= 1'b0;
           r5_last_reg     <= 1'b0;
           r5_fin_sel_reg  <= 1'b0;
+          r5_deg1_reg     <= 1'b0;
           min_fin_sel_reg <= 1'b0;
           w_bypass_reg    <= 1'b0;
           w_fin_sel_reg   <= 1'b0;
@@ -239,6 +265,7 @@ module nrv_dec_datapath #(
           r5_first_reg    <= r4_first;
           r5_last_reg     <= r4_last;
           r5_fin_sel_reg  <= r4_fin_sel;
+          r5_deg1_reg     <= r4_deg1;
           min_fin_sel_reg <= min_fin_next;
           w_bypass_reg    <= qbuf_bypass_next;
           w_fin_sel_reg   <= wm1_fin;
@@ -248,25 +275,29 @@ module nrv_dec_datapath #(
       // Register the field copies
       (* keep *)
       always @(posedge clk) begin
-        r1_zc_reg     <= r0_zc;
-        r1_shift_reg  <= r0_shift;
-        r2_pos_reg    <= r1_pos;
-        r5_pos_reg    <= r4_pos;
-        r5_offset_reg <= r4_offset;
-        r5_offset_up_reg <= r4_offset_up;
+        r1_zc_reg          <= r0_zc;
+        r1_shift_reg       <= r0_shift;
+        r2_pos_reg         <= r1_pos;
+        r5_pos_reg         <= r4_pos;
+        r5_offset_reg      <= r4_offset;
+        r5_offset_up_reg   <= r4_offset_up;
         r5_offset_down_reg <= r4_offset_down;
-        w_pos_reg     <= wm1_pos;
+        r5_skip_thr_reg    <= r4_skip_thr;
+        r5_zc_reg          <= r4_mask_zc_reg;
+        w_pos_reg          <= wm1_pos;
       end
 
-      // Reduce the parity and changed signs of the group into registers of its own. The parity
-      // copy moves only with a valid edge, as the parity of each lane does.
+      // Reduce the parity, low and changed bits of the group into registers of its own. The parity
+      // and low copies move only with a valid edge, as the bits of each lane do.
       (* keep *)
       always @(posedge clk) begin
         if (r5_valid_reg) r6_parity_reg <= |parity_next[LAST-1:FIRST];
+        if (r5_valid_reg) r6_low_reg <= |(low_next[LAST-1:FIRST] & lane_live[LAST-1:FIRST]);
         wb_changed_reg <= |w_changed[LAST-1:FIRST];
       end
 
       assign group_parity[group] = r6_parity_reg;
+      assign group_low[group] = r6_low_reg;
       assign group_changed[group] = wb_changed_reg;
 
       assign shift_zc[group*ZC_W+:ZC_W] = r1_zc_reg;
@@ -311,8 +342,11 @@ module nrv_dec_datapath #(
             .r5_offset_up  (r5_offset_up_reg),
             .r5_offset_down(r5_offset_down_reg),
             .r5_fin_sel    (r5_fin_sel_reg),
+            .r5_deg1       (r5_deg1_reg),
+            .r5_skip_thr   (r5_skip_thr_reg),
             .r5_qword      (qbuf_wr_data[lane*QBUF_W+:QBUF_W]),
             .r5_parity_next(parity_next[lane]),
+            .r5_low_next   (low_next[lane]),
             .w_qword       (w_qword),
             .w_pos         (w_pos_reg),
             .w_fin_sel     (w_fin_sel_reg),
@@ -324,6 +358,10 @@ module nrv_dec_datapath #(
         );
 
         assign hd_sign_now[lane] = wb_post[lane*POST_W+POST_W-1];
+
+        // Leave lanes at and above Zc out of the low bits. Their Q is zero, which would read as
+        // a low magnitude, whereas their parity is zero without a mask.
+        assign lane_live[lane]   = lane < r5_zc_reg;
       end
     end
   endgenerate
@@ -341,8 +379,10 @@ module nrv_dec_datapath #(
       .out_data(shift_out)
   );
 
-  // Lanes at and above Zc hold zero, so the reductions need no lane mask
+  // Combine the groups. Parity and changed bits are zero in lanes at and above Zc, so only the
+  // low bits need the lane mask.
   assign r6_parity_any  = |group_parity;
+  assign r6_low_any     = |group_low;
   assign wb_changed_any = |group_changed;
 
   // Delay hard decisions until the convergence decision of their iteration is known
