@@ -41,6 +41,9 @@ module nrv_dec_core #(
     output wire [  2*`NRV_TAG_W-1:0] done_tag,
     output wire [ 2*`NRV_ITER_W-1:0] done_iters,
     output wire [               1:0] done_converged,
+    output wire [2*`NRV_SKIP_CNT_W-1:0] done_skipped,
+    // One pulse per layer left out of the issue stream
+    output wire                      left_out,
     // Hard decisions, code blocks in load order
     output wire                      m_hd_valid,
     input  wire                      m_hd_ready,
@@ -117,14 +120,17 @@ module nrv_dec_core #(
   wire                       r4_valid;
   wire                       r4_first;
   wire                       r4_last;
+  wire                       r4_deg1;
   wire [                4:0] r4_pos;
   wire [                7:0] r4_offset;
   wire [                7:0] r4_offset_up;
   wire [                7:0] r4_offset_down;
+  wire [    2*`NRV_SKIP_W-1:0] r4_skip_thr;
   wire                       r4_fin_sel;
   wire                       r5_valid;
   wire [                5:0] r5_qslot;
   wire [                1:0] r6_parity_any;
+  wire [                1:0] r6_low_any;
   wire                       q_rd_en;
   wire [                5:0] q_rd_slot;
   wire [                4:0] wm1_pos;
@@ -195,16 +201,19 @@ module nrv_dec_core #(
           .r4_valid      (r4_valid),
           .r4_first      (r4_first),
           .r4_last       (r4_last),
+          .r4_deg1       (r4_deg1),
           .r4_pos        (r4_pos),
           .r4_offset     (r4_offset[half*4+:4]),
           .r4_offset_up  (r4_offset_up[half*4+:4]),
           .r4_offset_down(r4_offset_down[half*4+:4]),
+          .r4_skip_thr   (r4_skip_thr[half*`NRV_SKIP_W+:`NRV_SKIP_W]),
           .r4_fin_sel    (r4_fin_sel),
           .r5_valid      (r5_valid),
           .r5_qslot      (r5_qslot),
           .qbuf_wr_en    (qbuf_wr_en[half*QBUF_COPIES+:QBUF_COPIES]),
           .qbuf_wr_slot  (qbuf_wr_slot[half*QBUF_COPIES*6+:QBUF_COPIES*6]),
           .r6_parity_any (r6_parity_any[half]),
+          .r6_low_any    (r6_low_any[half]),
           .q_rd_en       (q_rd_en),
           .q_rd_slot     (q_rd_slot),
           .qbuf_rd_en    (qbuf_rd_en[half*QBUF_COPIES+:QBUF_COPIES]),
@@ -235,7 +244,7 @@ module nrv_dec_core #(
       .s_load_ready    (s_load_ready),
       .s_load_half     (s_load_half),
       .s_load_last     (s_load_last),
-      .s_load_ring     (s_load_params[`NRV_CBP_W-1-:`NRV_RING_W]),
+      .s_load_ring     (s_load_params[`NRV_CBP_RING]),
       .ib_valid        (ib_valid),
       .ib_params       (ib_params),
       .ib_release      (ib_release),
@@ -256,6 +265,8 @@ module nrv_dec_core #(
       .done_tag        (done_tag),
       .done_iters      (done_iters),
       .done_converged  (done_converged),
+      .done_skipped    (done_skipped),
+      .left_out        (left_out),
       .sched_idle      (sched_idle),
       .hd_free         (hd_free),
       .slot_free       (slot_free),
@@ -287,16 +298,19 @@ module nrv_dec_core #(
       .r4_valid        (r4_valid),
       .r4_first        (r4_first),
       .r4_last         (r4_last),
+      .r4_deg1         (r4_deg1),
       .r4_pos          (r4_pos),
       .r4_offset       (r4_offset),
       .r4_offset_up    (r4_offset_up),
       .r4_offset_down  (r4_offset_down),
+      .r4_skip_thr     (r4_skip_thr),
       .r4_fin_sel      (r4_fin_sel),
       .r5_valid        (r5_valid),
       .r5_qslot        (r5_qslot),
       .qbuf_wr_en      (qbuf_wr_en),
       .qbuf_wr_slot    (qbuf_wr_slot),
       .r6_parity_any   (r6_parity_any),
+      .r6_low_any      (r6_low_any),
       .q_rd_en         (q_rd_en),
       .q_rd_slot       (q_rd_slot),
       .wm1_pos         (wm1_pos),

@@ -45,6 +45,8 @@ module nrv_layer_sched #(
     output wire [   2*`NRV_TAG_W-1:0] done_tag,
     output wire [  2*`NRV_ITER_W-1:0] done_iters,
     output wire [                1:0] done_converged,
+    output wire [2*`NRV_SKIP_CNT_W-1:0] done_skipped,
+    output wire                       left_out,
     output wire                       sched_idle,
     output wire [                1:0] hd_free,
     // Output stage
@@ -79,16 +81,19 @@ module nrv_layer_sched #(
     output wire                       r4_valid,
     output wire                       r4_first,
     output wire                       r4_last,
+    output wire                       r4_deg1,
     output wire [                4:0] r4_pos,
     output wire [                7:0] r4_offset,
     output wire [                7:0] r4_offset_up,
     output wire [                7:0] r4_offset_down,
+    output wire [    2*`NRV_SKIP_W-1:0] r4_skip_thr,
     output wire                       r4_fin_sel,
     output wire                       r5_valid,
     output wire [                5:0] r5_qslot,
     output wire [  2*QBUF_COPIES-1:0] qbuf_wr_en,
     output wire [2*QBUF_COPIES*6-1:0] qbuf_wr_slot,
     input  wire [                1:0] r6_parity_any,
+    input  wire [                1:0] r6_low_any,
     // Datapath write phase
     output wire                       q_rd_en,
     output wire [                5:0] q_rd_slot,
@@ -124,6 +129,7 @@ module nrv_layer_sched #(
   wire [             1:0] start_slot;
   wire [             3:0] slot_run;
   wire [            15:0] slot_offsets;
+  wire [            19:0] slot_thr;
   // Read only by the bound core checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    4*ITER_W-1:0] slot_decided;
@@ -142,6 +148,10 @@ module nrv_layer_sched #(
   wire [             1:0] parity_iter;
   wire [             1:0] ib_last_read;
   wire [             1:0] ib_last_slot;
+  wire [             1:0] skip_valid;
+  wire [             3:0] skip_count;
+  wire [             1:0] skip_slot;
+  wire [             1:0] skip_iter;
 
   // Read issue to write-back
   wire                    layer_push;
@@ -150,6 +160,7 @@ module nrv_layer_sched #(
   wire                    layer_fin;
   wire                    layer_iter_last;
   wire [             1:0] layer_en;
+  wire [             1:0] layer_skip;
   wire [             1:0] layer_slot;
   wire [    2*ITER_W-1:0] layer_iter;
   wire                    layer_tent;
@@ -166,6 +177,7 @@ module nrv_layer_sched #(
   wire [             5:0] r1_row;
   wire                    r1_bg2;
   wire [             1:0] r1_slot;
+  wire [             1:0] r1_en;
 
   // Write-back to read issue and stream control
   wire                    min_written;
@@ -178,6 +190,10 @@ module nrv_layer_sched #(
   wire                    w_tag;
   wire [             6:0] w_col;
   wire [             1:0] w_en;
+  wire [`NRV_SHIFT_W-1:0] w_vmod;
+  wire                    wstart_valid;
+  wire [             5:0] wstart_row;
+  wire [             1:0] wstart_wen;
   wire [             1:0] w_slot;
   wire [             1:0] wb_en;
   wire [             1:0] wb_slot;
@@ -225,6 +241,10 @@ module nrv_layer_sched #(
   wire [             8:0] rom_wr_index;
   wire [             4:0] rom_wr_pos;
   wire                    rom_wr_last;
+  wire [             5:0] ly_pos;
+  wire [             8:0] ly_start;
+  wire [             4:0] ly_degree;
+  wire [             5:0] ly_row;
 
   nrv_sched_rom u_sched_rom (
       .rd_bg2       (cur_bg2),
@@ -240,7 +260,12 @@ module nrv_layer_sched #(
       .wr_bg2       (rom_wr_bg2),
       .wr_index     (rom_wr_index),
       .wr_pos       (rom_wr_pos),
-      .wr_last      (rom_wr_last)
+      .wr_last      (rom_wr_last),
+      .ly_bg2       (cur_bg2),
+      .ly_pos       (ly_pos),
+      .ly_start     (ly_start),
+      .ly_degree    (ly_degree),
+      .ly_row       (ly_row)
   );
 
   // Stream and code-block control
@@ -267,6 +292,7 @@ module nrv_layer_sched #(
       .done_tag        (done_tag),
       .done_iters      (done_iters),
       .done_converged  (done_converged),
+      .done_skipped    (done_skipped),
       .slot_free       (slot_free),
       .hd_busy         (hd_busy),
       .hd_free         (hd_free),
@@ -301,6 +327,7 @@ module nrv_layer_sched #(
       .start_slot      (start_slot),
       .slot_run        (slot_run),
       .slot_offsets    (slot_offsets),
+      .slot_thr        (slot_thr),
       .slot_decided    (slot_decided),
       .parity_valid    (parity_valid),
       .parity_slot     (parity_slot),
@@ -309,6 +336,10 @@ module nrv_layer_sched #(
       .changed_valid   (changed_valid),
       .changed_slot    (changed_slot),
       .changed_iter    (changed_iter),
+      .skip_valid      (skip_valid),
+      .skip_count      (skip_count),
+      .skip_slot       (skip_slot),
+      .skip_iter       (skip_iter),
       .dec_valid       (dec_valid),
       .dec_en          (dec_en),
       .dec_slot        (dec_slot),
@@ -345,6 +376,7 @@ module nrv_layer_sched #(
       .prop_tent       (prop_tent),
       .block_start     (block_start),
       .start_slot      (start_slot),
+      .slot_thr        (slot_thr),
       .pass_fire       (pass_fire),
       .pass_active     (pass_active),
       .pass_en         (pass_en),
@@ -357,6 +389,11 @@ module nrv_layer_sched #(
       .parity_iter     (parity_iter),
       .ib_last_read    (ib_last_read),
       .ib_last_slot    (ib_last_slot),
+      .skip_valid      (skip_valid),
+      .skip_count      (skip_count),
+      .skip_slot       (skip_slot),
+      .skip_iter       (skip_iter),
+      .left_out        (left_out),
       .ib_valid        (ib_valid),
       .ib_release      (ib_release),
       .rom_index       (rom_rd_index),
@@ -368,12 +405,17 @@ module nrv_layer_sched #(
       .rom_last        (rom_last),
       .rom_first_read  (rom_first_read),
       .rom_prev_edge   (rom_prev_edge),
+      .ly_pos          (ly_pos),
+      .ly_start        (ly_start),
+      .ly_degree       (ly_degree),
+      .ly_row          (ly_row),
       .wm1_valid       (wm1_valid),
       .wm1_qslot       (wm1_qslot),
       .w_valid         (w_valid),
       .w_tag           (w_tag),
       .w_col           (w_col),
       .w_en            (w_en),
+      .w_vmod          (w_vmod),
       .w_slot          (w_slot),
       .wb_valid_now    (wb_valid),
       .wb_col_now      (wb_col),
@@ -383,6 +425,9 @@ module nrv_layer_sched #(
       .min_written_en  (min_written_en),
       .min_written_slot(min_written_slot),
       .min_written_row (min_written_row),
+      .wstart_valid    (wstart_valid),
+      .wstart_row      (wstart_row),
+      .wstart_wen      (wstart_wen),
       .pass_end        (dec_valid),
       .state_hold      (state_hold),
       .retire_valid    (retire_valid),
@@ -394,6 +439,7 @@ module nrv_layer_sched #(
       .layer_fin       (layer_fin),
       .layer_iter_last (layer_iter_last),
       .layer_en        (layer_en),
+      .layer_skip      (layer_skip),
       .layer_slot      (layer_slot),
       .layer_iter      (layer_iter),
       .layer_tent      (layer_tent),
@@ -424,15 +470,19 @@ module nrv_layer_sched #(
       .r1_row          (r1_row),
       .r1_bg2          (r1_bg2),
       .r1_slot         (r1_slot),
+      .r1_en           (r1_en),
       .r4_valid        (r4_valid),
       .r4_first        (r4_first),
       .r4_last         (r4_last),
+      .r4_deg1         (r4_deg1),
       .r4_pos          (r4_pos),
       .r4_fin_sel      (r4_fin_sel),
       .r5_valid        (r5_valid),
       .r5_qslot        (r5_qslot),
       .qbuf_wr_en      (qbuf_wr_en),
-      .qbuf_wr_slot    (qbuf_wr_slot)
+      .qbuf_wr_slot    (qbuf_wr_slot),
+      .r6_parity_any   (r6_parity_any),
+      .r6_low_any      (r6_low_any)
   );
 
   // Write-back and commit
@@ -452,6 +502,7 @@ module nrv_layer_sched #(
       .layer_iter_last (layer_iter_last),
       .layer_fin       (layer_fin),
       .layer_en        (layer_en),
+      .layer_skip      (layer_skip),
       .layer_slot      (layer_slot),
       .layer_iter      (layer_iter),
       .layer_tent      (layer_tent),
@@ -480,12 +531,16 @@ module nrv_layer_sched #(
       .w_tag           (w_tag),
       .w_col           (w_col),
       .w_en            (w_en),
+      .w_vmod          (w_vmod),
       .w_slot          (w_slot),
       .wb_en           (wb_en),
       .wb_slot         (wb_slot),
       .retire_valid    (retire_valid),
       .retire_en       (retire_en),
       .retire_slot     (retire_slot),
+      .wstart_valid    (wstart_valid),
+      .wstart_row      (wstart_row),
+      .wstart_wen      (wstart_wen),
       .wb_changed_any  (wb_changed_any),
       .changed_valid   (changed_valid),
       .changed_slot    (changed_slot),
@@ -562,6 +617,9 @@ module nrv_layer_sched #(
       reg [3:0] r4_offset_reg;
       reg [3:0] r4_offset_up_reg;
       reg [3:0] r4_offset_down_reg;
+      reg [`NRV_SKIP_W-1:0] r2_thr_reg;
+      reg [`NRV_SKIP_W-1:0] r3_thr_reg;
+      reg [`NRV_SKIP_W-1:0] r4_thr_reg;
 
       wire signed [5:0] r2_sum = $signed(
           {2'b00, r2_base_reg}
@@ -579,9 +637,18 @@ module nrv_layer_sched #(
             r3_offset_reg;
       end
 
+      // Take the skip threshold of the half's code block along, zero where the half has no edge
+      always @(posedge clk) begin
+        r2_thr_reg <= !r1_en[half] ? {`NRV_SKIP_W{1'b0}} :
+            r1_slot[half] ? slot_thr[10*half+5+:5] : slot_thr[10*half+:5];
+        r3_thr_reg <= r2_thr_reg;
+        r4_thr_reg <= r3_thr_reg;
+      end
+
       assign r4_offset[4*half+:4] = r4_offset_reg;
       assign r4_offset_up[4*half+:4] = r4_offset_up_reg;
       assign r4_offset_down[4*half+:4] = r4_offset_down_reg;
+      assign r4_skip_thr[`NRV_SKIP_W*half+:`NRV_SKIP_W] = r4_thr_reg;
     end
   endgenerate
 

@@ -3,83 +3,89 @@
 `include "nrv_defs.vh"
 
 module nrv_sched_block (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input  wire                         clk,
+    input  wire                         rst_n,
     // Load port
-    input  wire                     s_load_valid,
-    input  wire                     s_load_ready,
-    input  wire                     s_load_half,
-    input  wire                     s_load_last,
-    input  wire [  `NRV_RING_W-1:0] s_load_ring,
+    input  wire                         s_load_valid,
+    input  wire                         s_load_ready,
+    input  wire                         s_load_half,
+    input  wire                         s_load_last,
+    input  wire [      `NRV_RING_W-1:0] s_load_ring,
     // Input buffers
-    input  wire [              1:0] ib_valid,
-    input  wire [ 2*`NRV_CBP_W-1:0] ib_params,
-    output wire [              1:0] ib_release,
+    input  wire [                  1:0] ib_valid,
+    input  wire [     2*`NRV_CBP_W-1:0] ib_params,
+    output wire [                  1:0] ib_release,
     // Abort and iteration pool
-    input  wire                     abort_valid,
-    input  wire [  `NRV_RING_W-1:0] abort_ring,
-    output wire [              1:0] pool_req_valid,
-    input  wire [              1:0] pool_req_ready,
-    output wire [ 2*`NRV_TAG_W-1:0] pool_req_tag,
-    output wire [2*`NRV_ITER_W-1:0] pool_req_iters,
-    input  wire [              1:0] pool_grant_valid,
-    input  wire [              1:0] pool_grant,
-    output wire [              1:0] done_valid,
-    output wire [ 2*`NRV_TAG_W-1:0] done_tag,
-    output wire [2*`NRV_ITER_W-1:0] done_iters,
-    output wire [              1:0] done_converged,
+    input  wire                         abort_valid,
+    input  wire [      `NRV_RING_W-1:0] abort_ring,
+    output wire [                  1:0] pool_req_valid,
+    input  wire [                  1:0] pool_req_ready,
+    output wire [     2*`NRV_TAG_W-1:0] pool_req_tag,
+    output wire [    2*`NRV_ITER_W-1:0] pool_req_iters,
+    input  wire [                  1:0] pool_grant_valid,
+    input  wire [                  1:0] pool_grant,
+    output wire [                  1:0] done_valid,
+    output wire [     2*`NRV_TAG_W-1:0] done_tag,
+    output wire [    2*`NRV_ITER_W-1:0] done_iters,
+    output wire [                  1:0] done_converged,
+    output wire [2*`NRV_SKIP_CNT_W-1:0] done_skipped,
     // Output stage
-    input  wire [              3:0] slot_free,
-    input  wire [              3:0] hd_busy,
-    output wire [              1:0] hd_free,
-    output wire [              1:0] hd_commit_valid,
-    output wire [              1:0] hd_commit_slot,
-    output wire [ 2*`NRV_CBR_W-1:0] hd_commit_result,
-    output wire [         2*14-1:0] hd_commit_kprime,
-    output wire [  2*`NRV_ZC_W-1:0] hd_commit_zc,
-    output wire                     sched_idle,
+    input  wire [                  3:0] slot_free,
+    input  wire [                  3:0] hd_busy,
+    output wire [                  1:0] hd_free,
+    output wire [                  1:0] hd_commit_valid,
+    output wire [                  1:0] hd_commit_slot,
+    output wire [     2*`NRV_CBR_W-1:0] hd_commit_result,
+    output wire [             2*14-1:0] hd_commit_kprime,
+    output wire [      2*`NRV_ZC_W-1:0] hd_commit_zc,
+    output wire                         sched_idle,
     // Read issue
-    input  wire                     pass_fire,
-    input  wire                     pass_active,
-    input  wire [              1:0] pass_en,
-    input  wire [              1:0] pass_slot,
-    input  wire                     mid_layer,
-    input  wire [              1:0] tag_busy,
-    input  wire [              3:0] slot_quiet,
-    output wire                     stream_run,
-    output wire                     stream_tag,
-    output wire                     cur_bg2,
-    output wire [    `NRV_ZC_W-1:0] cur_zc,
-    output wire [              2:0] cur_ils,
-    output wire                     pf_start,
-    output wire                     pf_stop,
-    output wire                     stop_req,
-    output wire                     prop_go,
-    output wire [              1:0] prop_en,
-    output wire [              1:0] prop_join,
-    output wire [              1:0] prop_slot,
-    output wire [2*`NRV_ITER_W-1:0] prop_iter,
-    output wire [              1:0] prop_tent,
-    output wire [              1:0] block_start,
-    output wire [              1:0] start_slot,
-    output wire [              3:0] slot_run,
-    output wire [             15:0] slot_offsets,
-    output wire [4*`NRV_ITER_W-1:0] slot_decided,
+    input  wire                         pass_fire,
+    input  wire                         pass_active,
+    input  wire [                  1:0] pass_en,
+    input  wire [                  1:0] pass_slot,
+    input  wire                         mid_layer,
+    input  wire [                  1:0] tag_busy,
+    input  wire [                  3:0] slot_quiet,
+    output wire                         stream_run,
+    output wire                         stream_tag,
+    output wire                         cur_bg2,
+    output wire [        `NRV_ZC_W-1:0] cur_zc,
+    output wire [                  2:0] cur_ils,
+    output wire                         pf_start,
+    output wire                         pf_stop,
+    output wire                         stop_req,
+    output wire                         prop_go,
+    output wire [                  1:0] prop_en,
+    output wire [                  1:0] prop_join,
+    output wire [                  1:0] prop_slot,
+    output wire [    2*`NRV_ITER_W-1:0] prop_iter,
+    output wire [                  1:0] prop_tent,
+    output wire [                  1:0] block_start,
+    output wire [                  1:0] start_slot,
+    output wire [                  3:0] slot_run,
+    output wire [                 15:0] slot_offsets,
+    output wire [                 19:0] slot_thr,
+    output wire [    4*`NRV_ITER_W-1:0] slot_decided,
     // Convergence terms and decisions
-    input  wire [              1:0] parity_valid,
-    input  wire [              1:0] parity_slot,
-    input  wire [              1:0] parity_iter,
-    input  wire [              1:0] parity_any,
-    input  wire [              1:0] changed_valid,
-    input  wire [              1:0] changed_slot,
-    input  wire [              1:0] changed_iter,
-    input  wire                     dec_valid,
-    input  wire [              1:0] dec_en,
-    input  wire [              1:0] dec_slot,
-    input  wire [2*`NRV_ITER_W-1:0] dec_iter,
-    input  wire [              1:0] ib_last_read,
-    input  wire [              1:0] ib_last_slot,
-    input  wire                     write_idle
+    input  wire [                  1:0] parity_valid,
+    input  wire [                  1:0] parity_slot,
+    input  wire [                  1:0] parity_iter,
+    input  wire [                  1:0] parity_any,
+    input  wire [                  1:0] changed_valid,
+    input  wire [                  1:0] changed_slot,
+    input  wire [                  1:0] changed_iter,
+    input  wire [                  1:0] skip_valid,
+    input  wire [                  3:0] skip_count,
+    input  wire [                  1:0] skip_slot,
+    input  wire [                  1:0] skip_iter,
+    input  wire                         dec_valid,
+    input  wire [                  1:0] dec_en,
+    input  wire [                  1:0] dec_slot,
+    input  wire [    2*`NRV_ITER_W-1:0] dec_iter,
+    input  wire [                  1:0] ib_last_read,
+    input  wire [                  1:0] ib_last_slot,
+    input  wire                         write_idle
 );
 
   localparam ITER_W = `NRV_ITER_W;
@@ -87,6 +93,8 @@ module nrv_sched_block (
   localparam CBP_W = `NRV_CBP_W;
   localparam TAG_W = `NRV_TAG_W;
   localparam CBR_W = `NRV_CBR_W;
+  localparam SKIP_W = `NRV_SKIP_W;
+  localparam SKIP_CNT_W = `NRV_SKIP_CNT_W;
 
   wire [         1:0] pending;
   wire [         1:0] join_ok;
@@ -100,6 +108,8 @@ module nrv_sched_block (
   wire [         1:0] next_slot;
   wire [2*ITER_W-1:0] rd_iter;
   wire [         1:0] idle;
+  wire [2*SKIP_W-1:0] held_thr;
+  wire [2*SKIP_W-1:0] live_thr;
 
   reg                 older_reg;
   reg                 stream_run_reg;
@@ -114,6 +124,8 @@ module nrv_sched_block (
   reg  [         1:0] prop_slot_reg;
   reg  [2*ITER_W-1:0] prop_iter_reg;
   reg  [         1:0] prop_tent_reg;
+  reg  [         1:0] prop_defer_reg;
+  reg  [         1:0] deferred_reg;
 
   // Code block of each half
   genvar half;
@@ -140,6 +152,7 @@ module nrv_sched_block (
           .done_tag        (done_tag[half*TAG_W+:TAG_W]),
           .done_iters      (done_iters[half*ITER_W+:ITER_W]),
           .done_converged  (done_converged[half]),
+          .done_skipped    (done_skipped[half*SKIP_CNT_W+:SKIP_CNT_W]),
           .slot_free       (slot_free[2*half+:2]),
           .hd_busy         (hd_busy[2*half+:2]),
           .hd_free         (hd_free[half]),
@@ -153,6 +166,8 @@ module nrv_sched_block (
           .held_bg2        (held_bg2[half]),
           .held_zc         (held_zc[half*ZC_W+:ZC_W]),
           .held_ils        (held_ils[half*3+:3]),
+          .held_thr        (held_thr[half*SKIP_W+:SKIP_W]),
+          .live_thr        (live_thr[half*SKIP_W+:SKIP_W]),
           .live            (live[half]),
           .eligible        (eligible[half]),
           .tentative       (tentative[half]),
@@ -168,6 +183,7 @@ module nrv_sched_block (
           .start_slot      (start_slot[half]),
           .slot_run        (slot_run[2*half+:2]),
           .slot_offsets    (slot_offsets[8*half+:8]),
+          .slot_thr        (slot_thr[10*half+:10]),
           .slot_decided    (slot_decided[2*ITER_W*half+:2*ITER_W]),
           .parity_valid    (parity_valid[half]),
           .parity_slot     (parity_slot[half]),
@@ -176,6 +192,10 @@ module nrv_sched_block (
           .changed_valid   (changed_valid[half]),
           .changed_slot    (changed_slot[half]),
           .changed_iter    (changed_iter[half]),
+          .skip_valid      (skip_valid[half]),
+          .skip_count      (skip_count[2*half+:2]),
+          .skip_slot       (skip_slot[half]),
+          .skip_iter       (skip_iter[half]),
           .dec_valid       (dec_valid && dec_en[half]),
           .dec_slot        (dec_slot[half]),
           .dec_iter        (dec_iter[half*ITER_W+:ITER_W]),
@@ -186,6 +206,16 @@ module nrv_sched_block (
     end
   endgenerate
 
+  // Hold a join for one stream iteration, once per code block, while the partner runs and would
+  // start an even iteration with it. The halves then reach their even iterations together, so
+  // both skip in the same stream iterations. Only code blocks with skipping on wait.
+  wire [1:0] skip_on = {
+    (held_thr[SKIP_W+:SKIP_W] != {SKIP_W{1'b0}}) || (live_thr[0+:SKIP_W] != {SKIP_W{1'b0}}),
+    (held_thr[0+:SKIP_W] != {SKIP_W{1'b0}}) || (live_thr[SKIP_W+:SKIP_W] != {SKIP_W{1'b0}})
+  };
+  wire [1:0] defer = ~deferred_reg & {eligible[0], eligible[1]} &
+      {rd_iter[0], rd_iter[ITER_W]} & skip_on;
+
   // Joins into the running stream, in load order: the younger code block joins only once the
   // older one has started or starts with it
   wire older = older_reg;
@@ -193,9 +223,13 @@ module nrv_sched_block (
     (held_bg2[1] == stream_bg2_reg) && (held_zc[ZC_W+:ZC_W] == stream_zc_reg),
     (held_bg2[0] == stream_bg2_reg) && (held_zc[0+:ZC_W] == stream_zc_reg)
   };
-  wire join_older = stream_run_reg && !live[older] && join_ok[older] && match[older];
-  wire join_younger = stream_run_reg && !live[!older] && join_ok[!older] && match[!older] &&
+  wire join_older_ready = stream_run_reg && !live[older] && join_ok[older] && match[older];
+  wire join_older = join_older_ready && !defer[older];
+  wire join_younger_ready = stream_run_reg && !live[!older] && join_ok[!older] && match[!older] &&
       (!pending[older] || join_older);
+  wire join_younger = join_younger_ready && !defer[!older];
+  wire [1:0] join_ready = older ? {join_older_ready, join_younger_ready} :
+      {join_younger_ready, join_older_ready};
   wire [1:0] join_half = older ? {join_older, join_younger} : {join_younger, join_older};
   wire [1:0] enable = eligible | join_half;
   wire keep = (|live) || (|join_half);
@@ -252,16 +286,25 @@ module nrv_sched_block (
   integer index;
   always @(posedge clk) begin
     if (!rst_n) begin
-      prop_go_reg   <= 1'b0;
-      prop_en_reg   <= 2'b00;
-      prop_join_reg <= 2'b00;
-      prop_slot_reg <= 2'b00;
-      prop_iter_reg <= {(2 * ITER_W) {1'b0}};
-      prop_tent_reg <= 2'b00;
+      prop_go_reg    <= 1'b0;
+      prop_en_reg    <= 2'b00;
+      prop_join_reg  <= 2'b00;
+      prop_slot_reg  <= 2'b00;
+      prop_iter_reg  <= {(2 * ITER_W) {1'b0}};
+      prop_tent_reg  <= 2'b00;
+      prop_defer_reg <= 2'b00;
+      deferred_reg   <= 2'b00;
     end else begin
-      prop_go_reg   <= |enable;
-      prop_en_reg   <= enable;
-      prop_join_reg <= join_half;
+      prop_go_reg    <= |enable;
+      prop_en_reg    <= enable;
+      prop_join_reg  <= join_half;
+      prop_defer_reg <= join_ready & ~join_half;
+
+      // Note a join held at the start of a stream iteration, so that it waits no longer
+      for (index = 0; index < 2; index = index + 1) begin
+        if (pass_fire && prop_defer_reg[index]) deferred_reg[index] <= 1'b1;
+        if (block_start[index]) deferred_reg[index] <= 1'b0;
+      end
       for (index = 0; index < 2; index = index + 1) begin
         prop_slot_reg[index] <= join_half[index] ? next_slot[index] : cur_slot[index];
         prop_iter_reg[index*ITER_W+:ITER_W] <= join_half[index] ? 5'd1 :

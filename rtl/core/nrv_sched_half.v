@@ -3,83 +3,93 @@
 `include "nrv_defs.vh"
 
 module nrv_sched_half (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Load port of this half
-    input  wire                     load_take,
-    input  wire                     load_last,
-    input  wire [  `NRV_RING_W-1:0] load_ring,
+    input  wire                       load_take,
+    input  wire                       load_last,
+    input  wire [    `NRV_RING_W-1:0] load_ring,
     // Input buffer
-    input  wire                     ib_valid,
+    input  wire                       ib_valid,
     // The input stage alone uses the LLR shift field
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [   `NRV_CBP_W-1:0] ib_params,
+    input  wire [     `NRV_CBP_W-1:0] ib_params,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                     ib_release,
+    output wire                       ib_release,
     // Abort and iteration pool
-    input  wire                     abort_valid,
-    input  wire [  `NRV_RING_W-1:0] abort_ring,
-    output wire                     pool_req_valid,
-    input  wire                     pool_req_ready,
-    output wire [   `NRV_TAG_W-1:0] pool_req_tag,
-    output wire [  `NRV_ITER_W-1:0] pool_req_iters,
-    input  wire                     pool_grant_valid,
-    input  wire                     pool_grant,
-    output wire                     done_valid,
-    output wire [   `NRV_TAG_W-1:0] done_tag,
-    output wire [  `NRV_ITER_W-1:0] done_iters,
-    output wire                     done_converged,
+    input  wire                       abort_valid,
+    input  wire [    `NRV_RING_W-1:0] abort_ring,
+    output wire                       pool_req_valid,
+    input  wire                       pool_req_ready,
+    output wire [     `NRV_TAG_W-1:0] pool_req_tag,
+    output wire [    `NRV_ITER_W-1:0] pool_req_iters,
+    input  wire                       pool_grant_valid,
+    input  wire                       pool_grant,
+    output wire                       done_valid,
+    output wire [     `NRV_TAG_W-1:0] done_tag,
+    output wire [    `NRV_ITER_W-1:0] done_iters,
+    output wire                       done_converged,
+    output wire [`NRV_SKIP_CNT_W-1:0] done_skipped,
     // Output stage, this half's slots
-    input  wire [              1:0] slot_free,
-    input  wire [              1:0] hd_busy,
-    output wire                     hd_free,
-    output wire                     hd_commit_valid,
-    output wire                     hd_commit_slot,
-    output wire [   `NRV_CBR_W-1:0] hd_commit_result,
-    output wire [             13:0] hd_commit_kprime,
-    output wire [    `NRV_ZC_W-1:0] hd_commit_zc,
+    input  wire [                1:0] slot_free,
+    input  wire [                1:0] hd_busy,
+    output wire                       hd_free,
+    output wire                       hd_commit_valid,
+    output wire                       hd_commit_slot,
+    output wire [     `NRV_CBR_W-1:0] hd_commit_result,
+    output wire [               13:0] hd_commit_kprime,
+    output wire [      `NRV_ZC_W-1:0] hd_commit_zc,
     // Stream control
-    output wire                     pending,
-    output wire                     join_ok,
-    output wire                     held_bg2,
-    output wire [    `NRV_ZC_W-1:0] held_zc,
-    output wire [              2:0] held_ils,
-    output wire                     live,
-    output wire                     eligible,
-    output wire                     tentative,
-    output wire                     cur_slot,
-    output wire                     next_slot,
-    output wire [  `NRV_ITER_W-1:0] rd_iter,
-    output wire                     idle,
-    input  wire                     pass_fire,
-    input  wire                     pass_en,
-    input  wire                     pass_join,
-    input  wire [              1:0] slot_quiet,
-    output wire                     block_start,
-    output wire                     start_slot,
-    output wire [              1:0] slot_run,
-    output wire [              7:0] slot_offsets,
-    output wire [2*`NRV_ITER_W-1:0] slot_decided,
+    output wire                       pending,
+    output wire                       join_ok,
+    output wire                       held_bg2,
+    output wire [      `NRV_ZC_W-1:0] held_zc,
+    output wire [                2:0] held_ils,
+    output wire [    `NRV_SKIP_W-1:0] held_thr,
+    output wire [    `NRV_SKIP_W-1:0] live_thr,
+    output wire                       live,
+    output wire                       eligible,
+    output wire                       tentative,
+    output wire                       cur_slot,
+    output wire                       next_slot,
+    output wire [    `NRV_ITER_W-1:0] rd_iter,
+    output wire                       idle,
+    input  wire                       pass_fire,
+    input  wire                       pass_en,
+    input  wire                       pass_join,
+    input  wire [                1:0] slot_quiet,
+    output wire                       block_start,
+    output wire                       start_slot,
+    output wire [                1:0] slot_run,
+    output wire [                7:0] slot_offsets,
+    output wire [                9:0] slot_thr,
+    output wire [  2*`NRV_ITER_W-1:0] slot_decided,
     // Convergence terms and decisions
-    input  wire                     parity_valid,
-    input  wire                     parity_slot,
-    input  wire                     parity_iter,
-    input  wire                     parity_any,
-    input  wire                     changed_valid,
-    input  wire                     changed_slot,
-    input  wire                     changed_iter,
-    input  wire                     dec_valid,
-    input  wire                     dec_slot,
-    input  wire [  `NRV_ITER_W-1:0] dec_iter,
-    input  wire                     ib_last_read,
-    input  wire                     ib_last_slot,
-    input  wire                     write_idle
+    input  wire                       parity_valid,
+    input  wire                       parity_slot,
+    input  wire                       parity_iter,
+    input  wire                       parity_any,
+    input  wire                       changed_valid,
+    input  wire                       changed_slot,
+    input  wire                       changed_iter,
+    input  wire                       skip_valid,
+    input  wire [                1:0] skip_count,
+    input  wire                       skip_slot,
+    input  wire                       skip_iter,
+    input  wire                       dec_valid,
+    input  wire                       dec_slot,
+    input  wire [    `NRV_ITER_W-1:0] dec_iter,
+    input  wire                       ib_last_read,
+    input  wire                       ib_last_slot,
+    input  wire                       write_idle
 );
 
   localparam ITER_W = `NRV_ITER_W;
   localparam ZC_W = `NRV_ZC_W;
   localparam TAG_W = `NRV_TAG_W;
   localparam RING_W = `NRV_RING_W;
+  localparam SKIP_W = `NRV_SKIP_W;
+  localparam SKIP_CNT_W = `NRV_SKIP_CNT_W;
 
   localparam ST_RUN = 2'd0;
   localparam ST_WAIT = 2'd1;
@@ -132,6 +142,10 @@ module nrv_sched_half (
   reg [1:0] ctx_aborted_reg;
   reg [1:0] parity_bad_reg[0:1];
   reg [1:0] changed_reg[0:1];
+  reg [SKIP_W-1:0] ctx_thr_reg[0:1];
+  reg [1:0] clean_last_reg;
+  reg [5:0] skipped_reg[0:1][0:1];
+  reg [SKIP_CNT_W-1:0] ctx_skipped_reg[0:1];
 
   // Start of a code block, into the running stream or at once as an aborted one
   wire load_first = load_take && !ib_block_reg;
@@ -153,8 +167,13 @@ module nrv_sched_half (
   // A last iteration known in advance frees the half for the next stream iteration
   wire step_ending = step_final && step_known;
 
-  // Decision of an iteration
-  wire dec_conv = !parity_bad_reg[dec_slot][dec_iter[0]] && !changed_reg[dec_slot][dec_iter[0]];
+  // Decision of an iteration. An iteration that skipped a layer converges only when the one
+  // before it was clean as well, because the skipped layers were last checked there.
+  wire dec_clean = !parity_bad_reg[dec_slot][dec_iter[0]] && !changed_reg[dec_slot][dec_iter[0]];
+  wire [5:0] dec_skipped = skipped_reg[dec_slot][dec_iter[0]];
+  wire dec_conv = dec_clean && ((dec_skipped == 6'd0) || clean_last_reg[dec_slot]);
+  wire [SKIP_CNT_W-1:0] dec_total = ctx_skipped_reg[dec_slot] +
+      {{(SKIP_CNT_W - 6) {1'b0}}, dec_skipped};
   wire dec_open = dec_valid && ctx_active_reg[dec_slot] && !ctx_done_reg[dec_slot] &&
       !ctx_abort_reg[dec_slot];
   wire dec_live = dec_open && live_reg && (dec_slot == cur_slot_reg);
@@ -181,6 +200,7 @@ module nrv_sched_half (
   reg [ITER_W-1:0] finish_iters[0:1];
 
   integer slot;
+  integer parity;
   always @(*) begin
     for (slot = 0; slot < 2; slot = slot + 1) begin
       finish[slot] = 1'b0;
@@ -311,6 +331,7 @@ module nrv_sched_half (
       ctx_conv_reg    <= 2'b00;
       ctx_aborted_reg <= 2'b00;
       oldest_reg      <= 1'b0;
+      clean_last_reg  <= 2'b00;
       for (slot = 0; slot < 2; slot = slot + 1) begin
         ctx_tag_reg[slot]     <= {TAG_W{1'b0}};
         ctx_kprime_reg[slot]  <= 14'd0;
@@ -321,6 +342,10 @@ module nrv_sched_half (
         ctx_iters_reg[slot]   <= {ITER_W{1'b0}};
         parity_bad_reg[slot]  <= 2'b00;
         changed_reg[slot]     <= 2'b00;
+        ctx_thr_reg[slot]     <= {SKIP_W{1'b0}};
+        ctx_skipped_reg[slot] <= {SKIP_CNT_W{1'b0}};
+        skipped_reg[slot][0]  <= 6'd0;
+        skipped_reg[slot][1]  <= 6'd0;
       end
     end else begin
       for (slot = 0; slot < 2; slot = slot + 1) begin
@@ -329,6 +354,15 @@ module nrv_sched_half (
           parity_bad_reg[slot][parity_iter] <= 1'b1;
         end
         if (changed_valid && (changed_slot == slot[0])) changed_reg[slot][changed_iter] <= 1'b1;
+
+        // Count skipped layers per slot and iteration parity, from zero at each iteration start
+        for (parity = 0; parity < 2; parity = parity + 1) begin
+          skipped_reg[slot][parity] <=
+              ((step_any && (step_slot == slot[0]) && (step_iter[0] == parity[0])) ? 6'd0 :
+              skipped_reg[slot][parity]) +
+              ((skip_valid && (skip_slot == slot[0]) && (skip_iter == parity[0])) ?
+              {4'd0, skip_count} : 6'd0);
+        end
 
         // A code block that has finished but not yet committed is aborted as well
         if (abort_valid && ctx_active_reg[slot] &&
@@ -344,11 +378,16 @@ module nrv_sched_half (
         end
       end
 
-      // Consume a decision
+      // Consume a decision, and add the skipped layers of an iteration decided with the half
+      // enabled to the code block's total
       if (dec_valid) begin
         parity_bad_reg[dec_slot][dec_iter[0]] <= 1'b0;
         changed_reg[dec_slot][dec_iter[0]]    <= 1'b0;
-        if (ctx_active_reg[dec_slot]) ctx_decided_reg[dec_slot] <= dec_iter;
+        clean_last_reg[dec_slot]              <= dec_clean;
+        if (ctx_active_reg[dec_slot]) begin
+          ctx_decided_reg[dec_slot] <= dec_iter;
+          ctx_skipped_reg[dec_slot] <= dec_total;
+        end
       end
 
       if (start_now) begin
@@ -366,6 +405,11 @@ module nrv_sched_half (
         ctx_decided_reg[next_slot_reg] <= {ITER_W{1'b0}};
         parity_bad_reg[next_slot_reg] <= 2'b00;
         changed_reg[next_slot_reg] <= 2'b00;
+        ctx_thr_reg[next_slot_reg] <= ib_params[`NRV_CBP_SKIP_THR];
+        clean_last_reg[next_slot_reg] <= 1'b0;
+        skipped_reg[next_slot_reg][0] <= 6'd0;
+        skipped_reg[next_slot_reg][1] <= 6'd0;
+        ctx_skipped_reg[next_slot_reg] <= {SKIP_CNT_W{1'b0}};
         oldest_reg <= ctx_active_reg[!next_slot_reg] ? !next_slot_reg : next_slot_reg;
       end
 
@@ -387,6 +431,8 @@ module nrv_sched_half (
   assign held_bg2 = ib_params[`NRV_CBP_BG2];
   assign held_zc = ib_params[`NRV_CBP_ZC];
   assign held_ils = ib_params[`NRV_CBP_ILS];
+  assign held_thr = ib_params[`NRV_CBP_SKIP_THR];
+  assign live_thr = ctx_thr_reg[cur_slot_reg];
   assign live = live_reg;
   assign eligible = live_reg && (state_reg == ST_RUN) && !ctx_abort_reg[cur_slot_reg];
   assign tentative = et_reg && (ctx_decided_reg[cur_slot_reg] != rd_iter_reg);
@@ -398,6 +444,7 @@ module nrv_sched_half (
   assign start_slot = next_slot_reg;
   assign slot_run = ctx_active_reg & ~ctx_done_reg & ~ctx_abort_reg;
   assign slot_offsets = {ctx_offset_reg[1], ctx_offset_reg[0]};
+  assign slot_thr = {ctx_thr_reg[1], ctx_thr_reg[0]};
   assign slot_decided = {ctx_decided_reg[1], ctx_decided_reg[0]};
 
   // Outputs
@@ -412,6 +459,7 @@ module nrv_sched_half (
   assign done_tag = ctx_tag_reg[commit_slot];
   assign done_iters = ctx_iters_reg[commit_slot];
   assign done_converged = ctx_conv_reg[commit_slot] && !commit_abort[commit_slot];
+  assign done_skipped = ctx_skipped_reg[commit_slot];
 
   assign hd_commit_valid = commit;
   assign hd_commit_slot = commit_slot;

@@ -15,7 +15,12 @@ module nrv_sched_rom (
     input  wire       wr_bg2,
     input  wire [8:0] wr_index,
     output reg  [4:0] wr_pos,
-    output reg        wr_last
+    output reg        wr_last,
+    input  wire       ly_bg2,
+    input  wire [5:0] ly_pos,
+    output reg  [8:0] ly_start,
+    output reg  [4:0] ly_degree,
+    output reg  [5:0] ly_row
 );
 
   // Read order
@@ -1064,6 +1069,104 @@ module nrv_sched_rom (
       {1'b1, 9'd194}: begin wr_pos = 5'd7; wr_last = 1'b0; end
       {1'b1, 9'd195}: begin wr_pos = 5'd8; wr_last = 1'b0; end
       {1'b1, 9'd196}: begin wr_pos = 5'd9; wr_last = 1'b1; end
+      default: ;
+    endcase
+  end
+
+  // Layer order
+  always @(*) begin
+    ly_start = 9'd0;
+    ly_degree = 5'd0;
+    ly_row = 6'd0;
+    case ({ly_bg2, ly_pos})
+      {1'b0, 6'd0}: begin ly_start = 9'd0; ly_degree = 5'd19; ly_row = 6'd0; end
+      {1'b0, 6'd1}: begin ly_start = 9'd19; ly_degree = 5'd19; ly_row = 6'd1; end
+      {1'b0, 6'd2}: begin ly_start = 9'd38; ly_degree = 5'd19; ly_row = 6'd2; end
+      {1'b0, 6'd3}: begin ly_start = 9'd57; ly_degree = 5'd19; ly_row = 6'd3; end
+      {1'b0, 6'd4}: begin ly_start = 9'd76; ly_degree = 5'd3; ly_row = 6'd4; end
+      {1'b0, 6'd5}: begin ly_start = 9'd79; ly_degree = 5'd8; ly_row = 6'd5; end
+      {1'b0, 6'd6}: begin ly_start = 9'd87; ly_degree = 5'd9; ly_row = 6'd6; end
+      {1'b0, 6'd7}: begin ly_start = 9'd96; ly_degree = 5'd7; ly_row = 6'd7; end
+      {1'b0, 6'd8}: begin ly_start = 9'd103; ly_degree = 5'd10; ly_row = 6'd8; end
+      {1'b0, 6'd9}: begin ly_start = 9'd113; ly_degree = 5'd9; ly_row = 6'd9; end
+      {1'b0, 6'd10}: begin ly_start = 9'd122; ly_degree = 5'd7; ly_row = 6'd10; end
+      {1'b0, 6'd11}: begin ly_start = 9'd129; ly_degree = 5'd8; ly_row = 6'd11; end
+      {1'b0, 6'd12}: begin ly_start = 9'd137; ly_degree = 5'd7; ly_row = 6'd12; end
+      {1'b0, 6'd13}: begin ly_start = 9'd144; ly_degree = 5'd6; ly_row = 6'd13; end
+      {1'b0, 6'd14}: begin ly_start = 9'd150; ly_degree = 5'd7; ly_row = 6'd14; end
+      {1'b0, 6'd15}: begin ly_start = 9'd157; ly_degree = 5'd7; ly_row = 6'd15; end
+      {1'b0, 6'd16}: begin ly_start = 9'd164; ly_degree = 5'd6; ly_row = 6'd16; end
+      {1'b0, 6'd17}: begin ly_start = 9'd170; ly_degree = 5'd6; ly_row = 6'd17; end
+      {1'b0, 6'd18}: begin ly_start = 9'd176; ly_degree = 5'd6; ly_row = 6'd18; end
+      {1'b0, 6'd19}: begin ly_start = 9'd182; ly_degree = 5'd6; ly_row = 6'd19; end
+      {1'b0, 6'd20}: begin ly_start = 9'd188; ly_degree = 5'd6; ly_row = 6'd20; end
+      {1'b0, 6'd21}: begin ly_start = 9'd194; ly_degree = 5'd6; ly_row = 6'd21; end
+      {1'b0, 6'd22}: begin ly_start = 9'd200; ly_degree = 5'd5; ly_row = 6'd22; end
+      {1'b0, 6'd23}: begin ly_start = 9'd205; ly_degree = 5'd5; ly_row = 6'd23; end
+      {1'b0, 6'd24}: begin ly_start = 9'd210; ly_degree = 5'd6; ly_row = 6'd24; end
+      {1'b0, 6'd25}: begin ly_start = 9'd216; ly_degree = 5'd5; ly_row = 6'd25; end
+      {1'b0, 6'd26}: begin ly_start = 9'd221; ly_degree = 5'd5; ly_row = 6'd26; end
+      {1'b0, 6'd27}: begin ly_start = 9'd226; ly_degree = 5'd4; ly_row = 6'd27; end
+      {1'b0, 6'd28}: begin ly_start = 9'd230; ly_degree = 5'd5; ly_row = 6'd28; end
+      {1'b0, 6'd29}: begin ly_start = 9'd235; ly_degree = 5'd5; ly_row = 6'd29; end
+      {1'b0, 6'd30}: begin ly_start = 9'd240; ly_degree = 5'd5; ly_row = 6'd30; end
+      {1'b0, 6'd31}: begin ly_start = 9'd245; ly_degree = 5'd5; ly_row = 6'd31; end
+      {1'b0, 6'd32}: begin ly_start = 9'd250; ly_degree = 5'd5; ly_row = 6'd32; end
+      {1'b0, 6'd33}: begin ly_start = 9'd255; ly_degree = 5'd5; ly_row = 6'd33; end
+      {1'b0, 6'd34}: begin ly_start = 9'd260; ly_degree = 5'd5; ly_row = 6'd34; end
+      {1'b0, 6'd35}: begin ly_start = 9'd265; ly_degree = 5'd5; ly_row = 6'd35; end
+      {1'b0, 6'd36}: begin ly_start = 9'd270; ly_degree = 5'd5; ly_row = 6'd36; end
+      {1'b0, 6'd37}: begin ly_start = 9'd275; ly_degree = 5'd4; ly_row = 6'd37; end
+      {1'b0, 6'd38}: begin ly_start = 9'd279; ly_degree = 5'd5; ly_row = 6'd38; end
+      {1'b0, 6'd39}: begin ly_start = 9'd284; ly_degree = 5'd5; ly_row = 6'd39; end
+      {1'b0, 6'd40}: begin ly_start = 9'd289; ly_degree = 5'd4; ly_row = 6'd40; end
+      {1'b0, 6'd41}: begin ly_start = 9'd293; ly_degree = 5'd5; ly_row = 6'd41; end
+      {1'b0, 6'd42}: begin ly_start = 9'd298; ly_degree = 5'd4; ly_row = 6'd42; end
+      {1'b0, 6'd43}: begin ly_start = 9'd302; ly_degree = 5'd5; ly_row = 6'd43; end
+      {1'b0, 6'd44}: begin ly_start = 9'd307; ly_degree = 5'd5; ly_row = 6'd44; end
+      {1'b0, 6'd45}: begin ly_start = 9'd312; ly_degree = 5'd4; ly_row = 6'd45; end
+      {1'b1, 6'd0}: begin ly_start = 9'd0; ly_degree = 5'd6; ly_row = 6'd6; end
+      {1'b1, 6'd1}: begin ly_start = 9'd6; ly_degree = 5'd5; ly_row = 6'd13; end
+      {1'b1, 6'd2}: begin ly_start = 9'd11; ly_degree = 5'd4; ly_row = 6'd4; end
+      {1'b1, 6'd3}: begin ly_start = 9'd15; ly_degree = 5'd6; ly_row = 6'd7; end
+      {1'b1, 6'd4}: begin ly_start = 9'd21; ly_degree = 5'd4; ly_row = 6'd8; end
+      {1'b1, 6'd5}: begin ly_start = 9'd25; ly_degree = 5'd5; ly_row = 6'd9; end
+      {1'b1, 6'd6}: begin ly_start = 9'd30; ly_degree = 5'd5; ly_row = 6'd10; end
+      {1'b1, 6'd7}: begin ly_start = 9'd35; ly_degree = 5'd5; ly_row = 6'd30; end
+      {1'b1, 6'd8}: begin ly_start = 9'd40; ly_degree = 5'd4; ly_row = 6'd12; end
+      {1'b1, 6'd9}: begin ly_start = 9'd44; ly_degree = 5'd5; ly_row = 6'd11; end
+      {1'b1, 6'd10}: begin ly_start = 9'd49; ly_degree = 5'd5; ly_row = 6'd14; end
+      {1'b1, 6'd11}: begin ly_start = 9'd54; ly_degree = 5'd4; ly_row = 6'd15; end
+      {1'b1, 6'd12}: begin ly_start = 9'd58; ly_degree = 5'd5; ly_row = 6'd16; end
+      {1'b1, 6'd13}: begin ly_start = 9'd63; ly_degree = 5'd6; ly_row = 6'd5; end
+      {1'b1, 6'd14}: begin ly_start = 9'd69; ly_degree = 5'd3; ly_row = 6'd31; end
+      {1'b1, 6'd15}: begin ly_start = 9'd72; ly_degree = 5'd4; ly_row = 6'd19; end
+      {1'b1, 6'd16}: begin ly_start = 9'd76; ly_degree = 5'd4; ly_row = 6'd20; end
+      {1'b1, 6'd17}: begin ly_start = 9'd80; ly_degree = 5'd4; ly_row = 6'd21; end
+      {1'b1, 6'd18}: begin ly_start = 9'd84; ly_degree = 5'd3; ly_row = 6'd22; end
+      {1'b1, 6'd19}: begin ly_start = 9'd87; ly_degree = 5'd4; ly_row = 6'd23; end
+      {1'b1, 6'd20}: begin ly_start = 9'd91; ly_degree = 5'd4; ly_row = 6'd24; end
+      {1'b1, 6'd21}: begin ly_start = 9'd95; ly_degree = 5'd3; ly_row = 6'd25; end
+      {1'b1, 6'd22}: begin ly_start = 9'd98; ly_degree = 5'd5; ly_row = 6'd26; end
+      {1'b1, 6'd23}: begin ly_start = 9'd103; ly_degree = 5'd3; ly_row = 6'd27; end
+      {1'b1, 6'd24}: begin ly_start = 9'd106; ly_degree = 5'd4; ly_row = 6'd28; end
+      {1'b1, 6'd25}: begin ly_start = 9'd110; ly_degree = 5'd3; ly_row = 6'd29; end
+      {1'b1, 6'd26}: begin ly_start = 9'd113; ly_degree = 5'd5; ly_row = 6'd17; end
+      {1'b1, 6'd27}: begin ly_start = 9'd118; ly_degree = 5'd4; ly_row = 6'd18; end
+      {1'b1, 6'd28}: begin ly_start = 9'd122; ly_degree = 5'd4; ly_row = 6'd32; end
+      {1'b1, 6'd29}: begin ly_start = 9'd126; ly_degree = 5'd4; ly_row = 6'd33; end
+      {1'b1, 6'd30}: begin ly_start = 9'd130; ly_degree = 5'd4; ly_row = 6'd34; end
+      {1'b1, 6'd31}: begin ly_start = 9'd134; ly_degree = 5'd4; ly_row = 6'd35; end
+      {1'b1, 6'd32}: begin ly_start = 9'd138; ly_degree = 5'd4; ly_row = 6'd36; end
+      {1'b1, 6'd33}: begin ly_start = 9'd142; ly_degree = 5'd3; ly_row = 6'd37; end
+      {1'b1, 6'd34}: begin ly_start = 9'd145; ly_degree = 5'd4; ly_row = 6'd38; end
+      {1'b1, 6'd35}: begin ly_start = 9'd149; ly_degree = 5'd4; ly_row = 6'd39; end
+      {1'b1, 6'd36}: begin ly_start = 9'd153; ly_degree = 5'd4; ly_row = 6'd40; end
+      {1'b1, 6'd37}: begin ly_start = 9'd157; ly_degree = 5'd4; ly_row = 6'd41; end
+      {1'b1, 6'd38}: begin ly_start = 9'd161; ly_degree = 5'd8; ly_row = 6'd0; end
+      {1'b1, 6'd39}: begin ly_start = 9'd169; ly_degree = 5'd10; ly_row = 6'd1; end
+      {1'b1, 6'd40}: begin ly_start = 9'd179; ly_degree = 5'd8; ly_row = 6'd2; end
+      {1'b1, 6'd41}: begin ly_start = 9'd187; ly_degree = 5'd10; ly_row = 6'd3; end
       default: ;
     endcase
   end

@@ -21,6 +21,7 @@ module nrv_sched_write #(
     input  wire                       layer_iter_last,
     input  wire                       layer_fin,
     input  wire [                1:0] layer_en,
+    input  wire [                1:0] layer_skip,
     input  wire [                1:0] layer_slot,
     input  wire [  2*`NRV_ITER_W-1:0] layer_iter,
     input  wire                       layer_tent,
@@ -54,12 +55,17 @@ module nrv_sched_write #(
     output wire                       w_tag,
     output wire [                6:0] w_col,
     output wire [                1:0] w_en,
+    output wire [   `NRV_SHIFT_W-1:0] w_vmod,
     output wire [                1:0] w_slot,
     output wire [                1:0] wb_en,
     output wire [                1:0] wb_slot,
     output wire                       retire_valid,
     output wire [                1:0] retire_en,
     output wire [                1:0] retire_slot,
+    // Layer write enables taken at the start of each write phase
+    output wire                       wstart_valid,
+    output wire [                5:0] wstart_row,
+    output wire [                1:0] wstart_wen,
     // Convergence and block control
     input  wire [                1:0] wb_changed_any,
     output wire [                1:0] changed_valid,
@@ -110,6 +116,7 @@ module nrv_sched_write #(
   reg [8:0] lf_start_reg[0:LAYER_FIFO_DEPTH-1];
   reg [2*ITER_W-1:0] lf_iter_reg[0:LAYER_FIFO_DEPTH-1];
   reg [1:0] lf_en_reg[0:LAYER_FIFO_DEPTH-1];
+  reg [1:0] lf_skip_reg[0:LAYER_FIFO_DEPTH-1];
   reg [1:0] lf_slot_reg[0:LAYER_FIFO_DEPTH-1];
   reg [LAYER_FIFO_DEPTH-1:0] lf_tag_reg;
   reg [LAYER_FIFO_DEPTH-1:0] lf_bg2_reg;
@@ -129,13 +136,15 @@ module nrv_sched_write #(
   reg [QSLOTS-1:0] side_sys_reg;
 
   // Write sequencer. A layer carries the halves that read it (ren) and, from its first write on,
-  // the halves that write it (wen).
+  // the iteration mask (wen) and the halves that write it (write). A half that skips the layer
+  // is in the mask but does not write.
   reg ws_active_reg;
   reg [8:0] ws_index_reg;
   reg [5:0] ws_base_reg;
   reg [2*ITER_W-1:0] ws_iter_reg;
   reg [1:0] ws_ren_reg;
   reg [1:0] ws_wen_reg;
+  reg [1:0] ws_write_reg;
   reg [1:0] ws_slot_reg;
   reg ws_tag_reg;
   reg ws_bg2_reg;
@@ -154,6 +163,7 @@ module nrv_sched_write #(
   reg wm1_end_reg;
   reg [1:0] wm1_ren_reg;
   reg [1:0] wm1_wen_reg;
+  reg [1:0] wm1_write_reg;
   reg [1:0] wm1_slot_reg;
   reg [2*ITER_W-1:0] wm1_iter_reg;
   reg w_valid_reg;
@@ -166,6 +176,7 @@ module nrv_sched_write #(
   reg w_end_reg;
   reg [1:0] w_ren_reg;
   reg [1:0] w_wen_reg;
+  reg [1:0] w_write_reg;
   reg [1:0] w_slot_reg;
   reg [2*ITER_W-1:0] w_iter_reg;
   reg wb_valid_reg;
@@ -177,6 +188,7 @@ module nrv_sched_write #(
   reg wb_end_reg;
   reg [1:0] wb_ren_reg;
   reg [1:0] wb_wen_reg;
+  reg [1:0] wb_write_reg;
   reg [1:0] wb_slot_reg;
   reg [2*ITER_W-1:0] wb_iter_reg;
   reg wc_valid_reg;
@@ -184,6 +196,7 @@ module nrv_sched_write #(
   reg wc_end_reg;
   reg [1:0] wc_ren_reg;
   reg [1:0] wc_wen_reg;
+  reg [1:0] wc_write_reg;
   reg [1:0] wc_slot_reg;
   reg [2*ITER_W-1:0] wc_iter_reg;
   reg [1:0] wc_changed_reg;
@@ -237,6 +250,10 @@ module nrv_sched_write #(
   };
   wire [1:0] ws_wen_now = ws_active_reg ? ws_wen_reg : head_wen;
 
+  // Layer write enable: the mask without the halves that skip the layer
+  wire [1:0] head_write = head_wen & ~lf_skip_reg[head];
+  wire [1:0] ws_write_now = ws_active_reg ? ws_write_reg : head_write;
+
   // Hold the first write of a stream iteration that a half read before the decision of its
   // previous iteration was known, until that decision has been taken
   wire hold = lf_tent_reg[head] && dec_wait_reg;
@@ -276,6 +293,7 @@ module nrv_sched_write #(
       lf_start_reg[lf_tail_reg]     <= layer_start;
       lf_iter_reg[lf_tail_reg]      <= layer_iter;
       lf_en_reg[lf_tail_reg]        <= layer_en;
+      lf_skip_reg[lf_tail_reg]      <= layer_skip;
       lf_slot_reg[lf_tail_reg]      <= layer_slot;
       lf_tag_reg[lf_tail_reg]       <= layer_tag;
       lf_bg2_reg[lf_tail_reg]       <= layer_bg2;
@@ -334,6 +352,7 @@ module nrv_sched_write #(
       ws_iter_reg      <= ws_iter_now;
       ws_ren_reg       <= ws_ren_now;
       ws_wen_reg       <= ws_wen_now;
+      ws_write_reg     <= ws_write_now;
       ws_slot_reg      <= ws_slot_now;
       ws_tag_reg       <= ws_tag_now;
       ws_bg2_reg       <= ws_bg2_now;
@@ -348,6 +367,7 @@ module nrv_sched_write #(
     wm1_end_reg     <= rom_last;
     wm1_ren_reg     <= ws_ren_now;
     wm1_wen_reg     <= ws_wen_now;
+    wm1_write_reg   <= ws_write_now;
     wm1_slot_reg    <= ws_slot_now;
     wm1_iter_reg    <= ws_iter_now;
     w_tag_reg       <= wm1_tag_reg;
@@ -359,6 +379,7 @@ module nrv_sched_write #(
     w_end_reg       <= wm1_end_reg;
     w_ren_reg       <= wm1_ren_reg;
     w_wen_reg       <= wm1_wen_reg;
+    w_write_reg     <= wm1_write_reg;
     w_slot_reg      <= wm1_slot_reg;
     w_iter_reg      <= wm1_iter_reg;
     wb_col_reg      <= w_col_reg;
@@ -369,16 +390,18 @@ module nrv_sched_write #(
     wb_end_reg      <= w_end_reg;
     wb_ren_reg      <= w_ren_reg;
     wb_wen_reg      <= w_wen_reg;
+    wb_write_reg    <= w_write_reg;
     wb_slot_reg     <= w_slot_reg;
     wb_iter_reg     <= w_iter_reg;
     wc_dec_reg      <= wb_dec_reg;
     wc_end_reg      <= wb_end_reg;
     wc_ren_reg      <= wb_ren_reg;
     wc_wen_reg      <= wb_wen_reg;
+    wc_write_reg    <= wb_write_reg;
     wc_slot_reg     <= wb_slot_reg;
     wc_iter_reg     <= wb_iter_reg;
     wc_changed_reg  <= wb_changed_any;
-    hdb_wen_reg     <= wb_wen_reg;
+    hdb_wen_reg     <= wb_write_reg;
     hdb_slot_reg    <= wb_slot_reg;
     hdb_col_reg     <= wb_col_reg[4:0];
     hdb_vmod_reg    <= wb_vmod_reg;
@@ -428,7 +451,7 @@ module nrv_sched_write #(
       (* keep *)
       always @(posedge clk) begin
         if (!rst_n) en_reg <= 1'b0;
-        else en_reg <= w_valid_reg && w_wen_reg[HALF];
+        else en_reg <= w_valid_reg && w_write_reg[HALF];
       end
 
       (* keep *)
@@ -449,7 +472,7 @@ module nrv_sched_write #(
       (* keep *)
       always @(posedge clk) begin
         if (!rst_n) en_reg <= 1'b0;
-        else en_reg <= w_valid_reg && w_wen_reg[HALF];
+        else en_reg <= w_valid_reg && w_write_reg[HALF];
       end
 
       (* keep *)
@@ -469,7 +492,7 @@ module nrv_sched_write #(
   // waits one cycle at most and leaves before the layer two later replaces the state. The read
   // of a layer is performed in the cycle after its first edge issues, so the port controls leave
   // registers and the issue decision never reaches the macro pins.
-  wire min_start = ws_start && (head_wen != 2'b00);
+  wire min_start = ws_start && (head_write != 2'b00);
   wire min_wr_pend_next = min_wr_req_reg || (min_wr_pend_reg && min_rd_reg);
 
   always @(posedge clk) begin
@@ -518,7 +541,7 @@ module nrv_sched_write #(
   always @(posedge clk) begin
     if (min_start) begin
       min_wr_row_reg  <= lf_row_reg[head];
-      min_wr_en_reg   <= head_wen;
+      min_wr_en_reg   <= head_write;
       min_wr_slot_reg <= lf_slot_reg[head];
       min_wr_fin_reg  <= lf_fin_reg[head];
     end
@@ -533,9 +556,9 @@ module nrv_sched_write #(
       localparam SLOT = slot % 2;
 
       assign hd_busy[slot] =
-          (wm1_valid_reg && wm1_wen_reg[HALF] && (wm1_slot_reg[HALF] == SLOT[0])) ||
-          (w_valid_reg && w_wen_reg[HALF] && (w_slot_reg[HALF] == SLOT[0])) ||
-          (wb_valid_reg && wb_sys_reg && wb_wen_reg[HALF] && (wb_slot_reg[HALF] == SLOT[0])) ||
+          (wm1_valid_reg && wm1_write_reg[HALF] && (wm1_slot_reg[HALF] == SLOT[0])) ||
+          (w_valid_reg && w_write_reg[HALF] && (w_slot_reg[HALF] == SLOT[0])) ||
+          (wb_valid_reg && wb_sys_reg && wb_write_reg[HALF] && (wb_slot_reg[HALF] == SLOT[0])) ||
           (hdb_valid_reg && hdb_wen_reg[HALF] && (hdb_slot_reg[HALF] == SLOT[0])) ||
           (hdc_valid_reg && hdc_wen_reg[HALF] && (hdc_slot_reg[HALF] == SLOT[0]));
     end
@@ -560,15 +583,19 @@ module nrv_sched_write #(
   assign w_valid = w_valid_reg;
   assign w_tag = w_tag_reg;
   assign w_col = w_col_reg;
-  assign w_en = w_wen_reg;
+  assign w_en = w_write_reg;
+  assign w_vmod = w_vmod_reg;
   assign w_slot = w_slot_reg;
-  assign wb_en = wb_wen_reg;
+  assign wb_en = wb_write_reg;
   assign wb_slot = wb_slot_reg;
   assign retire_valid = retire_valid_reg;
   assign retire_en = retire_en_reg;
   assign retire_slot = retire_slot_reg;
+  assign wstart_valid = ws_start;
+  assign wstart_row = lf_row_reg[head];
+  assign wstart_wen = head_write;
 
-  assign changed_valid = {2{wc_valid_reg}} & wc_wen_reg & wc_changed_reg;
+  assign changed_valid = {2{wc_valid_reg}} & wc_write_reg & wc_changed_reg;
   assign changed_slot = wc_slot_reg;
   assign changed_iter = {wc_iter_reg[ITER_W], wc_iter_reg[0]};
   assign dec_valid = dec_valid_reg;
