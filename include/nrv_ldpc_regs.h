@@ -18,6 +18,8 @@
 #define NRV_REG_STAT_CB_FAIL    0x028u
 #define NRV_REG_STAT_ITERS      0x02Cu
 #define NRV_REG_STAT_ERRORS     0x030u
+#define NRV_REG_STAT_SKIPPED    0x034u
+#define NRV_REG_STAT_LEFT_OUT   0x038u
 
 /* Offset adjustment tables: entry r of a graph in word r / 8, 4 signed bits each */
 #define NRV_REG_OFFSET_BG1(word) (0x300u + 4u * (word))
@@ -143,7 +145,7 @@ struct nrv_desc {
     uint32_t g;          /* total coded bits */
     uint32_t word3;      /* Qm, NL, shift, offset, max_iter, iter_cap */
     uint32_t tbs_lbrm;
-    uint32_t reserved5;
+    uint32_t word5;      /* [4:0] skip_thr */
     uint64_t in_addr;
     uint64_t out_addr;
     uint64_t harq_addr;
@@ -188,6 +190,9 @@ struct nrv_desc {
 #define NRV_D3_MAX_ITER_MASK    0x001F0000u
 #define NRV_D3_ITER_CAP_SHIFT   24
 #define NRV_D3_ITER_CAP_MASK    0x1F000000u
+
+#define NRV_D5_SKIP_THR_SHIFT   0
+#define NRV_D5_SKIP_THR_MASK    0x0000001Fu
 
 /* Completion record, 64 bytes, little-endian */
 struct nrv_cpl {

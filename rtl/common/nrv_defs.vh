@@ -106,6 +106,7 @@
 `define NRV_D_MAX_ITER 116:112
 `define NRV_D_ITER_CAP 124:120
 `define NRV_D_TBS_LBRM 159:128
+`define NRV_D_SKIP_THR 164:160
 `define NRV_D_IN_ADDR 255:192
 `define NRV_D_OUT_ADDR 319:256
 `define NRV_D_HARQ_ADDR 383:320
@@ -170,6 +171,7 @@
 `define NRV_CBP_SHIFT 41:39
 `define NRV_CBP_OFFSET 45:42
 `define NRV_CBP_TAG 61:46
+`define NRV_CBP_RING 61:59
 `define NRV_CBP_SKIP_THR 66:62
 
 // Layer skipping: threshold width and the count of skipped layer processings per code block

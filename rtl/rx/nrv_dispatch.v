@@ -139,7 +139,8 @@ module nrv_dispatch #(
   localparam H_COOKIE_LSB = 233;
   localparam H_RING_LSB = 297;
   localparam H_INDEX_LSB = 300;
-  localparam HOLD_W = 316;
+  localparam H_SKIP_THR_LSB = 316;
+  localparam HOLD_W = 321;
 
   localparam TABLE_DEPTH = 4;
   localparam TABLE_ADDR_W = 2;
@@ -151,6 +152,8 @@ module nrv_dispatch #(
   localparam RING_W = `NRV_RING_W;
   localparam RINGS = `NRV_RINGS;
   localparam ITER_W = `NRV_ITER_W;
+  localparam TAG_W = `NRV_TAG_W;
+  localparam SKIP_W = `NRV_SKIP_W;
 
   // Issue states
   localparam ISS_IDLE = 2'd0;
@@ -218,6 +221,7 @@ module nrv_dispatch #(
   assign hold_in[H_COOKIE_LSB+:64] = s_job_desc[`NRV_D_COOKIE];
   assign hold_in[H_RING_LSB+:RING_W] = s_job_ring;
   assign hold_in[H_INDEX_LSB+:16] = s_job_index;
+  assign hold_in[H_SKIP_THR_LSB+:SKIP_W] = s_job_desc[`NRV_D_SKIP_THR];
 
   nrv_fifo #(
       .WIDTH (HOLD_W),
@@ -350,6 +354,15 @@ module nrv_dispatch #(
   assign start_cbp[`NRV_CBP_SHIFT] = hold[H_SHIFT_LSB+:3];
   assign start_cbp[`NRV_CBP_OFFSET] = hold[H_OFFSET_LSB+:4];
   assign start_cbp[`NRV_CBP_TAG] = {hold_ring, tail_seq_reg, {CB_W{1'b0}}};
+  assign start_cbp[`NRV_CBP_SKIP_THR] = hold[H_SKIP_THR_LSB+:SKIP_W];
+
+  // Put the code-block index into the low bits of the tag
+  reg [`NRV_CBP_W-1:0] iss_cmd_cbp;
+
+  always @(*) begin
+    iss_cmd_cbp = iss_cbp_reg;
+    iss_cmd_cbp[`NRV_CBP_TAG] = iss_cbp_reg[`NRV_CBP_TAG] | {{(TAG_W - CB_W) {1'b0}}, iss_cb_reg};
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -394,7 +407,7 @@ module nrv_dispatch #(
       if (cmd_load) begin
         cmd_valid_reg <= 1'b1;
         cmd_tbp_reg <= iss_tbp_reg;
-        cmd_cbp_reg       <= iss_cbp_reg | ({{(`NRV_CBP_W - CB_W) {1'b0}}, iss_cb_reg} << (`NRV_CBP_W - `NRV_TAG_W));
+        cmd_cbp_reg <= iss_cmd_cbp;
         cmd_e_reg <= iss_e;
         cmd_last_cb_reg <= iss_last_cb;
         cmd_harq_addr_reg <= iss_harq_addr_reg;
@@ -450,7 +463,11 @@ module nrv_dispatch #(
   reg route_core_reg;
   reg route_half_reg;
 
-  wire [SEQ_W-1:0] load_seq = s_load_params[`NRV_CBP_W-`NRV_TAG_W+CB_W+:SEQ_W];
+  // Only the job sequence bits of the tag are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAG_W-1:0] load_tag = s_load_params[`NRV_CBP_TAG];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SEQ_W-1:0] load_seq = load_tag[CB_W+:SEQ_W];
   wire load_is_head = !tab_empty && (load_seq == head_seq_reg);
   wire order_s_ready;
   wire marker_push;

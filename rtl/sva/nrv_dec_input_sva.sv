@@ -3,7 +3,7 @@
 `include "nrv_defs.vh"
 
 module nrv_dec_input_sva #(
-    parameter LOAD_W = 639
+    parameter LOAD_W = `NRV_CBP_W + 512 + 64 + 1
 ) (
     input logic                  clk,
     input logic                  rst_n,

@@ -5,30 +5,35 @@
 module nrv_dec_path_sva #(
     parameter OPEN_W = 5
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      s_job_valid,
-    input logic                      s_job_ready,
-    input logic                      m_cpl_valid,
-    input logic                      m_cpl_ready,
-    input logic                      cmd_valid,
-    input logic                      load_valid,
-    input logic                      status_valid,
-    input logic                      order_valid,
-    input logic                      info_valid,
-    input logic [               1:0] core_load_valid,
-    input logic [               1:0] core_load_ready,
-    input logic [               1:0] core_load_last,
-    input logic [               1:0] core_load_half,
-    input logic [               1:0] hd_valid,
-    input logic [               1:0] hd_ready,
-    input logic [               1:0] hd_last,
-    input logic [               1:0] hd_half,
-    input logic [               3:0] done_valid,
-    input logic [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
-    input logic [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
-    input logic [               1:0] min1_corr_en,
-    input logic                      idle
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         s_job_valid,
+    input logic                         s_job_ready,
+    input logic                         m_cpl_valid,
+    input logic                         m_cpl_ready,
+    input logic                         cmd_valid,
+    input logic                         load_valid,
+    input logic                         status_valid,
+    input logic                         order_valid,
+    input logic                         info_valid,
+    input logic [                  1:0] core_load_valid,
+    input logic [                  1:0] core_load_ready,
+    input logic [                  1:0] core_load_last,
+    input logic [                  1:0] core_load_half,
+    input logic [                  1:0] hd_valid,
+    input logic [                  1:0] hd_ready,
+    input logic [                  1:0] hd_last,
+    input logic [                  1:0] hd_half,
+    input logic [                  3:0] done_valid,
+    input logic [     4*`NRV_TAG_W-1:0] done_tag,
+    input logic [     2*`NRV_CBR_W-1:0] hd_result,
+    input logic [4*`NRV_SKIP_CNT_W-1:0] done_skipped,
+    input logic                         stat_cb_valid,
+    input logic [  `NRV_SKIP_CNT_W-1:0] stat_cb_skipped,
+    input logic [   `NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
+    input logic [   `NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
+    input logic [                  1:0] min1_corr_en,
+    input logic                         idle
 );
 
   // Jobs between the job port and their completion
@@ -98,6 +103,58 @@ module nrv_dec_path_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[2*c+1] |-> unfinished[2*c+1] != '0);
   end
 
+  // Every skip count leaves with its own code block. The tags and skip counts of the code blocks that
+  // each half finished are kept in the same order, and the head must name the code block that leaves.
+  localparam CNT_W = `NRV_SKIP_CNT_W;
+  localparam ENTRY_W = `NRV_TAG_W + CNT_W;
+
+  logic [ENTRY_W-1:0] finished      [4] [2];
+  logic [        1:0] finished_count[4];
+  logic [        3:0] leave;
+
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      leave[q] = hd_valid[q/2] && hd_ready[q/2] && hd_last[q/2] && (hd_half[q/2] == 1'(q % 2));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finished_count <= '{default: '0};
+    end else begin
+      for (int q = 0; q < 4; q++) begin
+        logic [ENTRY_W-1:0] entry;
+        logic [1:0] kept;
+        entry = {done_tag[q*`NRV_TAG_W+:`NRV_TAG_W], done_skipped[q*CNT_W+:CNT_W]};
+        kept  = finished_count[q] - 2'(leave[q]);
+        finished_count[q] <= kept + 2'(done_valid[q]);
+        if (leave[q]) finished[q][0] <= finished[q][1];
+        if (done_valid[q] && kept == 2'd0) finished[q][0] <= entry;
+        if (done_valid[q] && kept == 2'd1) finished[q][1] <= entry;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < 4; q++) begin : g_finished
+    // Only the tag of the result is compared here
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`NRV_CBR_W-1:0] result = hd_result[(q/2)*`NRV_CBR_W+:`NRV_CBR_W];
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [`NRV_TAG_W-1:0] head_tag = finished[q][0][CNT_W+:`NRV_TAG_W];
+    wire [CNT_W-1:0] head_skipped = finished[q][0][0+:CNT_W];
+
+    a_finished_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done_valid[q] && !leave[q] |-> finished_count[q] < 2'd2);
+    a_finished_held :
+    assert property (@(posedge clk) disable iff (!rst_n) leave[q] |-> finished_count[q] != 2'd0);
+    a_finished_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) leave[q] |-> head_tag == result[`NRV_CBR_TAG]);
+    a_stat_skipped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        leave[q] && stat_cb_valid |-> stat_cb_skipped == head_skipped);
+  end
+
   // Idle is exactly no job open, and the count never wraps
   a_idle_exact :
   assert property (@(posedge clk) disable iff (!rst_n) idle == (jobs == '0));
@@ -147,6 +204,11 @@ bind nrv_dec_path nrv_dec_path_sva #(
     .hd_last        (hd_last),
     .hd_half        (hd_half),
     .done_valid     (done_valid),
+    .done_tag       (done_tag),
+    .hd_result      (hd_result),
+    .done_skipped   (done_skipped),
+    .stat_cb_valid  (stat_cb_valid),
+    .stat_cb_skipped(stat_cb_skipped),
     .offset_adj_bg1 (offset_adj_bg1),
     .offset_adj_bg2 (offset_adj_bg2),
     .min1_corr_en   (min1_corr_en),

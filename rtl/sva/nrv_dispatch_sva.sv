@@ -220,8 +220,7 @@ module nrv_dispatch_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !block_entry[O_MARKER]);
 
   // HARQ buffers of a job lie one stride of its format apart
-  localparam CB_LSB = `NRV_CBP_W - `NRV_TAG_W;
-  wire [5:0] cmd_cb = m_cmd_cbp[CB_LSB+:6];
+  wire [5:0] cmd_cb = 6'(m_cmd_cbp[`NRV_CBP_TAG]);
   wire [`NRV_AXI_ADDR_W-1:0] cmd_stride = {
     {(`NRV_AXI_ADDR_W - BEATS_W - 6) {1'b0}}, m_cmd_harq_beats, 6'd0
   };

@@ -61,6 +61,8 @@ module nrv_dec_path #(
     output wire                       stat_cb_valid,
     output wire                       stat_cb_good,
     output wire [    `NRV_ITER_W-1:0] stat_cb_iters,
+    output wire [`NRV_SKIP_CNT_W-1:0] stat_cb_skipped,
+    output wire [                1:0] stat_left_out,
     input  wire [ `NRV_ADJ_BG1_W-1:0] offset_adj_bg1,
     input  wire [ `NRV_ADJ_BG2_W-1:0] offset_adj_bg2,
     input  wire [                1:0] min1_corr_en,
@@ -72,6 +74,7 @@ module nrv_dec_path #(
   localparam ORDER_W = 23;
   localparam INFO_W = 216;
   localparam OPEN_W = 5;
+  localparam SKIP_CNT_W = `NRV_SKIP_CNT_W;
 
   // Decode command path
   wire                          cmd_valid;
@@ -132,6 +135,8 @@ module nrv_dec_path #(
   wire [                   3:0] done_valid;
   wire [      4*`NRV_TAG_W-1:0] done_tag;
   wire [     4*`NRV_ITER_W-1:0] done_iters;
+  wire [      4*SKIP_CNT_W-1:0] done_skipped;
+  wire [                   1:0] left_out;
   // The converged flag reaches the statistics through the hard-decision result instead
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                   3:0] done_converged;
@@ -155,6 +160,64 @@ module nrv_dec_path #(
   assign stat_cb_good = stat_result[`NRV_CBR_CONVERGED];
   assign stat_cb_iters = stat_result[`NRV_CBR_ITERS];
   assign stat_cb_valid = |(hd_valid & hd_ready & hd_last) && !stat_cb_aborted;
+
+  // Skip counts of the code blocks that each half finished and its core has not yet sent. A half
+  // sends its code blocks in the order they finished, and holds at most two, one per hard-decision slot.
+  wire [4*SKIP_CNT_W-1:0] skip_head;
+
+  genvar queue;
+  generate
+    for (queue = 0; queue < 4; queue = queue + 1) begin : g_skip_queue
+      localparam CORE = queue / 2;
+      localparam HALF = queue % 2;
+
+      reg [SKIP_CNT_W-1:0] first_reg;
+      reg [SKIP_CNT_W-1:0] second_reg;
+      reg [1:0] count_reg;
+
+      wire push = done_valid[queue];
+      wire [SKIP_CNT_W-1:0] value = done_skipped[queue*SKIP_CNT_W+:SKIP_CNT_W];
+      wire pop = hd_valid[CORE] && hd_ready[CORE] && hd_last[CORE] && (hd_half[CORE] == HALF[0]);
+
+      always @(posedge clk) begin
+        if (!rst_n) count_reg <= 2'd0;
+        else count_reg <= count_reg + {1'b0, push} - {1'b0, pop};
+      end
+
+      always @(posedge clk) begin
+        case ({
+          push, pop
+        })
+          2'b10: begin
+            if (count_reg == 2'd0) first_reg <= value;
+            else second_reg <= value;
+          end
+          2'b01:   first_reg <= second_reg;
+          2'b11: begin
+            first_reg  <= (count_reg == 2'd1) ? value : second_reg;
+            second_reg <= value;
+          end
+          default: ;
+        endcase
+      end
+
+      assign skip_head[queue*SKIP_CNT_W+:SKIP_CNT_W] = first_reg;
+    end
+  endgenerate
+
+  wire [1:0] stat_queue = {stat_core1, stat_core1 ? hd_half[1] : hd_half[0]};
+
+  assign stat_cb_skipped = skip_head[stat_queue*SKIP_CNT_W+:SKIP_CNT_W];
+
+  // Register the left-out pulses of both cores on their way to the register file
+  reg [1:0] left_out_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) left_out_reg <= 2'b00;
+    else left_out_reg <= left_out;
+  end
+
+  assign stat_left_out = left_out_reg;
 
   // Decode front end
   nrv_dispatch #(
@@ -328,6 +391,8 @@ module nrv_dec_path #(
           .done_tag        (done_tag[core*2*`NRV_TAG_W+:2*`NRV_TAG_W]),
           .done_iters      (done_iters[core*2*`NRV_ITER_W+:2*`NRV_ITER_W]),
           .done_converged  (done_converged[core*2+:2]),
+          .done_skipped    (done_skipped[core*2*SKIP_CNT_W+:2*SKIP_CNT_W]),
+          .left_out        (left_out[core]),
           .m_hd_valid      (hd_valid[core]),
           .m_hd_ready      (hd_ready[core]),
           .m_hd_data       (hd_data[core*`NRV_HD_W+:`NRV_HD_W]),

@@ -59,16 +59,18 @@ module nrv_regfile #(
     input wire [ 8*2-1:0] ring_err_info,
 
     // Interrupt sources and statistics
-    input  wire                   irq_cpl_set,
-    input  wire [            2:0] irq_cpl_ring,
-    input  wire [            7:0] irq_err_set,
-    input  wire                   irq_cmd_drop,
-    input  wire                   stat_job_valid,
-    input  wire                   stat_job_err,
-    input  wire                   stat_cb_valid,
-    input  wire                   stat_cb_good,
-    input  wire [`NRV_ITER_W-1:0] stat_cb_iters,
-    output wire                   irq,
+    input  wire                       irq_cpl_set,
+    input  wire [                2:0] irq_cpl_ring,
+    input  wire [                7:0] irq_err_set,
+    input  wire                       irq_cmd_drop,
+    input  wire                       stat_job_valid,
+    input  wire                       stat_job_err,
+    input  wire                       stat_cb_valid,
+    input  wire                       stat_cb_good,
+    input  wire [    `NRV_ITER_W-1:0] stat_cb_iters,
+    input  wire [`NRV_SKIP_CNT_W-1:0] stat_cb_skipped,
+    input  wire [                1:0] stat_left_out,
+    output wire                       irq,
 
     // Inline command registers
     output wire [511:0] cmd_desc,
@@ -177,6 +179,10 @@ module nrv_regfile #(
   reg [31:0] stat_cb_fail_reg;
   reg [31:0] stat_iters_reg;
   reg [31:0] stat_errors_reg;
+  reg [31:0] stat_skipped_reg;
+  reg [31:0] stat_left_out_reg;
+
+  wire [1:0] left_out_count = {1'b0, stat_left_out[0]} + {1'b0, stat_left_out[1]};
 
   wire [IRQ_W-1:0] irq_set = {
     irq_cmd_drop, irq_err_set, irq_cpl_set ? (8'd1 << irq_cpl_ring) : 8'd0
@@ -191,13 +197,15 @@ module nrv_regfile #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      irq_status_reg   <= {IRQ_W{1'b0}};
-      irq_enable_reg   <= {IRQ_W{1'b0}};
-      stat_jobs_reg    <= 32'd0;
-      stat_cbs_reg     <= 32'd0;
-      stat_cb_fail_reg <= 32'd0;
-      stat_iters_reg   <= 32'd0;
-      stat_errors_reg  <= 32'd0;
+      irq_status_reg    <= {IRQ_W{1'b0}};
+      irq_enable_reg    <= {IRQ_W{1'b0}};
+      stat_jobs_reg     <= 32'd0;
+      stat_cbs_reg      <= 32'd0;
+      stat_cb_fail_reg  <= 32'd0;
+      stat_iters_reg    <= 32'd0;
+      stat_errors_reg   <= 32'd0;
+      stat_skipped_reg  <= 32'd0;
+      stat_left_out_reg <= 32'd0;
     end else begin
       // A new event wins over a clear in the same cycle
       irq_status_reg <= (irq_status_reg & ~irq_clear[IRQ_W-1:0]) | irq_set;
@@ -209,7 +217,9 @@ module nrv_regfile #(
         stat_cbs_reg   <= stat_cbs_reg + 32'd1;
         stat_iters_reg <= stat_iters_reg + {{(32 - `NRV_ITER_W) {1'b0}}, stat_cb_iters};
         if (!stat_cb_good) stat_cb_fail_reg <= stat_cb_fail_reg + 32'd1;
+        stat_skipped_reg <= stat_skipped_reg + {{(32 - `NRV_SKIP_CNT_W) {1'b0}}, stat_cb_skipped};
       end
+      stat_left_out_reg <= stat_left_out_reg + {30'd0, left_out_count};
     end
   end
 
@@ -465,20 +475,22 @@ module nrv_regfile #(
       rd_value = bg2_word[rd_addr[4:2]];
     end else begin
       case (rd_addr)
-        `NRV_REG_ID:           rd_value = `NRV_ID_VALUE;
-        `NRV_REG_VERSION:      rd_value = `NRV_VERSION_VALUE;
-        `NRV_REG_CAPS:         rd_value = CAPS_VALUE;
-        `NRV_REG_IRQ_STATUS:   rd_value = {15'd0, irq_status_reg};
-        `NRV_REG_IRQ_ENABLE:   rd_value = {15'd0, irq_enable_reg};
-        `NRV_REG_DEC_STATUS:   rd_value = {31'd0, !dec_hold};
-        `NRV_REG_DEC_CTRL:     rd_value = {30'd0, corr_en_reg};
-        `NRV_REG_STAT_JOBS:    rd_value = stat_jobs_reg;
-        `NRV_REG_STAT_CBS:     rd_value = stat_cbs_reg;
-        `NRV_REG_STAT_CB_FAIL: rd_value = stat_cb_fail_reg;
-        `NRV_REG_STAT_ITERS:   rd_value = stat_iters_reg;
-        `NRV_REG_STAT_ERRORS:  rd_value = stat_errors_reg;
-        `NRV_REG_CMD_STATUS:   rd_value = (INLINE != 0) ? cmd_status : 32'd0;
-        default:               rd_value = 32'd0;
+        `NRV_REG_ID:            rd_value = `NRV_ID_VALUE;
+        `NRV_REG_VERSION:       rd_value = `NRV_VERSION_VALUE;
+        `NRV_REG_CAPS:          rd_value = CAPS_VALUE;
+        `NRV_REG_IRQ_STATUS:    rd_value = {15'd0, irq_status_reg};
+        `NRV_REG_IRQ_ENABLE:    rd_value = {15'd0, irq_enable_reg};
+        `NRV_REG_DEC_STATUS:    rd_value = {31'd0, !dec_hold};
+        `NRV_REG_DEC_CTRL:      rd_value = {30'd0, corr_en_reg};
+        `NRV_REG_STAT_JOBS:     rd_value = stat_jobs_reg;
+        `NRV_REG_STAT_CBS:      rd_value = stat_cbs_reg;
+        `NRV_REG_STAT_CB_FAIL:  rd_value = stat_cb_fail_reg;
+        `NRV_REG_STAT_ITERS:    rd_value = stat_iters_reg;
+        `NRV_REG_STAT_ERRORS:   rd_value = stat_errors_reg;
+        `NRV_REG_STAT_SKIPPED:  rd_value = stat_skipped_reg;
+        `NRV_REG_STAT_LEFT_OUT: rd_value = stat_left_out_reg;
+        `NRV_REG_CMD_STATUS:    rd_value = (INLINE != 0) ? cmd_status : 32'd0;
+        default:                rd_value = 32'd0;
       endcase
     end
   end

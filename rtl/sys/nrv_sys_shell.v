@@ -189,50 +189,52 @@ module nrv_sys_shell #(
   assign port_enable = active_reg && rst_n;
 
   // DMA client vectors
-  wire [               3:0] dma_rd_req_valid;
-  wire [               3:0] dma_rd_req_ready;
-  wire [      4*ADDR_W-1:0] dma_rd_req_addr;
-  wire [       4*LEN_W-1:0] dma_rd_req_len;
-  wire [               3:0] dma_rd_valid;
-  wire [               3:0] dma_rd_ready;
-  wire [      4*DATA_W-1:0] dma_rd_data;
-  wire [               3:0] dma_rd_last;
-  wire [           4*2-1:0] dma_rd_resp;
-  wire [               3:0] dma_wr_req_valid;
-  wire [               3:0] dma_wr_req_ready;
-  wire [      4*ADDR_W-1:0] dma_wr_req_addr;
-  wire [       4*LEN_W-1:0] dma_wr_req_len;
-  wire [               3:0] dma_wr_valid;
-  wire [               3:0] dma_wr_ready;
-  wire [      4*DATA_W-1:0] dma_wr_data;
-  wire [               3:0] dma_wr_last;
-  wire [               3:0] dma_wr_resp_valid;
-  wire [               3:0] dma_wr_resp_ready;
-  wire [           4*2-1:0] dma_wr_resp_code;
+  wire [                3:0] dma_rd_req_valid;
+  wire [                3:0] dma_rd_req_ready;
+  wire [       4*ADDR_W-1:0] dma_rd_req_addr;
+  wire [        4*LEN_W-1:0] dma_rd_req_len;
+  wire [                3:0] dma_rd_valid;
+  wire [                3:0] dma_rd_ready;
+  wire [       4*DATA_W-1:0] dma_rd_data;
+  wire [                3:0] dma_rd_last;
+  wire [            4*2-1:0] dma_rd_resp;
+  wire [                3:0] dma_wr_req_valid;
+  wire [                3:0] dma_wr_req_ready;
+  wire [       4*ADDR_W-1:0] dma_wr_req_addr;
+  wire [        4*LEN_W-1:0] dma_wr_req_len;
+  wire [                3:0] dma_wr_valid;
+  wire [                3:0] dma_wr_ready;
+  wire [       4*DATA_W-1:0] dma_wr_data;
+  wire [                3:0] dma_wr_last;
+  wire [                3:0] dma_wr_resp_valid;
+  wire [                3:0] dma_wr_resp_ready;
+  wire [            4*2-1:0] dma_wr_resp_code;
 
   // HARQ clients of the decode path
-  wire                      harq_rd_req_valid;
-  wire [        ADDR_W-1:0] harq_rd_req_addr;
-  wire [         LEN_W-1:0] harq_rd_req_len;
-  wire                      harq_rd_ready;
-  wire                      harq_wr_req_valid;
-  wire [        ADDR_W-1:0] harq_wr_req_addr;
-  wire [         LEN_W-1:0] harq_wr_req_len;
-  wire                      harq_wr_valid;
-  wire [        DATA_W-1:0] harq_wr_data;
-  wire                      harq_wr_last;
-  wire                      harq_wr_resp_ready;
+  wire                       harq_rd_req_valid;
+  wire [         ADDR_W-1:0] harq_rd_req_addr;
+  wire [          LEN_W-1:0] harq_rd_req_len;
+  wire                       harq_rd_ready;
+  wire                       harq_wr_req_valid;
+  wire [         ADDR_W-1:0] harq_wr_req_addr;
+  wire [          LEN_W-1:0] harq_wr_req_len;
+  wire                       harq_wr_valid;
+  wire [         DATA_W-1:0] harq_wr_data;
+  wire                       harq_wr_last;
+  wire                       harq_wr_resp_ready;
 
   // Offset tables, min1 correction and decode path occupancy
-  wire [`NRV_ADJ_BG1_W-1:0] offset_adj_bg1;
-  wire [`NRV_ADJ_BG2_W-1:0] offset_adj_bg2;
-  wire [               1:0] min1_corr_en;
-  wire                      dec_path_idle;
+  wire [ `NRV_ADJ_BG1_W-1:0] offset_adj_bg1;
+  wire [ `NRV_ADJ_BG2_W-1:0] offset_adj_bg2;
+  wire [                1:0] min1_corr_en;
+  wire                       dec_path_idle;
 
   // Decode statistics
-  wire                      stat_cb_valid;
-  wire                      stat_cb_good;
-  wire [   `NRV_ITER_W-1:0] stat_cb_iters;
+  wire                       stat_cb_valid;
+  wire                       stat_cb_good;
+  wire [    `NRV_ITER_W-1:0] stat_cb_iters;
+  wire [`NRV_SKIP_CNT_W-1:0] stat_cb_skipped;
+  wire [                1:0] stat_left_out;
 
   // Place the top's read clients around the HARQ reader. The DMA client numbers are kept as they are,
   // because a client's number is the AXI ID of its bursts.
@@ -321,6 +323,8 @@ module nrv_sys_shell #(
       .stat_cb_valid  (stat_cb_valid),
       .stat_cb_good   (stat_cb_good),
       .stat_cb_iters  (stat_cb_iters),
+      .stat_cb_skipped(stat_cb_skipped),
+      .stat_left_out  (stat_left_out),
       .irq            (irq),
       .cmd_desc       (cmd_desc),
       .cmd_push       (cmd_push),
@@ -472,6 +476,8 @@ module nrv_sys_shell #(
       .stat_cb_valid       (stat_cb_valid),
       .stat_cb_good        (stat_cb_good),
       .stat_cb_iters       (stat_cb_iters),
+      .stat_cb_skipped     (stat_cb_skipped),
+      .stat_left_out       (stat_left_out),
       .offset_adj_bg1      (offset_adj_bg1),
       .offset_adj_bg2      (offset_adj_bg2),
       .min1_corr_en        (min1_corr_en),

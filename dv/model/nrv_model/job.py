@@ -103,7 +103,8 @@ def cbp(tbp, desc, tag=0):
     """Decoder-core parameters of one code block."""
     return {"BG2": tbp["BG2"], "ZC": tbp["ZC"], "ILS": set_index(tbp["ZC"]), "KPRIME": tbp["KPRIME"],
             "MAX_ITER": desc["max_iter"], "ITER_CAP": desc["iter_cap"], "ET_EN": desc["et_en"],
-            "POOL_EN": desc["pool_en"], "SHIFT": desc["shift"], "OFFSET": desc["offset"], "TAG": tag}
+            "POOL_EN": desc["pool_en"], "SHIFT": desc["shift"], "OFFSET": desc["offset"], "TAG": tag,
+            "SKIP_THR": desc.get("skip_thr", 0)}
 
 
 def _record(desc, ring, index, status, **fields):

@@ -45,8 +45,9 @@ CBP_FIELDS = {
     "SHIFT": (41, 39),
     "OFFSET": (45, 42),
     "TAG": (61, 46),
+    "SKIP_THR": (66, 62),
 }
-CBP_W = 62
+CBP_W = 67
 
 RV_START = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
 MAX_C = 64

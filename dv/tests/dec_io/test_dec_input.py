@@ -31,7 +31,7 @@ class Block:
         length = self.columns * zc
         self.beats = -(-length // BEAT)
         self.params = pack_cbp({"BG2": int(bg2), "ZC": zc, "KPRIME": min(length, 8448), "SHIFT": shift,
-                                "MAX_ITER": 8, "TAG": tag})
+                                "MAX_ITER": 8, "TAG": tag, "SKIP_THR": tag % 31 + 1})
 
         # Random LLRs with both extremes, fillers scattered and in one run, garbage past the end
         total = self.beats * BEAT

@@ -65,8 +65,9 @@ class Job:
         self.index = index
         self.a = a
         qm, nl = 2, 1
+        tag = rng.randrange(1 << 16)
         self.desc = model_job.descriptor(
-            tag=rng.randrange(1 << 16), opcode=1, bg2=bg2, A=a or 24, G=0 if broken else 2400 * 8, Qm=qm, NL=nl,
+            tag=tag, skip_thr=tag % 32, opcode=1, bg2=bg2, A=a or 24, G=0 if broken else 2400 * 8, Qm=qm, NL=nl,
             max_iter=max_iter, iter_cap=iter_cap, pool_en=pool_en, et_en=1, harq_en=harq_en, new_data=new_data,
             shift=rng.randrange(8), offset=rng.randrange(16), in_addr=0x1000_0000 + 0x10_0000 * seq,
             out_addr=0x2000_0000 + 0x10_0000 * seq, harq_addr=0x3000_0000 + 0x10_0000 * seq,

@@ -12,6 +12,7 @@ from dma_tb import AxiMemoryModel, Memory  # noqa: E402
 REG_ID, REG_VERSION, REG_CAPS = 0x000, 0x004, 0x008
 REG_IRQ_STATUS, REG_IRQ_ENABLE = 0x010, 0x014
 REG_STAT_JOBS, REG_STAT_CBS, REG_STAT_CB_FAIL, REG_STAT_ITERS, REG_STAT_ERRORS = 0x020, 0x024, 0x028, 0x02C, 0x030
+REG_STAT_SKIPPED, REG_STAT_LEFT_OUT = 0x034, 0x038
 REG_DEC_STATUS, REG_OFFSET_BG1, REG_OFFSET_BG2 = 0x018, 0x300, 0x320
 REG_DEC_CTRL, DEC_CTRL_RESET = 0x01C, 0x3
 OKAY, SLVERR_RESP = 0, 2
@@ -202,7 +203,9 @@ class JobQueueBench:
         self.cycle = 0
         self.aborts = []
         self.cb_pulses = deque()
-        self.cb_expected = [0, 0, 0]
+        self.cb_expected = [0, 0, 0, 0]
+        self.left_out_pulses = deque()
+        self.left_out_expected = 0
         self.paused = False
         self.actions = {}
         self.watchers = []
@@ -214,7 +217,7 @@ class JobQueueBench:
                      "m_axi_awready", "m_axi_wready", "m_axi_rvalid", "m_axi_bvalid", "m_axi_rid", "m_axi_rdata",
                      "m_axi_rresp", "m_axi_rlast", "m_axi_bid", "m_axi_bresp", "m_dec_job_ready", "m_enc_job_ready",
                      "s_dec_cpl_valid", "s_enc_cpl_valid", "s_dec_cpl_record", "s_enc_cpl_record", "stat_cb_valid",
-                     "stat_cb_good", "stat_cb_iters"):
+                     "stat_cb_good", "stat_cb_iters", "stat_cb_skipped", "stat_left_out"):
             getattr(dut, name).value = 0
         dut.dec_path_idle.value = 1
 
@@ -224,6 +227,7 @@ class JobQueueBench:
         self.dec.reset()
         self.enc.reset()
         self.cb_pulses.clear()
+        self.left_out_pulses.clear()
 
     async def run(self):
         while True:
@@ -242,6 +246,8 @@ class JobQueueBench:
             if pulse is not None:
                 self.dut.stat_cb_good.value = pulse[0]
                 self.dut.stat_cb_iters.value = pulse[1]
+                self.dut.stat_cb_skipped.value = pulse[2]
+            self.dut.stat_left_out.value = self.left_out_pulses.popleft() if self.left_out_pulses else 0
             await ReadOnly()
             self.axi.sample()
             self.lite.sample()
@@ -260,11 +266,17 @@ class JobQueueBench:
     def start(self):
         return cocotb.start_soon(self.run())
 
-    def stat_pulse(self, good, iters):
-        self.cb_pulses.append((good, iters))
+    def stat_pulse(self, good, iters, skipped=0):
+        self.cb_pulses.append((good, iters, skipped))
         self.cb_expected[0] += 1
         self.cb_expected[1] += 0 if good else 1
         self.cb_expected[2] += iters
+        self.cb_expected[3] += skipped
+
+    def left_out_pulse(self, pulses):
+        """Queue one cycle of the two cores' left-out pulses, bit c for core c."""
+        self.left_out_pulses.append(pulses)
+        self.left_out_expected += bin(pulses).count("1")
 
     def at_cycle(self, cycle, action):
         """Run action at the start of a given cycle, before the inputs of that cycle are driven."""

@@ -74,10 +74,12 @@ module nrv_job_queue_tb (
     output wire                   abort_valid,
     output wire [            2:0] abort_ring,
 
-    input wire                   stat_cb_valid,
-    input wire                   stat_cb_good,
-    input wire [`NRV_ITER_W-1:0] stat_cb_iters,
-    input wire                   dec_path_idle
+    input wire                       stat_cb_valid,
+    input wire                       stat_cb_good,
+    input wire [    `NRV_ITER_W-1:0] stat_cb_iters,
+    input wire [`NRV_SKIP_CNT_W-1:0] stat_cb_skipped,
+    input wire [                1:0] stat_left_out,
+    input wire                       dec_path_idle
 );
 
   wire [8*64-1:0] ring_desc_base;
@@ -187,6 +189,8 @@ module nrv_job_queue_tb (
       .stat_cb_valid  (stat_cb_valid),
       .stat_cb_good   (stat_cb_good),
       .stat_cb_iters  (stat_cb_iters),
+      .stat_cb_skipped(stat_cb_skipped),
+      .stat_left_out  (stat_left_out),
       .irq            (irq),
       .cmd_desc       (),
       .cmd_push       (),

@@ -1,5 +1,6 @@
-"""Register file tests in the inline build: command words, push and the dropped-command interrupt."""
+"""Register file tests in the inline build: command words, push, the dropped-command interrupt and statistics."""
 import random
+from collections import deque
 
 import cocotb
 from cocotb.triggers import Event, ReadOnly, RisingEdge
@@ -11,6 +12,9 @@ from tb.clock import reset, start_clock, start_watchdog
 REG_CMD_WORD = 0x400
 REG_CMD_PUSH = 0x440
 REG_CMD_STATUS = 0x444
+REG_STAT_SKIPPED = 0x034
+REG_STAT_LEFT_OUT = 0x038
+SKIP_CNT_W = 11
 
 
 class RegfileBench:
@@ -32,6 +36,7 @@ class RegfileBench:
         self.take_pulses = 0
         self.tlast_pulses = 0
         self.path_idle = 1
+        self.stat_cycles = deque()
 
     def idle_inputs(self):
         dut = self.dut
@@ -40,7 +45,7 @@ class RegfileBench:
                      "s_axil_arprot", "ring_tail", "ring_cpl_head", "ring_state", "ring_busy", "ring_err_cause",
                      "ring_err_slot", "ring_err_info", "irq_cpl_set", "irq_cpl_ring", "irq_err_set", "irq_cmd_drop",
                      "stat_job_valid", "stat_job_err", "stat_cb_valid", "stat_cb_good", "stat_cb_iters",
-                     "cmd_take", "dec_queued"):
+                     "stat_cb_skipped", "stat_left_out", "cmd_take", "dec_queued"):
             getattr(dut, name).value = 0
         dut.cmd_status.value = 0x105
         dut.dec_path_idle.value = 1
@@ -70,6 +75,10 @@ class RegfileBench:
                 self.tlast_pulses -= 1
             if self.fifo_model:
                 dut.cmd_status.value = ((self.queued == 16) << 8) | self.queued
+            cb_valid, skipped, left_out = self.stat_cycles.popleft() if self.stat_cycles else (0, 0, 0)
+            dut.stat_cb_valid.value = cb_valid
+            dut.stat_cb_skipped.value = skipped
+            dut.stat_left_out.value = left_out
             await ReadOnly()
             self.lite.sample()
             if take:
@@ -365,3 +374,60 @@ async def regfile_inline_dec_ctrl(dut):
     await reset(dut, clk)
     await check_dec_ctrl(bench, DEC_CTRL_RESET, "after a second reset")
     dut._log.info("inline DEC_CTRL: 0x3 again after a reset")
+
+
+async def read_statistics(bench):
+    return await bench.read(REG_STAT_SKIPPED), await bench.read(REG_STAT_LEFT_OUT)
+
+
+@cocotb.test()
+async def regfile_inline_skip_statistics(dut):
+    """STAT_SKIPPED and STAT_LEFT_OUT: sums of random pulses, read-only, 32-bit wrap and clear on reset."""
+    clk = start_clock(dut)
+    start_watchdog(clk, 20000, "regfile_inline_skip_statistics")
+    rng = random.Random(35)
+    bench = RegfileBench(dut, clk)
+    bench.idle_inputs()
+    await reset(dut, clk)
+    cocotb.start_soon(bench.run())
+    assert await read_statistics(bench) == (0, 0), "statistics not zero after reset"
+
+    # Random code-block and left-out pulses, with the skip count driven also while no code block finishes
+    expected_skipped = expected_left_out = 0
+    for _ in range(300):
+        cb_valid = int(rng.random() < 0.4)
+        skipped = rng.choice((0, 1, (1 << SKIP_CNT_W) - 1, rng.randrange(1 << SKIP_CNT_W)))
+        left_out = rng.randrange(4)
+        bench.stat_cycles.append((cb_valid, skipped, left_out))
+        expected_skipped += skipped if cb_valid else 0
+        expected_left_out += bin(left_out).count("1")
+    await bench.idle(310)
+    await bench.write(REG_STAT_SKIPPED, 0x1234)
+    await bench.write(REG_STAT_LEFT_OUT, 0x1234)
+    got = await read_statistics(bench)
+    assert got == (expected_skipped, expected_left_out), f"statistics {got}, expected " \
+        f"{(expected_skipped, expected_left_out)}"
+    dut._log.info("inline statistics: %d skipped and %d left out after 300 random cycles, writes ignored", *got)
+
+    # Both counters wrap at 32 bits
+    await RisingEdge(clk)
+    dut.stat_skipped_reg.value = 0xFFFFFFF0
+    dut.stat_left_out_reg.value = 0xFFFFFFFF
+    await RisingEdge(clk)
+    bench.stat_cycles.extend([(1, 0x20, 0b11), (0, 0, 0b10)])
+    await bench.idle(4)
+    got = await read_statistics(bench)
+    assert got == (0x10, 2), f"statistics {got} after the wrap, expected (16, 2)"
+    dut._log.info("inline statistics: both counters wrap at 32 bits")
+
+    # A reset in mid-count clears both
+    bench.stat_cycles.extend([(1, 7, 0b11)] * 40)
+    await bench.idle(10)
+    dut.rst_n.value = 0
+    await bench.idle(4)
+    bench.stat_cycles.clear()
+    await bench.idle(4)
+    dut.rst_n.value = 1
+    await RisingEdge(clk)
+    assert await read_statistics(bench) == (0, 0), "statistics not zero after a reset in mid-count"
+    dut._log.info("inline statistics: cleared by a reset in mid-count")

@@ -13,7 +13,7 @@ from tb.clock import reset, start_clock, start_watchdog  # noqa: E402
 from jq_tb import (BG1_ROWS, BG2_ROWS, DEC_CTRL_RESET, OFFSET_WORDS, OKAY, OP_DECODE, OP_ENCODE,  # noqa: E402
                    REG_CAPS, REG_DEC_CTRL, REG_DEC_STATUS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET_BG1,
                    REG_OFFSET_BG2, REG_STAT_CB_FAIL, REG_STAT_CBS, REG_STAT_ERRORS, REG_STAT_ITERS, REG_STAT_JOBS,
-                   REG_VERSION,
+                   REG_STAT_LEFT_OUT, REG_STAT_SKIPPED, REG_VERSION,
                    RING_CPL_HEAD, RING_CPL_TAIL, RING_CTRL, RING_DESC_LO, RING_ERR_INFO, RING_ERR_SLOT, RING_HEAD,
                    RING_SIZE, RING_STATUS, RING_TAIL, SLVERR_RESP, ST_ABORTED, ST_DMA_RD_ERR, ST_FLUSHED, ST_OK,
                    ST_PARAM_ERR, STATE_ERROR, STATE_RUNNING, STATE_STOPPED, JobQueueBench, RingSoftware, ring_reg,
@@ -82,22 +82,30 @@ async def jq_registers(dut):
     dut._log.info("registers: ring registers honour strobes and read-only fields")
     await bench.write(REG_ID, 0)
     assert await bench.read(REG_ID) == 0x4E52564C
-    for addr in (0x00C, 0x034, 0x0FC, 0x134, 0x300, 0x400, 0x444, 0xFFC):
+    for addr in (0x00C, 0x03C, 0x0FC, 0x134, 0x300, 0x400, 0x444, 0xFFC):
         assert await bench.read(addr) == 0, f"unmapped {addr:#x} reads non-zero"
     await bench.write(REG_IRQ_ENABLE, 0xFFFFFFFF)
     assert await bench.read(REG_IRQ_ENABLE) == 0x1FFFF
     await bench.write(REG_STAT_JOBS, 5)
     assert await bench.read(REG_STAT_JOBS) == 0
+    assert [await bench.read(REG_STAT_SKIPPED), await bench.read(REG_STAT_LEFT_OUT)] == [0, 0]
     bench.stat_pulse(1, 3)
-    bench.stat_pulse(0, 20)
-    bench.stat_pulse(1, 7)
+    bench.stat_pulse(0, 20, 2047)
+    bench.stat_pulse(1, 7, 46)
+    for pulses in (0b01, 0b11, 0b00, 0b10, 0b11):
+        bench.left_out_pulse(pulses)
     for _ in range(10):
         await RisingEdge(bench.clk)
+    await bench.write(REG_STAT_SKIPPED, 5)
     cbs = await bench.read(REG_STAT_CBS)
     fails = await bench.read(REG_STAT_CB_FAIL)
     iters = await bench.read(REG_STAT_ITERS)
-    assert [cbs, fails, iters] == bench.cb_expected, f"statistics {cbs} {fails} {iters}"
-    dut._log.info("registers: unmapped reads zero, statistics %d %d %d", cbs, fails, iters)
+    skipped = await bench.read(REG_STAT_SKIPPED)
+    assert [cbs, fails, iters, skipped] == bench.cb_expected, f"statistics {cbs} {fails} {iters} {skipped}"
+    left_out = await bench.read(REG_STAT_LEFT_OUT)
+    assert left_out == bench.left_out_expected, f"STAT_LEFT_OUT {left_out}, expected {bench.left_out_expected}"
+    dut._log.info("registers: unmapped reads zero, statistics %d %d %d, skipped %d, left out %d", cbs, fails, iters,
+                  skipped, left_out)
 
 
 @cocotb.test()

@@ -152,7 +152,7 @@ class RxFrontEnv:
         for r in range(tbp["C"]):
             e = tbp["e"][r]
             tag = make_tag(ring, job, r)
-            cbp = params.pack_cbp(dict(cbp_fields, TAG=tag))
+            cbp = params.pack_cbp(dict(cbp_fields, TAG=tag, SKIP_THR=tag % 31 + 1))
             block = CodeBlock(tbp, cbp, soft[start:start + e], e, r == tbp["C"] - 1, harq_base + r * stride,
                               bool(desc["new_data"]), bool(desc["harq_en"]), r in drop, tag)
             start += e
