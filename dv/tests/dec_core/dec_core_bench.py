@@ -2,7 +2,7 @@
 import random
 import sys
 from collections import deque
-from functools import lru_cache
+from functools import cached_property, lru_cache
 from pathlib import Path
 
 import numpy as np
@@ -27,6 +27,7 @@ TAG_W = 16
 RING_SHIFT = 13
 HALF_NAMES = "AB"
 EDGES = {bg: len(graph.edges(bg)) for bg in (1, 2)}
+SKIP_CNT_W = 11
 
 # Cycles after the last result within which the core must show core_idle
 IDLE_BOUND = 200
@@ -85,13 +86,37 @@ def rounding_cases(rng, llr, shift, fraction):
     return llr
 
 
+def skipped_rows(block, extra):
+    """Rows that the model skips in each own iteration of a block, from its layer trace.
+
+    The traced decode must give the plain decode's result and skip count.
+    """
+    rows = {}
+
+    def trace(iteration, frames, layer, skipped, q, read, written):
+        if skipped[0]:
+            rows.setdefault(iteration, []).append(layer)
+
+    channel = decoder.quantize(block.llr, block.filler, block.shift)
+    posterior, iterations, _ = decoder.decode_batch(channel[None, :], block.bg, block.zc, block.max_iter,
+                                                    block.offset, block.et_en, extra, adjust=block.adjust,
+                                                    correction=block.correction, skip_thr=block.skip_thr,
+                                                    trace=trace)
+    want = block.expected
+    assert np.array_equal((posterior[0] < 0).astype(np.uint8)[:block.kprime], want["hard"]) \
+        and iterations[0] == want["iterations"], f"{block.describe()}: traced decode differs from the plain decode"
+    assert sum(map(len, rows.values())) == want["skipped_layers"], f"{block.describe()}: traced skips differ"
+    return rows
+
+
 class Block:
     """One code block: its load beats and the model's result."""
 
     def __init__(self, rng, bg, zc, tag, shift=2, offset=1, max_iter=8, et_en=True, noise=0.5, fillers=0,
                  ncb=None, pool_en=False, iter_cap=0, credits=0, adjust=None, channel_limit=None, ties=0.0,
-                 correction=True, amplitude=6):
+                 correction=True, amplitude=6, skip_thr=0, llr=None):
         self.bg, self.zc, self.tag = bg, zc, tag
+        self.skip_thr = skip_thr
         self.adjust = adjust
         self.correction = correction
         self.max_iter, self.et_en, self.shift, self.offset = max_iter, et_en, shift, offset
@@ -101,16 +126,20 @@ class Block:
         length = graph.COLUMNS[bg] * zc
         ncb = length - 2 * zc if ncb is None else ncb
 
-        # Make a codeword with zero fillers
-        bits = np.zeros(systematic, dtype=np.uint8)
-        bits[:self.kprime] = rng.integers(0, 2, self.kprime)
-        self.codeword = encode.encode(bits, bg, zc)
+        # Make a codeword with zero fillers, unless the test brings its own soft bits
+        if llr is None:
+            bits = np.zeros(systematic, dtype=np.uint8)
+            bits[:self.kprime] = rng.integers(0, 2, self.kprime)
+            self.codeword = encode.encode(bits, bg, zc)
 
-        # Form 8-bit combined LLRs as rate recovery would load them
-        # The amplitude is in channel units after the shift (six by default), so large shifts saturate at 127.
-        amplitude <<= shift
-        soft = (1 - 2 * self.codeword.astype(float)) * amplitude + rng.normal(0, noise * amplitude, length)
-        self.llr = np.clip(np.round(soft), -127, 127).astype(np.int64)
+            # Form 8-bit combined LLRs as rate recovery would load them
+            # The amplitude is in channel units after the shift (six by default), so large shifts saturate at 127.
+            amplitude <<= shift
+            soft = (1 - 2 * self.codeword.astype(float)) * amplitude + rng.normal(0, noise * amplitude, length)
+            self.llr = np.clip(np.round(soft), -127, 127).astype(np.int64)
+        else:
+            self.codeword = None
+            self.llr = np.array(llr, dtype=np.int64)
         if channel_limit is not None:
             # Keep every channel LLR within the limit after the shift, which rounds half away from zero
             bound = ((channel_limit + 1) << shift) - ((1 << shift) >> 1) - 1
@@ -126,13 +155,13 @@ class Block:
         self.cbp = params.pack_cbp({"BG2": int(bg == 2), "ZC": zc, "ILS": graph.set_index(zc),
                                     "KPRIME": self.kprime, "MAX_ITER": max_iter, "ITER_CAP": iter_cap,
                                     "ET_EN": int(et_en), "POOL_EN": int(pool_en), "SHIFT": shift,
-                                    "OFFSET": offset, "TAG": tag})
+                                    "OFFSET": offset, "TAG": tag, "SKIP_THR": skip_thr})
         self.beats = raterecover.load_beats(self.llr, self.filler)
 
         # Decode with the model
         extra = min(credits, iter_cap - max_iter) if pool_en else 0
         self.expected = decoder.decode(self.llr, self.filler, bg, zc, self.kprime, max_iter, shift, offset,
-                                       et_en, extra, adjust=adjust, correction=correction)
+                                       et_en, extra, adjust=adjust, correction=correction, skip_thr=skip_thr)
 
         # Load controls that a test may set: a half of its own and a gate on the last beat
         self.want_half = None
@@ -163,9 +192,20 @@ class Block:
     def describe(self):
         table = "" if not any(self.adjust or ()) else f" table {self.adjust_text()}"
         pool = f" pool cap {self.iter_cap} credits {self.credits}" if self.pool_en else ""
+        skip = f" skip_thr={self.skip_thr}" if self.skip_thr else ""
         return (f"tag {self.tag:#06x} BG{self.bg} Zc={self.zc} K'={self.kprime} shift={self.shift} "
-                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}{pool}{table}"
+                f"offset={self.offset} max_iter={self.max_iter} ET={int(self.et_en)}{pool}{table}{skip}"
                 f"{'' if self.correction else ' no correction'}")
+
+    @cached_property
+    def skipped_rows(self):
+        extra = min(self.credits, self.iter_cap - self.max_iter) if self.pool_en else 0
+        return skipped_rows(self, extra) if self.skip_thr else {}
+
+    def expected_writes(self, iteration):
+        """Enabled writes of one own iteration: every edge of the rows the model did not skip."""
+        rows = graph.row_edges(self.bg, self.zc)
+        return EDGES[self.bg] - sum(len(rows[row][0]) for row in self.skipped_rows.get(iteration, ()))
 
     def where(self):
         return "not loaded" if self.half is None else f"half {HALF_NAMES[self.half]}"
@@ -292,11 +332,20 @@ class CoreBench:
         self.corrections = {1: True, 2: True}
         self.correction_counts = dict.fromkeys(CORRECTION_EVENTS, 0)
         self.correction_visible = 0
+
+        # Layer skipping ports, which a core without the feature lacks, and the threshold of new blocks
+        self.skip_thr = 0
+        self.skip_ports = all(hasattr(dut, port) for port in ("done_skipped", "left_out"))
+        self.skip_tail = False
+        self.left_out = 0
+        self.left_out_cycles = []
         self.log.info("%s: seed %d, half policy %s", name, seed, policy)
 
     def block(self, bg, zc, **options):
         tag = options.pop("tag", self.rng.randrange(1 << 16))
-        return Block(self.np_rng, bg, zc, tag, adjust=list(self.tables[bg]), correction=self.corrections[bg],
+        options.setdefault("skip_thr", self.skip_thr)
+        rng = options.pop("rng", self.np_rng)
+        return Block(rng, bg, zc, tag, adjust=list(self.tables[bg]), correction=self.corrections[bg],
                      **options)
 
     def set_corrections(self, bg1=True, bg2=True):
@@ -329,6 +378,10 @@ class CoreBench:
         missed = [name for name, count in self.correction_counts.items() if count == 0]
         assert not missed, f"{self.name}: no layer reached {', '.join(missed)}"
         assert self.correction_visible, f"{self.name}: no block shows the correction at the ports"
+
+    def clear_left_out(self):
+        self.left_out = 0
+        self.left_out_cycles = []
 
     def set_tables(self, bg1=None, bg2=None):
         """Drive new offset tables, which may change only while the core has no block."""
@@ -532,6 +585,7 @@ class CoreBench:
             self.record_write(block, half, slot, iteration, column, vmod)
 
     def start_block(self, block, half, partner):
+        self.skip_tail = False
         if partner is not None and partner[0].first_write < self.cycle:
             block.partner, _, block.partner_iteration = partner
             self.joins.append(block)
@@ -562,8 +616,12 @@ class CoreBench:
             self.fail(f"{block.describe()} writes column {column} after BG{self.stream[0][0]} Zc "
                       f"{self.stream[0][1]} started at cycle {self.stream[1]}")
         if iteration != block.iteration:
-            if iteration != block.iteration + 1:
+            # An iteration in which the block skips every layer writes nothing
+            passed = range(block.iteration + 1, iteration)
+            if iteration < block.iteration or any(block.expected_writes(it) for it in passed):
                 self.fail(f"{block.describe()}: iteration {iteration} follows iteration {block.iteration}")
+            for it in passed:
+                block.iteration_start[it] = self.cycle
             block.iteration = iteration
             block.iteration_start[iteration] = self.cycle
         block.iteration_writes[iteration] = block.iteration_writes.get(iteration, 0) + 1
@@ -627,17 +685,27 @@ class CoreBench:
                 if (requests >> half) & 1:
                     self.pool_request(half, half_field(tags, half, TAG_W), half_field(iterations, half, ITER_W))
 
+        # Left-out layers, which only a block with skipping on can cause. The stream iteration that follows
+        # its done pulse may have been prefetched already, so the block counts until the next block starts.
+        if self.skip_ports and int(dut.left_out.value):
+            self.left_out += 1
+            self.left_out_cycles.append(self.cycle)
+            if not (self.skip_tail or any(b.skip_thr for b in self.decoding[0] + self.decoding[1])):
+                self.fail("left_out pulse while no block in the core has skipping on")
+
         # Done pulses, both halves in one cycle allowed
         done = int(dut.done_valid.value)
         if done:
             tags, iterations = int(dut.done_tag.value), int(dut.done_iters.value)
             converged = int(dut.done_converged.value)
+            skipped = int(dut.done_skipped.value) if self.skip_ports else None
             commits, slots = int(self.sched.hd_commit_valid.value), int(self.sched.hd_commit_slot.value)
             for half in (0, 1):
                 if (done >> half) & 1:
                     slot = (slots >> half) & 1 if (commits >> half) & 1 else None
+                    count = None if skipped is None else half_field(skipped, half, SKIP_CNT_W)
                     self.check_done(half, half_field(tags, half, TAG_W), half_field(iterations, half, ITER_W),
-                                    (converged >> half) & 1, slot)
+                                    (converged >> half) & 1, slot, count)
 
         # Hard-decision beat
         if int(dut.m_hd_valid.value) and int(dut.m_hd_ready.value):
@@ -662,13 +730,14 @@ class CoreBench:
         self.log.info("%s: pool request of half %s after %d iterations, answer in %d cycles", self.name,
                       HALF_NAMES[half], iterations, delay + 1)
 
-    def check_done(self, half, tag, iters, converged, slot):
+    def check_done(self, half, tag, iters, converged, slot, skipped=None):
         queue = self.decoding[half]
         if not queue:
             self.fail(f"done in half {HALF_NAMES[half]} for tag {tag:#06x} with no block there")
             return
         block = queue.popleft()
         block.done_cycle = self.cycle
+        self.skip_tail = self.skip_tail or bool(block.skip_thr)
         self.done_count += 1
         if tag != block.tag:
             self.fail(f"done in half {HALF_NAMES[half]} carries tag {tag:#06x}, expected {block.describe()}")
@@ -681,13 +750,21 @@ class CoreBench:
             self.fail(f"done of {block.describe()}: saw iters {iters} converged {converged}, "
                       f"expected iters {want['iterations']} converged {int(want['converged'])}")
 
-        # Every counted iteration writes every edge once, and a masked one writes nothing
+        # Skipped layer processings leave with the done pulse
+        if skipped is None and block.skip_thr:
+            self.fail(f"done of {block.describe()}: the core has no done_skipped or left_out port")
+        elif skipped is not None and skipped != want["skipped_layers"]:
+            self.fail(f"done of {block.describe()}: done_skipped {skipped}, model skipped "
+                      f"{want['skipped_layers']} layer processings")
+
+        # Every counted iteration writes every edge of its processed layers once, and a masked one writes nothing
         if not self.watch:
             return
-        counts = [block.iteration_writes.get(it, 0) for it in range(1, max(block.iteration_writes, default=0) + 1)]
-        if counts != [EDGES[block.bg]] * want["iterations"]:
-            self.fail(f"{block.describe()}: enabled writes per iteration {counts}, expected "
-                      f"{want['iterations']} of {EDGES[block.bg]}")
+        last = max(max(block.iteration_writes, default=0), want["iterations"])
+        counts = [block.iteration_writes.get(it, 0) for it in range(1, last + 1)]
+        expected = [block.expected_writes(it) for it in range(1, want["iterations"] + 1)]
+        if counts != expected:
+            self.fail(f"{block.describe()}: enabled writes per iteration {counts}, expected {expected}")
         if converged:
             self.check_parity(block)
 
@@ -835,6 +912,7 @@ class CoreBench:
         self.order.clear()
         self.hd_bits = []
         self.stream = None
+        self.skip_tail = False
         self.load_end = [-1, -1]
 
         # Check the release cycle accepts nothing

@@ -8,6 +8,8 @@ from core_env import HALF_NAMES, Block, CoreEnv, check_result, compare_stream, g
 from tb.clock import reset, start_clock, start_watchdog
 
 TARGET_ITER = {1: 371, 2: 231}
+# Cycles per stream iteration of release 1.2, which skip_thr 0 must keep
+RELEASE_ITER = {1: 336, 2: 229}
 TARGET_USE = 0.85
 TARGET_BLOCK = 1900
 EDGES = {1: 316, 2: 197}
@@ -74,8 +76,10 @@ async def measure(dut, bg, seed):
     compare_stream(dut._log, bg, [write[0] for write in env.writes], f"BG{bg} Zc 384 alone")
     per_iter = iteration_cycles(env, alone, bg, f"BG{bg} Zc 384 alone")
     _, starts, sched = predicted(bg, 8)
-    dut._log.info("BG%d Zc 384 alone: %.1f cycles per iteration, generator %.1f", bg, per_iter,
-                  (starts[7] - starts[1]) / 6)
+    dut._log.info("BG%d Zc 384 alone: %.1f cycles per iteration, generator %.1f, release 1.2 %d", bg, per_iter,
+                  (starts[7] - starts[1]) / 6, RELEASE_ITER[bg])
+    assert per_iter == RELEASE_ITER[bg], f"BG{bg} alone: {per_iter:.1f} cycles per iteration, release 1.2 took " \
+        f"{RELEASE_ITER[bg]}"
     if bg == 1:
         # The first layers are the four degree-19 rows, whose write order the generator chose
         _, written, _, _ = gen_schedule.simulate(sched, 2)
