@@ -96,6 +96,10 @@ def test_inline_harq_fmt():
     run_inline("inline_harq_fmt")
 
 
+def test_inline_skip():
+    run_inline("inline_skip")
+
+
 # Four transmissions and mixed formats on TBs of two and three code blocks, which need the full-width build
 @pytest.mark.long
 def test_inline_harq_fmt_multi_block():
