@@ -720,9 +720,10 @@ module nrv_sched_issue #(
   // processing still waiting for its history update
   assign skip_hold = r0_first && |(skip_matters & skip_pending);
 
+  // Keep the decision of the first edge for the rest of the layer. It is loaded while the first
+  // edge waits as well, off the fire path, because its last load is in the cycle the edge fires.
   always @(posedge clk) begin
-    if (!rst_n) layer_skip_reg <= 2'b00;
-    else if (fire && r0_first) layer_skip_reg <= skip_now;
+    if (r0_first) layer_skip_reg <= skip_now;
   end
 
   // Halves that read each layer without skipping, popped as its write phase starts
@@ -797,8 +798,7 @@ module nrv_sched_issue #(
       wire capture = rv_reg[6] && rlast_reg[6] && ren_reg[6][half] && !rskip_reg[6][half];
 
       always @(posedge clk) begin
-        if (!rst_n) settled_reg <= {LAYERS{1'b0}};
-        else if (capture) settled_reg[rrow_reg[6]] <= !r6_parity_any[half] && !r6_low_any[half];
+        if (capture) settled_reg[rrow_reg[6]] <= !r6_parity_any[half] && !r6_low_any[half];
       end
 
       // Shift the settled result into the history at the layer's enabled minimum-memory write
