@@ -662,3 +662,604 @@ bind nrv_dec_core nrv_dec_core_sva #(
     }),
     .hd_free(hd_free)
 );
+
+// Layer skipping checker. It sits in this file with the core checker, so the file name matches
+// only the first module.
+
+/* verilator lint_off DECLFILENAME */
+module nrv_dec_skip_sva #(
+    parameter [8:0] EDGES_BG1 = 9'd316,
+    parameter [8:0] EDGES_BG2 = 9'd197,
+    parameter POST_COPIES = 1,
+    parameter SIGN_COPIES = 1
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        cur_bg2,
+    // Code blocks joining the halves
+    input logic [                 1:0] block_start,
+    input logic [                 1:0] start_slot,
+    input logic [  2*`NRV_CBP_W-1:0]   ib_params,
+    // Issue stage
+    input logic                        read_valid,
+    input logic                        read_fire,
+    input logic                        stream_run,
+    input logic [                 8:0] read_index,
+    input logic                        read_layer_first,
+    input logic                        read_layer_last,
+    input logic                        read_pass_first,
+    input logic [                 5:0] read_row,
+    input logic [                 1:0] read_en,
+    input logic [                 1:0] read_slot,
+    input logic [ 2*`NRV_ITER_W-1:0]   read_iter,
+    input logic [                 1:0] read_skip,
+    input logic [                 1:0] read_from_ib,
+    input logic [2*`NRV_SHIFT_W-1:0]   read_shift,
+    input logic [  `NRV_SHIFT_W-1:0]   read_delta,
+    input logic [                 1:0] frame_bypass,
+    input logic                        skip_hold,
+    input logic [                 1:0] hold_count_0   [46],
+    input logic [                 1:0] hold_count_1   [46],
+    // Prefetch
+    input logic                        pf_reset,
+    input logic                        leave_out,
+    input logic [                 8:0] pf_index,
+    input logic [                 5:0] ly_pos,
+    input logic [                 8:0] ly_start,
+    input logic [                 4:0] ly_degree,
+    input logic [                 5:0] ly_row,
+    input logic                        produce,
+    // Datapath results of a layer's last edge
+    input logic [                 1:0] r6_parity_any,
+    input logic [                 1:0] r6_low_any,
+    // Write side
+    input logic                        ws_start,
+    input logic                        ws_go,
+    input logic [                 1:0] head_wen,
+    input logic                        wstart_valid,
+    input logic [                 5:0] wstart_row,
+    input logic [                 1:0] wstart_wen,
+    input logic                        w_valid,
+    input logic [                 1:0] w_en,
+    input logic                        min_written,
+    input logic [                 1:0] min_written_en,
+    input logic [                 1:0] min_written_slot,
+    input logic [                 5:0] min_written_row,
+    input logic [ 2*POST_COPIES-1:0]   post_wr_en,
+    input logic [ 2*SIGN_COPIES-1:0]   sign_wr_en,
+    input logic [                 1:0] hd_wr_en,
+    // Events of the block control
+    input logic                        left_out,
+    input logic                        pass_fire,
+    input logic [                 1:0] join_deferred,
+    input logic [                 1:0] window_decision
+);
+
+  localparam ITER_W = `NRV_ITER_W;
+  localparam SKIP_W = `NRV_SKIP_W;
+  localparam SH_W = `NRV_SHIFT_W;
+  localparam CBP_W = `NRV_CBP_W;
+  localparam LAYERS = 46;
+  localparam RECORDS = 8;
+  // A minimum-memory write follows the start of its write phase within a few cycles
+  localparam MIN_WRITE_BOUND = 8;
+
+  wire [8:0] edges = cur_bg2 ? EDGES_BG2 : EDGES_BG1;
+
+  // Threshold of every half and slot, taken from the input buffer as the code block joins
+  logic [SKIP_W-1:0] thr[2][2];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CBP_W-1:0] params_a = ib_params[0+:CBP_W];
+  wire [CBP_W-1:0] params_b = ib_params[CBP_W+:CBP_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (block_start[0]) thr[0][start_slot[0]] <= params_a[`NRV_CBP_SKIP_THR];
+    if (block_start[1]) thr[1][start_slot[1]] <= params_b[`NRV_CBP_SKIP_THR];
+  end
+
+  // Settled history and hold marks of every half, slot and row
+  logic [LAYERS-1:0] hist_new[2][2];
+  logic [LAYERS-1:0] hist_old[2][2];
+  logic [1:0] marks[2][2][LAYERS];
+
+  function automatic logic decides(input logic h, input logic slot, input logic [ITER_W-1:0] iter);
+    return (thr[h][slot] != '0) && !iter[0] && (iter >= ITER_W'(4));
+  endfunction
+
+  function automatic logic rule(input logic h, input logic slot, input logic [ITER_W-1:0] iter,
+                                input logic [5:0] row);
+    return decides(h, slot, iter) && hist_new[h][slot][row] && hist_old[h][slot][row];
+  endfunction
+
+  // Expected skip of the layer at the issue stage, decided at its first edge
+  logic [1:0] expect_now;
+  logic [1:0] expect_held;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      expect_now[h] = read_en[h] &&
+          rule(1'(h), read_slot[h], read_iter[h*ITER_W+:ITER_W], read_row);
+    end
+  end
+
+  wire [1:0] expect_skip = read_layer_first ? expect_now : expect_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) expect_held <= 2'b00;
+    else if (read_fire && read_layer_first) expect_held <= expect_now;
+  end
+
+  // Layer records from the last read to the minimum-memory write
+  logic [5:0] rec_row[RECORDS];
+  logic [1:0] rec_slot[RECORDS];
+  logic [1:0] rec_en[RECORDS];
+  logic [1:0] rec_skip[RECORDS];
+  logic [1:0] rec_settled[RECORDS];
+  logic [1:0] rec_frame_bad[RECORDS];
+  logic [RECORDS-1:0] rec_captured;
+  logic [2:0] rec_tail;
+  logic [2:0] rec_head;
+  logic [2:0] min_queue[RECORDS];
+  logic [2:0] min_head;
+  logic [2:0] min_tail;
+  logic [3:0] min_used;
+  logic [3:0] min_age;
+
+  wire layer_push = read_fire && read_layer_last;
+
+  // Reads of a half whose code block has skip_thr 0 that the frame table rotates otherwise than
+  // the fixed order, over the layer. A read of a stream iteration that the half does not write
+  // may differ, because its result is dropped.
+  logic [1:0] frame_bad_now;
+  logic [1:0] frame_bad_layer;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      frame_bad_now[h] = read_en[h] && !read_from_ib[h] && (thr[h][read_slot[h]] == '0) &&
+          (read_shift[h*SH_W+:SH_W] != read_delta);
+    end
+  end
+
+  wire [1:0] frame_bad = (read_layer_first ? 2'b00 : frame_bad_layer) | frame_bad_now;
+
+  always_ff @(posedge clk) begin
+    if (read_fire) frame_bad_layer <= frame_bad;
+  end
+  wire [2:0] min_rec = min_queue[min_head];
+  wire [1:0] head_read = rec_en[rec_head] & ~rec_skip[rec_head];
+
+  // Own read pipeline to the datapath's layer result, which comes six cycles after the last edge
+  logic [6:1] pipe_valid;
+  logic [6:1] pipe_last;
+  logic [2:0] pipe_rec[1:6];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pipe_valid <= '0;
+    else pipe_valid <= {pipe_valid[5:1], read_fire};
+    pipe_last  <= {pipe_last[5:1], read_layer_last};
+    pipe_rec[1] <= rec_tail;
+    for (int stage = 2; stage <= 6; stage++) pipe_rec[stage] <= pipe_rec[stage-1];
+  end
+
+  wire capture = pipe_valid[6] && pipe_last[6];
+  wire [2:0] capture_rec = pipe_rec[6];
+
+  // History update one cycle after the minimum-memory write, as the hold marks clear
+  logic upd_valid;
+  logic [1:0] upd_en;
+  logic [2:0] upd_rec;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_tail     <= '0;
+      rec_head     <= '0;
+      min_head     <= '0;
+      min_tail     <= '0;
+      min_used     <= '0;
+      min_age      <= '0;
+      rec_captured <= '0;
+      upd_valid    <= 1'b0;
+      for (int h = 0; h < 2; h++) begin
+        for (int s = 0; s < 2; s++) begin
+          hist_new[h][s] <= '0;
+          hist_old[h][s] <= '0;
+          for (int r = 0; r < LAYERS; r++) marks[h][s][r] <= 2'd0;
+        end
+      end
+    end else begin
+      upd_valid <= min_written && (min_used != 4'd0);
+      upd_en    <= min_written_en;
+      upd_rec   <= min_rec;
+
+      if (layer_push) begin
+        rec_row[rec_tail]      <= read_row;
+        rec_slot[rec_tail]     <= read_slot;
+        rec_en[rec_tail]       <= read_en;
+        rec_skip[rec_tail]     <= expect_skip;
+        rec_captured[rec_tail] <= 1'b0;
+        rec_frame_bad[rec_tail] <= frame_bad;
+        rec_tail               <= rec_tail + 3'd1;
+      end
+      if (capture) begin
+        rec_captured[capture_rec] <= 1'b1;
+        rec_settled[capture_rec]  <= ~r6_parity_any & ~r6_low_any;
+      end
+
+      // Write start, and the minimum-memory write it owes
+      if (ws_start) begin
+        rec_head <= rec_head + 3'd1;
+        if (wstart_wen != 2'b00) begin
+          min_queue[min_tail] <= rec_head;
+          min_tail <= min_tail + 3'd1;
+        end
+      end
+      if (min_written && (min_used != 4'd0)) min_head <= min_head + 3'd1;
+      min_used <= min_used + 4'(ws_start && (wstart_wen != 2'b00)) -
+          4'(min_written && (min_used != 4'd0));
+      min_age <= (min_used != 4'd0) && !min_written ? min_age + 4'd1 : 4'd0;
+
+      // Hold marks: set by a read without skipping at a layer's first edge, cleared at the write
+      // start with the half's write enable off or at the history update
+      for (int h = 0; h < 2; h++) begin
+        for (int s = 0; s < 2; s++) begin
+          for (int r = 0; r < LAYERS; r++) begin
+            marks[h][s][r] <= marks[h][s][r] +
+                2'(read_fire && read_layer_first && read_en[h] && !expect_now[h] &&
+                   (read_slot[h] == 1'(s)) && (read_row == 6'(r))) -
+                2'(ws_start && head_read[h] && !wstart_wen[h] &&
+                   (rec_slot[rec_head][h] == 1'(s)) && (rec_row[rec_head] == 6'(r))) -
+                2'(upd_valid && upd_en[h] && (rec_slot[upd_rec][h] == 1'(s)) &&
+                   (rec_row[upd_rec] == 6'(r)));
+          end
+        end
+      end
+
+      // Shift the settled result of the written layer into the history
+      if (upd_valid) begin
+        for (int h = 0; h < 2; h++) begin
+          if (upd_en[h]) begin
+            hist_old[h][rec_slot[upd_rec][h]][rec_row[upd_rec]] <=
+                hist_new[h][rec_slot[upd_rec][h]][rec_row[upd_rec]];
+            hist_new[h][rec_slot[upd_rec][h]][rec_row[upd_rec]] <= rec_settled[upd_rec][h];
+          end
+        end
+      end
+
+      // A joining code block starts with an empty history
+      for (int h = 0; h < 2; h++) begin
+        if (block_start[h]) begin
+          hist_new[h][start_slot[h]] <= '0;
+          hist_old[h][start_slot[h]] <= '0;
+        end
+      end
+    end
+  end
+
+  // Skip decision at the issue stage by the rule, and never before iteration 4, in an odd
+  // iteration or with skip_thr 0
+  a_skip_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> read_skip == expect_skip);
+
+  genvar half;
+  generate
+    for (half = 0; half < 2; half++) begin : g_half
+      wire [ITER_W-1:0] iter = read_iter[half*ITER_W+:ITER_W];
+      wire [1:0] marked = marks[half][read_slot[half]][read_row];
+      logic join_marked;
+
+      always_comb begin
+        join_marked = 1'b0;
+        for (int r = 0; r < LAYERS; r++) begin
+          if (marks[half][start_slot[half]][r] != 2'd0) join_marked = 1'b1;
+        end
+      end
+
+      a_skip_even_late :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_fire && read_skip[half] |->
+          read_en[half] && !iter[0] && (iter >= ITER_W'(4)) && (thr[half][read_slot[half]] != '0));
+
+      // The decision never reads a history that a processing of the row still owes
+      a_decision_settled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_fire && read_layer_first && read_en[half] &&
+          decides(1'(half), read_slot[half], iter) |-> marked == 2'd0);
+
+      // The hold counts equal the marks of both slots, and the first edge waits while a mark of
+      // a half that decides is set
+      for (genvar row = 0; row < LAYERS; row++) begin : g_row
+        a_hold_marks :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (half ? hold_count_1[row] : hold_count_0[row]) ==
+            marks[half][0][row] + marks[half][1][row]);
+      end
+      a_hold_marked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_valid && read_layer_first && read_en[half] &&
+          decides(1'(half), read_slot[half], iter) && (marked != 2'd0) |-> !read_fire);
+
+      // No mark of a slot is left when a code block joins it
+      a_marks_clear_at_join :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          block_start[half] |-> !join_marked);
+
+      // With skip_thr 0 the frame table rotates every read of a written layer that is not from
+      // the input buffer by the difference of the fixed order
+      a_frame_fixed_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ws_start && wstart_wen[half] |-> !rec_frame_bad[rec_head][half]);
+
+      // A half writes a layer only when it read it in the stream iteration's pass and did not
+      // skip it
+      a_wen_in_pass :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ws_start |-> (!head_wen[half] || rec_en[rec_head][half]) &&
+          (!wstart_wen[half] || (rec_en[rec_head][half] && !rec_skip[rec_head][half])));
+      a_min_write_not_skipped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          min_written && min_written_en[half] |->
+          rec_en[min_rec][half] && !rec_skip[min_rec][half]);
+    end
+  endgenerate
+
+  // Write starts and minimum-memory writes follow the layer records, and the settled result of a
+  // layer is in place before its history update
+  a_wstart_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wstart_valid |-> ws_start && (wstart_row == rec_row[rec_head]));
+  a_min_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_written |-> (min_used != 4'd0) && (min_written_row == rec_row[min_rec]) &&
+      ((min_written_slot & min_written_en) == (rec_slot[min_rec] & min_written_en)));
+  a_settled_before_update :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> rec_captured[upd_rec]);
+  // No hold mark outlives its write start by more than the minimum-memory write
+  a_marks_after_wstart :
+  assert property (@(posedge clk) disable iff (!rst_n) min_age < MIN_WRITE_BOUND);
+
+  // Skip mask of the layer being written and of every write down the pipeline
+  logic [1:0] layer_skip_mask;
+  logic [1:0] layer_en_mask;
+  logic [5:1] wpipe_valid;
+  logic [1:0] wpipe_skip[1:5];
+  logic [1:0] wpipe_en[1:5];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wpipe_valid <= '0;
+    else wpipe_valid <= {wpipe_valid[4:1], ws_go};
+    if (ws_start) begin
+      layer_skip_mask <= rec_skip[rec_head];
+      layer_en_mask   <= rec_en[rec_head];
+    end
+    wpipe_skip[1] <= ws_start ? rec_skip[rec_head] : layer_skip_mask;
+    wpipe_en[1]   <= ws_start ? rec_en[rec_head] : layer_en_mask;
+    for (int stage = 2; stage <= 5; stage++) begin
+      wpipe_skip[stage] <= wpipe_skip[stage-1];
+      wpipe_en[stage]   <= wpipe_en[stage-1];
+    end
+  end
+
+  // No forwarding, frame, posterior, sign or hard-decision write of a half that skips the layer
+  // or was not in its stream iteration
+  generate
+    for (half = 0; half < 2; half++) begin : g_write
+      a_forward_not_skipped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          w_valid && w_en[half] |-> wpipe_valid[2] && wpipe_en[2][half] && !wpipe_skip[2][half]);
+      a_post_not_skipped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          post_wr_en[half*POST_COPIES] |->
+          wpipe_valid[3] && wpipe_en[3][half] && !wpipe_skip[3][half]);
+      a_sign_not_skipped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sign_wr_en[half*SIGN_COPIES] |->
+          wpipe_valid[3] && wpipe_en[3][half] && !wpipe_skip[3][half]);
+      a_hd_not_skipped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hd_wr_en[half] |-> wpipe_valid[5] && wpipe_en[5][half] && !wpipe_skip[5][half]);
+    end
+  endgenerate
+
+  // Stream iteration latched at its first read
+  logic [1:0] pass_en;
+  logic [1:0] pass_slot;
+  logic [2*ITER_W-1:0] pass_iter;
+
+  always_ff @(posedge clk) begin
+    if (read_fire && read_pass_first) begin
+      pass_en   <= read_en;
+      pass_slot <= read_slot;
+      pass_iter <= read_iter;
+    end
+  end
+
+  // Layers left out by the prefetch, by start index, with the rule as it held for the stream
+  // iteration then latched
+  logic [4:0] left_degree[512];
+  logic [511:0] left_ok;
+  logic [1:0] left_en[512];
+  logic [1:0] left_slot[512];
+  logic [2*ITER_W-1:0] left_iter[512];
+  logic [511:0] left_set;
+  logic left_last;
+  logic [8:0] last_index;
+  logic read_seen;
+
+  logic left_rule;
+  always_comb begin
+    left_rule = 1'b1;
+    for (int h = 0; h < 2; h++) begin
+      if (pass_en[h] && !(rule(1'(h), pass_slot[h], pass_iter[h*ITER_W+:ITER_W], ly_row) &&
+                          (marks[h][pass_slot[h]][ly_row] == 2'd0))) begin
+        left_rule = 1'b0;
+      end
+    end
+  end
+
+  // Walk the left-out layers between the previous read and this one
+  logic gap_ok;
+  logic [8:0] gap_layers;
+  always_comb begin
+    logic [9:0] index;
+    gap_ok = 1'b1;
+    gap_layers = '0;
+    index = {1'b0, last_index} + 10'd1;
+    for (int step = 0; step < LAYERS; step++) begin
+      if (index < {1'b0, read_index}) begin
+        if (!left_set[index[8:0]] || !left_ok[index[8:0]] ||
+            (left_en[index[8:0]] != read_en) || (left_slot[index[8:0]] != read_slot) ||
+            (left_iter[index[8:0]] != read_iter)) begin
+          gap_ok = 1'b0;
+          index = {1'b0, read_index};
+        end else begin
+          gap_layers = gap_layers + 9'd1;
+          index = index + 10'(left_degree[index[8:0]]);
+        end
+      end
+    end
+    if (index != {1'b0, read_index}) gap_ok = 1'b0;
+  end
+
+  wire read_jump = read_fire && !read_pass_first && read_seen && (read_index != last_index + 9'd1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pf_reset) begin
+      left_set  <= '0;
+      left_last <= 1'b0;
+      if (!rst_n) read_seen <= 1'b0;
+    end else begin
+      if (leave_out) begin
+        left_set[ly_start]    <= 1'b1;
+        left_degree[ly_start] <= ly_degree;
+        left_ok[ly_start]     <= left_rule;
+        left_en[ly_start]     <= pass_en;
+        left_slot[ly_start]   <= pass_slot;
+        left_iter[ly_start]   <= pass_iter;
+      end
+      if (leave_out) left_last <= 1'b1;
+      else if (produce) left_last <= 1'b0;
+      if (read_jump) begin
+        for (int index = 0; index < 512; index++) begin
+          if ((index > int'(last_index)) && (index < int'(read_index))) left_set[index] <= 1'b0;
+        end
+      end
+    end
+    if (read_fire) begin
+      last_index <= read_index;
+      read_seen  <= 1'b1;
+    end
+  end
+
+  // The first and the last layer of the order are never left out, and a layer is left out at
+  // its start
+  a_left_out_middle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave_out |-> (ly_pos != 6'd0) && (ly_start == pf_index) &&
+      ({1'b0, ly_start} + 10'(ly_degree) < {1'b0, edges}));
+
+  // Every jump of the read order passes exactly layers that were left out, each by the rule for
+  // the halves, slots and iterations of the stream iteration that reads on after it
+  a_left_out_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_jump |-> read_layer_first && gap_ok);
+  a_left_out_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fire |-> !left_set[read_index]);
+  a_left_out_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) left_out == $past(leave_out));
+
+  // Cover points of layer skipping
+  generate
+    for (half = 0; half < 2; half++) begin : g_cover
+      cover_skip_beside_partner :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          read_fire && read_layer_first && read_skip[half] && read_en[1-half] &&
+          !read_skip[1-half]);
+      cover_frame_bypass :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          read_fire && read_en[half] && !read_from_ib[half] && frame_bypass[half]);
+    end
+  endgenerate
+
+  cover_layer_left_out :
+  cover property (@(posedge clk) disable iff (!rst_n) leave_out);
+  cover_left_out_in_row :
+  cover property (@(posedge clk) disable iff (!rst_n) leave_out && left_last);
+  cover_skip_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) read_valid && stream_run && skip_hold);
+  cover_join_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_fire && (join_deferred != 2'b00));
+  cover_converged_window :
+  cover property (@(posedge clk) disable iff (!rst_n) window_decision != 2'b00);
+
+endmodule
+
+bind nrv_layer_sched nrv_dec_skip_sva #(
+    .EDGES_BG1  (EDGES_BG1),
+    .EDGES_BG2  (EDGES_BG2),
+    .POST_COPIES(POST_COPIES),
+    .SIGN_COPIES(SIGN_COPIES)
+) u_dec_skip_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cur_bg2(cur_bg2),
+    .block_start(block_start),
+    .start_slot(start_slot),
+    .ib_params(ib_params),
+    .read_valid(u_issue.r0_valid_reg),
+    .read_fire(u_issue.fire),
+    .stream_run(u_issue.stream_run),
+    .read_index(u_issue.r0_index),
+    .read_layer_first(u_issue.r0_first),
+    .read_layer_last(u_issue.r0_last),
+    .read_pass_first(u_issue.r0_iter_first),
+    .read_row(u_issue.r0_row),
+    .read_en(u_issue.en_now),
+    .read_slot(u_issue.slot_now),
+    .read_iter(u_issue.iter_now),
+    .read_skip(u_issue.r0_skip),
+    .read_from_ib(u_issue.r0_from_ib),
+    .read_shift(u_issue.r0_shift),
+    .read_delta(u_issue.r0_delta),
+    .frame_bypass({u_issue.g_skip[1].frame_bypass, u_issue.g_skip[0].frame_bypass}),
+    .skip_hold(u_issue.skip_hold),
+    .hold_count_0(u_issue.g_skip[0].pending_count_reg),
+    .hold_count_1(u_issue.g_skip[1].pending_count_reg),
+    .pf_reset(u_issue.pf_reset),
+    .leave_out(u_issue.leave_out),
+    .pf_index(u_issue.pf_index_reg),
+    .ly_pos(ly_pos),
+    .ly_start(ly_start),
+    .ly_degree(ly_degree),
+    .ly_row(ly_row),
+    .produce(u_issue.produce),
+    .r6_parity_any(r6_parity_any),
+    .r6_low_any(r6_low_any),
+    .ws_start(u_write.ws_start),
+    .ws_go(u_write.ws_go),
+    .head_wen(u_write.head_wen),
+    .wstart_valid(wstart_valid),
+    .wstart_row(wstart_row),
+    .wstart_wen(wstart_wen),
+    .w_valid(w_valid),
+    .w_en(w_en),
+    .min_written(min_written),
+    .min_written_en(min_written_en),
+    .min_written_slot(min_written_slot),
+    .min_written_row(min_written_row),
+    .post_wr_en(post_wr_en),
+    .sign_wr_en(sign_wr_en),
+    .hd_wr_en(hd_wr_en),
+    .left_out(left_out),
+    .pass_fire(u_issue.pass_fire),
+    .join_deferred(u_block.prop_defer_reg),
+    .window_decision({
+      u_block.g_half[1].u_half.dec_open && u_block.g_half[1].u_half.dec_clean &&
+          (u_block.g_half[1].u_half.dec_skipped != 6'd0),
+      u_block.g_half[0].u_half.dec_open && u_block.g_half[0].u_half.dec_clean &&
+          (u_block.g_half[0].u_half.dec_skipped != 6'd0)
+    })
+);
+/* verilator lint_on DECLFILENAME */

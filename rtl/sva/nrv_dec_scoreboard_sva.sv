@@ -237,6 +237,9 @@ module nrv_dec_issue_sva #(
     input logic [ 8:0] pf_index,
     input logic        pf_run,
     input logic [ 3:0] pf_count,
+    input logic        produce,
+    input logic        pf_reset,
+    input logic        left_out,
     input logic [ 5:0] pipe_valid,
     input logic [ 2:0] queue_wr,
     input logic [ 2:0] queue_rd,
@@ -264,13 +267,110 @@ module nrv_dec_issue_sva #(
     return value[8:0];
   endfunction
 
-  // Next index to issue
-  wire [8:0] next_index = wrap({1'b0, pf_index} + {edges, 1'b0} - {6'd0, pf_count}, edges);
+  wire [5:0] layers = cur_bg2 ? 6'd42 : 6'd46;
+
+  // Prefetch model. It follows the schedule edge by edge and moves to the next position of the
+  // layer order on each left-out pulse, which comes one cycle after the prefetch index has jumped.
+  localparam FLIGHT = 16;
+  logic [8:0] model_next;
+  logic [5:0] model_pos;
+  logic [8:0] model_index[FLIGHT];
+  logic [4:0] model_used;
+  wire  [5:0] pos_now = model_pos + {5'd0, left_out};
+  wire  [8:0] out_start;
+  wire  [8:0] pos_start;
+  wire        next_last;
+  wire  [8:0] next_index = left_out ? pos_start : model_next;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  nrv_sched_rom u_left_table (
+      .rd_bg2       (cur_bg2),
+      .rd_index     (next_index),
+      .rd_edge      (),
+      .rd_col       (),
+      .rd_row       (),
+      .rd_pos       (),
+      .rd_first     (),
+      .rd_last      (next_last),
+      .rd_first_read(),
+      .rd_prev_edge (),
+      .wr_bg2       (cur_bg2),
+      .wr_index     (9'd0),
+      .wr_pos       (),
+      .wr_last      (),
+      .ly_bg2       (cur_bg2),
+      .ly_pos       (model_pos),
+      .ly_start     (out_start),
+      .ly_degree    (),
+      .ly_row       ()
+  );
+  nrv_sched_rom u_next_table (
+      .rd_bg2       (cur_bg2),
+      .rd_index     (9'd0),
+      .rd_edge      (),
+      .rd_col       (),
+      .rd_row       (),
+      .rd_pos       (),
+      .rd_first     (),
+      .rd_last      (),
+      .rd_first_read(),
+      .rd_prev_edge (),
+      .wr_bg2       (cur_bg2),
+      .wr_index     (9'd0),
+      .wr_pos       (),
+      .wr_last      (),
+      .ly_bg2       (cur_bg2),
+      .ly_pos       (pos_now),
+      .ly_start     (pos_start),
+      .ly_degree    (),
+      .ly_row       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pf_reset) begin
+      model_next <= 9'd0;
+      model_pos  <= 6'd0;
+      model_used <= 5'd0;
+    end else begin
+      logic [4:0] used;
+      used = model_used;
+      model_next <= next_index;
+      model_pos  <= pos_now;
+      if (fire) begin
+        for (int item = 0; item < FLIGHT - 1; item++) model_index[item] <= model_index[item+1];
+        used = used - 5'd1;
+      end
+      if (produce) begin
+        model_index[4'(used)] <= next_index;
+        used = used + 5'd1;
+        model_next <= (next_index == edges - 9'd1) ? 9'd0 : next_index + 9'd1;
+        if (next_index == edges - 9'd1) model_pos <= 6'd0;
+        else if (next_last) model_pos <= pos_now + 6'd1;
+      end
+      model_used <= used;
+    end
+  end
+
+  // Only a middle layer is left out, at its first edge
+  a_issue_left_out_middle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      left_out && !pf_reset |->
+      (model_pos != 6'd0) && (model_pos < layers - 6'd1) && (model_next == out_start));
+  a_issue_prefetch_index :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_index == next_index);
 
   // Columns read in each stream and in the stream iteration in progress
   logic [COLS-1:0] read_in_stream[0:1];
   logic [COLS-1:0] read_in_pass;
+  logic [8:0] fired_index;
+  logic pass_jumped;
+  wire jumped_now = (r0_index != 9'd0) && (pass_jumped || (r0_index != fired_index + 9'd1));
   always_ff @(posedge clk) begin
+    if (fire) begin
+      fired_index <= r0_index;
+      pass_jumped <= jumped_now;
+    end
     if (!rst_n) begin
       read_in_stream[0] <= '0;
       read_in_stream[1] <= '0;
@@ -282,7 +382,7 @@ module nrv_dec_issue_sva #(
     end
   end
 
-  // Edges in flight, oldest first, at consecutive schedule indices
+  // Edges in flight, oldest first, in the order of the prefetch model
   logic flight_ok;
   logic [4:0] flight_count;
   always_comb begin
@@ -290,18 +390,17 @@ module nrv_dec_issue_sva #(
     flight_ok = 1'b1;
     flight_count = {4'd0, r0_valid};
     offset = {3'd0, r0_valid};
-    if (r0_valid && (r0_index != next_index)) flight_ok = 1'b0;
+    if (r0_valid && (r0_index != model_index[0])) flight_ok = 1'b0;
     for (int item = 0; item < 8; item++) begin
       if (item < queue_used) begin
-        if (queue_index[3'(queue_rd+item)] != wrap({1'b0, next_index} + 10'(offset), edges))
-          flight_ok = 1'b0;
+        if (queue_index[3'(queue_rd+item)] != model_index[offset]) flight_ok = 1'b0;
         offset = offset + 4'd1;
         flight_count = flight_count + 5'd1;
       end
     end
     for (int stage = 5; stage >= 0; stage--) begin
       if (pipe_valid[stage]) begin
-        if (pipe_index[stage] != wrap({1'b0, next_index} + 10'(offset), edges)) flight_ok = 1'b0;
+        if (pipe_index[stage] != model_index[offset]) flight_ok = 1'b0;
         offset = offset + 4'd1;
         flight_count = flight_count + 5'd1;
       end
@@ -327,7 +426,12 @@ module nrv_dec_issue_sva #(
       .wr_bg2       (1'b0),
       .wr_index     (9'd0),
       .wr_pos       (),
-      .wr_last      ()
+      .wr_last      (),
+      .ly_bg2       (cur_bg2),
+      .ly_pos       (6'd0),
+      .ly_start     (),
+      .ly_degree    (),
+      .ly_row       ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -339,7 +443,8 @@ module nrv_dec_issue_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (queue_used <= 4'd8) && (queue_wr == 3'(queue_rd + queue_used)));
   a_issue_flight_count :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_count == {1'b0, pf_count});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flight_count == {1'b0, pf_count}) && (model_used == flight_count));
   a_issue_flight_order :
   assert property (@(posedge clk) disable iff (!rst_n) flight_ok);
   a_issue_prefetch_idle :
@@ -370,13 +475,14 @@ module nrv_dec_issue_sva #(
   endgenerate
 
   // A column is marked only after a read in its stream, and the first-read flag of an edge is set
-  // exactly when its column has not been read yet in the stream iteration
+  // exactly when its column has not been read yet in the stream iteration. The flag is the fixed
+  // order's, so the equality is checked only up to the first layer left out of the iteration.
   a_issue_mark_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((pending_0 & ~read_in_stream[0]) == '0) && ((pending_1 & ~read_in_stream[1]) == '0));
   a_issue_first_read_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire |-> first_read == ((r0_index == 9'd0) || !read_in_pass[read_col]));
+      fire && !jumped_now |-> first_read == ((r0_index == 9'd0) || !read_in_pass[read_col]));
 
 endmodule
 
@@ -401,6 +507,9 @@ bind nrv_layer_sched nrv_dec_issue_sva #(
     .pf_index(u_issue.pf_index_reg),
     .pf_run(u_issue.pf_run_reg),
     .pf_count(u_issue.pf_count_reg),
+    .produce(u_issue.produce && !u_issue.pf_reset),
+    .pf_reset(u_issue.pf_reset),
+    .left_out(left_out),
     .pipe_valid(u_issue.pipe_valid_reg),
     .queue_wr(u_issue.queue_wr_reg),
     .queue_rd(u_issue.queue_rd_reg),

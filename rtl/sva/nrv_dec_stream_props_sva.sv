@@ -29,6 +29,11 @@ module nrv_dec_stream_props_sva #(
     input logic [              1:0] read_join,
     input logic [              1:0] read_slot,
     input logic [2*`NRV_ITER_W-1:0] read_iter,
+    input logic [              1:0] read_skip,
+    // Prefetch
+    input logic                     produce,
+    input logic                     pf_reset,
+    input logic                     left_out,
     // Stream and code blocks
     input logic                     stream_start,
     input logic                     stream_restart,
@@ -67,15 +72,73 @@ module nrv_dec_stream_props_sva #(
   localparam CBP_W = `NRV_CBP_W;
 
   wire  [         8:0] edges = cur_bg2 ? EDGES_BG2 : EDGES_BG1;
+  wire  [         5:0] layers = cur_bg2 ? 6'd42 : 6'd46;
   wire  [         3:0] slot_ended = ~slot_active | slot_done | slot_abort;
 
-  // Previous read of the stream iteration in progress
+  // Layers left out ahead of each prefetched edge, in issue order
+  localparam FLIGHT = 16;
+  logic [5:0] out_count;
+  logic [5:0] out_queue[FLIGHT];
+  logic [4:0] out_used;
+  wire  [5:0] out_now = out_count + {5'd0, left_out};
+  wire  [5:0] read_out = out_queue[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pf_reset) begin
+      out_count <= 6'd0;
+      out_used  <= 5'd0;
+    end else begin
+      logic [4:0] used;
+      used = out_used;
+      if (read_fire) begin
+        for (int item = 0; item < FLIGHT - 1; item++) out_queue[item] <= out_queue[item+1];
+        used = used - 5'd1;
+      end
+      if (produce) begin
+        out_queue[4'(used)] <= out_now;
+        used = used + 5'd1;
+      end
+      out_used  <= used;
+      out_count <= produce ? 6'd0 : out_now;
+    end
+  end
+
+  // Previous read of the stream iteration in progress, and its position in the layer order
   logic                read_seen;
   logic [         8:0] last_index;
+  logic                last_layer_last;
+  logic [         5:0] last_pos;
   logic [         1:0] last_en;
   logic [         1:0] last_join;
   logic [         1:0] last_slot;
   logic [2*ITER_W-1:0] last_iter;
+
+  wire  [         5:0] next_pos = last_pos + 6'd1 + read_out;
+  wire  [         8:0] next_start;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  nrv_sched_rom u_order (
+      .rd_bg2       (cur_bg2),
+      .rd_index     (9'd0),
+      .rd_edge      (),
+      .rd_col       (),
+      .rd_row       (),
+      .rd_pos       (),
+      .rd_first     (),
+      .rd_last      (),
+      .rd_first_read(),
+      .rd_prev_edge (),
+      .wr_bg2       (cur_bg2),
+      .wr_index     (9'd0),
+      .wr_pos       (),
+      .wr_last      (),
+      .ly_bg2       (cur_bg2),
+      .ly_pos       (next_pos),
+      .ly_start     (next_start),
+      .ly_degree    (),
+      .ly_row       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,20 +148,36 @@ module nrv_dec_stream_props_sva #(
       if (pf_start) read_seen <= 1'b0;
     end
     if (read_fire) begin
-      last_index <= read_index;
-      last_en    <= read_en;
-      last_join  <= read_join;
-      last_slot  <= read_slot;
-      last_iter  <= read_iter;
+      last_index      <= read_index;
+      last_layer_last <= read_layer_last;
+      last_en         <= read_en;
+      last_join       <= read_join;
+      last_slot       <= read_slot;
+      last_iter       <= read_iter;
+      if (read_pass_first) last_pos <= 6'd0;
+      else if (read_layer_first) last_pos <= next_pos;
     end
   end
+
+  // Reads of a stream iteration follow the schedule within a layer. After a layer's last edge the
+  // next read is the first edge of a later position, and every position passed over is a middle
+  // one that the prefetch reported left out.
+  a_pass_reads_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fire && !read_pass_first |->
+      read_seen && (last_layer_last ?
+        (read_layer_first && (next_pos < layers) && (read_index == next_start)) :
+        ((read_out == 6'd0) && (read_index == last_index + 9'd1))));
+  a_pass_first_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fire && read_pass_first |-> read_out == 6'd0);
+  a_left_out_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_used <= 5'(FLIGHT));
 
   // Every read of a stream iteration after its first carries the halves, slots, iterations and
   // join flags of the first, so a half changes its code block only at a stream iteration's first
   // read
-  a_pass_reads_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_fire && !read_pass_first |-> read_seen && (read_index == last_index + 9'd1));
   a_pass_halves_fixed :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_fire && !read_pass_first |->
@@ -246,6 +325,7 @@ module nrv_dec_stream_props_sva #(
   // whether the layer opens a stream iteration
   logic [1:0] layer_ren                                                               [4];
   logic [1:0] layer_slot                                                              [4];
+  logic [1:0] layer_skip                                                              [4];
   logic [3:0] layer_open;
   logic [1:0] layer_head;
   logic [1:0] layer_tail;
@@ -265,6 +345,7 @@ module nrv_dec_stream_props_sva #(
     if (read_fire && read_layer_last) begin
       layer_ren[layer_tail]  <= read_en;
       layer_slot[layer_tail] <= read_slot;
+      layer_skip[layer_tail] <= read_skip & read_en;
       layer_open[layer_tail] <= layer_open_now;
     end
   end
@@ -274,6 +355,7 @@ module nrv_dec_stream_props_sva #(
   wire [1:0] head_ren = layer_ren[layer_head];
   wire [1:0] head_slot = layer_slot[layer_head];
   wire head_open = layer_open[layer_head];
+  wire [1:0] head_skip = layer_skip[layer_head];
   wire [1:0] head_running = {
     head_ren[1] && !slot_ended[{1'b1, head_slot[1]}],
     head_ren[0] && !slot_ended[{1'b0, head_slot[0]}]
@@ -281,6 +363,7 @@ module nrv_dec_stream_props_sva #(
   logic [1:0] iter_mask;
   logic [1:0] layer_mask;
   wire [1:0] expected_mask = head_open ? head_running : (iter_mask & head_running);
+  wire [1:0] expected_write = expected_mask & ~head_skip;
   logic [5:1] wpipe_valid;
   logic [1:0] wpipe_mask[1:5];
 
@@ -288,10 +371,10 @@ module nrv_dec_stream_props_sva #(
     if (!rst_n) wpipe_valid <= '0;
     else wpipe_valid <= {wpipe_valid[4:1], write_go};
     if (layer_start) begin
-      layer_mask <= expected_mask;
+      layer_mask <= expected_write;
       iter_mask  <= expected_mask;
     end
-    wpipe_mask[1] <= layer_start ? expected_mask : layer_mask;
+    wpipe_mask[1] <= layer_start ? expected_write : layer_mask;
     for (int stage = 2; stage <= 5; stage++) wpipe_mask[stage] <= wpipe_mask[stage-1];
   end
 
@@ -310,7 +393,7 @@ module nrv_dec_stream_props_sva #(
           min_age <= 2'd0;
         end else begin
           if (min_wr_en[half*MIN_COPIES]) min_due <= 1'b0;
-          if (layer_start && expected_mask[half]) min_due <= 1'b1;
+          if (layer_start && expected_write[half]) min_due <= 1'b1;
           min_age <= (min_due && !min_wr_en[half*MIN_COPIES]) ? min_age + 2'd1 : 2'd0;
         end
       end
@@ -328,7 +411,8 @@ module nrv_dec_stream_props_sva #(
           layer_start && head_open && head_running[half] && cb_et[head_index] &&
           (head_iter != ITER_W'(1)) |-> cb_decided[head_index] == head_iter - ITER_W'(1));
 
-      // No posterior, sign, minimum or hard-decision write enable of a masked half
+      // No posterior, sign, minimum or hard-decision write enable of a masked half, or of a half
+      // that skips the layer
       a_post_write_mask :
       assert property (@(posedge clk) disable iff (!rst_n)
           post_wr_en[half*POST_COPIES] == (wpipe_valid[3] && wpipe_mask[3][half]));
@@ -396,6 +480,10 @@ bind nrv_layer_sched nrv_dec_stream_props_sva #(
     .read_join(u_issue.join_now),
     .read_slot(u_issue.slot_now),
     .read_iter(u_issue.iter_now),
+    .read_skip(u_issue.layer_skip),
+    .produce(u_issue.produce && !u_issue.pf_reset),
+    .pf_reset(u_issue.pf_reset),
+    .left_out(left_out),
     .stream_start(u_block.start_new),
     .stream_restart(u_block.restart),
     .stream_run(u_block.stream_run_reg),
