@@ -13,6 +13,7 @@ module nrv_issue_props (
     input wire                     load_ring,
     input wire                     load_et,
     input wire                     load_pool,
+    input wire                     load_skip,
     input wire [              1:0] load_max_iter,
     input wire [              1:0] load_cap,
     input wire                     abort_valid,
@@ -23,6 +24,7 @@ module nrv_issue_props (
     input wire [              3:0] slot_free,
     input wire [              3:0] hd_busy,
     input wire [              1:0] parity_any,
+    input wire [              1:0] low_any,
     input wire [              1:0] changed_valid,
     input wire [              1:0] changed_slot,
     input wire [              1:0] changed_iter,
@@ -48,7 +50,11 @@ module nrv_issue_props (
 
   localparam COLS = 68;
   localparam ITER_W = `NRV_ITER_W;
+`ifdef NRV_FREE_SKIP
+  localparam [8:0] EDGES_BG1 = 9'd17;
+`else
   localparam [8:0] EDGES_BG1 = 9'd13;
+`endif
   localparam [8:0] EDGES_BG2 = 9'd5;
 
   `include "nrv_props_env.vh"
@@ -82,6 +88,11 @@ module nrv_issue_props (
   wire [1:0] parity_iter;
   wire [1:0] ib_last_read;
   wire [1:0] ib_last_slot;
+  wire [19:0] slot_thr;
+  wire [1:0] skip_valid;
+  wire [3:0] skip_count;
+  wire [1:0] skip_slot;
+  wire [1:0] skip_iter;
 
   /* verilator lint_off PINCONNECTEMPTY */
   nrv_sched_block u_block (
@@ -91,7 +102,7 @@ module nrv_issue_props (
       .s_load_ready    (s_load_ready),
       .s_load_half     (load_half),
       .s_load_last     (load_last),
-      .s_load_ring     (load_params[`NRV_CBP_W-1-:`NRV_RING_W]),
+      .s_load_ring     (load_params[`NRV_CBP_RING]),
       .ib_valid        (ib_valid),
       .ib_params       (ib_params),
       .ib_release      (ib_release),
@@ -107,6 +118,7 @@ module nrv_issue_props (
       .done_tag        (),
       .done_iters      (),
       .done_converged  (),
+      .done_skipped    (),
       .slot_free       (slot_free),
       .hd_busy         (hd_busy),
       .hd_free         (),
@@ -141,6 +153,7 @@ module nrv_issue_props (
       .start_slot      (start_slot),
       .slot_run        (),
       .slot_offsets    (),
+      .slot_thr        (slot_thr),
       .slot_decided    (),
       .parity_valid    (parity_valid),
       .parity_slot     (parity_slot),
@@ -149,6 +162,10 @@ module nrv_issue_props (
       .changed_valid   (changed_valid),
       .changed_slot    (changed_slot),
       .changed_iter    (changed_iter),
+      .skip_valid      (skip_valid),
+      .skip_count      (skip_count),
+      .skip_slot       (skip_slot),
+      .skip_iter       (skip_iter),
       .dec_valid       (dec_valid),
       .dec_en          (dec_en),
       .dec_slot        (dec_slot),
@@ -168,6 +185,10 @@ module nrv_issue_props (
   wire rom_last;
   wire rom_first_read;
   wire [8:0] rom_prev_edge;
+  wire [5:0] ly_pos;
+  wire [8:0] ly_start;
+  wire [4:0] ly_degree;
+  wire [5:0] ly_row;
 
   nrv_sched_rom u_rom (
       .rd_bg2       (cur_bg2),
@@ -183,7 +204,12 @@ module nrv_issue_props (
       .wr_bg2       (1'b0),
       .wr_index     (9'd0),
       .wr_pos       (),
-      .wr_last      ()
+      .wr_last      (),
+      .ly_bg2       (cur_bg2),
+      .ly_pos       (ly_pos),
+      .ly_start     (ly_start),
+      .ly_degree    (ly_degree),
+      .ly_row       (ly_row)
   );
 
   // Write-back stage one cycle behind the formed write
@@ -226,6 +252,7 @@ module nrv_issue_props (
       .prop_tent       (prop_tent),
       .block_start     (block_start),
       .start_slot      (start_slot),
+      .slot_thr        (slot_thr),
       .pass_fire       (pass_fire),
       .pass_active     (pass_active),
       .pass_en         (pass_en),
@@ -238,6 +265,11 @@ module nrv_issue_props (
       .parity_iter     (parity_iter),
       .ib_last_read    (ib_last_read),
       .ib_last_slot    (ib_last_slot),
+      .skip_valid      (skip_valid),
+      .skip_count      (skip_count),
+      .skip_slot       (skip_slot),
+      .skip_iter       (skip_iter),
+      .left_out        (),
       .ib_valid        (ib_valid),
       .ib_release      (ib_release),
       .rom_index       (rom_index),
@@ -249,12 +281,17 @@ module nrv_issue_props (
       .rom_last        (rom_last),
       .rom_first_read  (rom_first_read),
       .rom_prev_edge   (rom_prev_edge),
+      .ly_pos          (ly_pos),
+      .ly_start        (ly_start),
+      .ly_degree       (ly_degree),
+      .ly_row          (ly_row),
       .wm1_valid       (wm1_valid),
       .wm1_qslot       (wm1_qslot),
       .w_valid         (w_valid),
       .w_tag           (w_tag),
       .w_col           (w_col),
       .w_en            (w_en),
+      .w_vmod          ({`NRV_SHIFT_W{1'b0}}),
       .w_slot          (w_slot),
       .wb_valid_now    (wb_valid_reg),
       .wb_col_now      (wb_col_reg),
@@ -264,6 +301,9 @@ module nrv_issue_props (
       .min_written_en  (2'b00),
       .min_written_slot(2'b00),
       .min_written_row (6'd0),
+      .wstart_valid    (1'b0),
+      .wstart_row      (6'd0),
+      .wstart_wen      (2'b00),
       .pass_end        (dec_valid),
       .state_hold      (state_hold),
       .retire_valid    (retire_valid),
@@ -275,6 +315,7 @@ module nrv_issue_props (
       .layer_fin       (),
       .layer_iter_last (),
       .layer_en        (),
+      .layer_skip      (),
       .layer_slot      (),
       .layer_iter      (),
       .layer_tent      (),
@@ -305,15 +346,19 @@ module nrv_issue_props (
       .r1_row          (),
       .r1_bg2          (),
       .r1_slot         (),
+      .r1_en           (),
       .r4_valid        (),
       .r4_first        (),
       .r4_last         (),
+      .r4_deg1         (),
       .r4_pos          (),
       .r4_fin_sel      (),
       .r5_valid        (),
       .r5_qslot        (),
       .qbuf_wr_en      (),
-      .qbuf_wr_slot    ()
+      .qbuf_wr_slot    (),
+      .r6_parity_any   (parity_any),
+      .r6_low_any      (low_any)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -473,7 +518,12 @@ module nrv_issue_props (
           .wr_bg2       (1'b0),
           .wr_index     (9'd0),
           .wr_pos       (),
-          .wr_last      ()
+          .wr_last      (),
+          .ly_bg2       (1'b0),
+          .ly_pos       (6'd0),
+          .ly_start     (),
+          .ly_degree    (),
+          .ly_row       ()
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
@@ -502,7 +552,12 @@ module nrv_issue_props (
       .wr_bg2       (1'b0),
       .wr_index     (9'd0),
       .wr_pos       (),
-      .wr_last      ()
+      .wr_last      (),
+      .ly_bg2       (1'b0),
+      .ly_pos       (6'd0),
+      .ly_start     (),
+      .ly_degree    (),
+      .ly_row       ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -42,7 +42,7 @@ endgenerate
 // Input buffer of each half: a code block loads in one or more beats into a free half, is held
 // from the cycle after its last beat and leaves on its release. Its parameters are taken from the
 // free fields below on the first beat: graph, one of two lifting sizes, one of two rings, early
-// termination and pool enables, maximum iterations and cap up to 3.
+// termination and pool enables, maximum iterations and cap up to 3, and skip_thr 0 or 4.
 localparam [1:0] IB_IDLE = 2'd0;
 localparam [1:0] IB_LOAD = 2'd1;
 localparam [1:0] IB_DRAIN = 2'd2;
@@ -63,7 +63,12 @@ always @* begin
   load_params[`NRV_CBP_ITER_CAP] = {3'd0, load_cap};
   load_params[`NRV_CBP_ET_EN] = load_et;
   load_params[`NRV_CBP_POOL_EN] = load_pool;
-  load_params[`NRV_CBP_W-1-:`NRV_RING_W] = {2'd0, load_ring};
+`ifdef NRV_SKIP_OFF
+  load_params[`NRV_CBP_SKIP_THR] = 5'd0;
+`else
+  load_params[`NRV_CBP_SKIP_THR] = load_skip ? 5'd4 : 5'd0;
+`endif
+  load_params[`NRV_CBP_RING] = {2'd0, load_ring};
 end
 
 wire [1:0] half_ready = {

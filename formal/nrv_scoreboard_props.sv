@@ -13,6 +13,7 @@ module nrv_scoreboard_props (
     input wire       load_ring,
     input wire       load_et,
     input wire       load_pool,
+    input wire       load_skip,
     input wire [1:0] load_max_iter,
     input wire [1:0] load_cap,
     input wire       abort_valid,
@@ -22,6 +23,7 @@ module nrv_scoreboard_props (
     input wire [1:0] pool_grant,
     input wire [3:0] slot_free,
     input wire [1:0] r6_parity_any,
+    input wire [1:0] r6_low_any,
     input wire [1:0] wb_changed_any,
     input wire       watch_tag,
     input wire [6:0] watch_col
@@ -30,7 +32,11 @@ module nrv_scoreboard_props (
   localparam COLS = 68;
   localparam ITER_W = `NRV_ITER_W;
   localparam ZC_W = `NRV_ZC_W;
+`ifdef NRV_FREE_SKIP
+  localparam [8:0] EDGES_BG1 = 9'd17;
+`else
   localparam [8:0] EDGES_BG1 = 9'd13;
+`endif
   localparam [8:0] EDGES_BG2 = 9'd5;
   // A mark lives through the rest of its layer, the finalize stages, the writes of older layers
   // and a first write held for a decision
@@ -63,7 +69,7 @@ module nrv_scoreboard_props (
       .s_load_ready    (s_load_ready),
       .s_load_half     (load_half),
       .s_load_last     (load_last),
-      .s_load_ring     (load_params[`NRV_CBP_W-1-:`NRV_RING_W]),
+      .s_load_ring     (load_params[`NRV_CBP_RING]),
       .ib_valid        (ib_valid),
       .ib_params       (ib_params),
       .ib_release      (ib_release),
@@ -84,6 +90,8 @@ module nrv_scoreboard_props (
       .done_tag        (),
       .done_iters      (),
       .done_converged  (),
+      .done_skipped    (),
+      .left_out        (),
       .sched_idle      (),
       .hd_free         (),
       .slot_free       (slot_free),
@@ -115,16 +123,19 @@ module nrv_scoreboard_props (
       .r4_valid        (),
       .r4_first        (),
       .r4_last         (),
+      .r4_deg1         (),
       .r4_pos          (),
       .r4_offset       (),
       .r4_offset_up    (),
       .r4_offset_down  (),
+      .r4_skip_thr     (),
       .r4_fin_sel      (),
       .r5_valid        (),
       .r5_qslot        (),
       .qbuf_wr_en      (),
       .qbuf_wr_slot    (),
       .r6_parity_any   (r6_parity_any),
+      .r6_low_any      (r6_low_any),
       .q_rd_en         (),
       .q_rd_slot       (),
       .wm1_pos         (),
@@ -158,7 +169,6 @@ module nrv_scoreboard_props (
   wire [COLS-1:0] pending_1 = u_sched.u_issue.pending_reg[1];
   wire [COLS-1:0] pending_watch = watch_tag ? pending_1 : pending_0;
   wire [COLS-1:0] pending_other = read_tag ? pending_0 : pending_1;
-
   // Write side internals
   wire write_formed = u_sched.w_valid;
   wire write_tag = u_sched.w_tag;
@@ -195,6 +205,37 @@ module nrv_scoreboard_props (
     u_sched.u_block.g_half[1].u_half.ctx_done_reg | u_sched.u_block.g_half[1].u_half.ctx_abort_reg,
     u_sched.u_block.g_half[0].u_half.ctx_done_reg | u_sched.u_block.g_half[0].u_half.ctx_abort_reg
   };
+
+  wire [1:0] read_skip = u_sched.u_issue.r0_skip;
+  wire leave_out = u_sched.u_issue.leave_out;
+  wire [8:0] edges = cur_bg2 ? EDGES_BG2 : EDGES_BG1;
+
+`ifdef NRV_FREE_SKIP
+  // The proof script cuts the skip decisions and the left-out test from their rule, so both are
+  // free. A half skips only a layer that it reads.
+  always @* assume ((u_sched.u_issue.skip_now & ~u_sched.u_issue.en_now) == 2'b00);
+`endif
+
+`ifdef NRV_SKIP_OFF
+  // Every code block has skip_thr 0, so no half skips or holds a first edge and the prefetch
+  // leaves nothing out. The proof script cuts these three signals, and the skipping logic behind
+  // them drops out of the model.
+  always @* begin
+    assume (u_sched.u_issue.skip_now == 2'b00);
+    assume (!u_sched.u_issue.skip_hold);
+    assume (!u_sched.u_issue.leave_ok);
+  end
+`endif
+
+  // The first and the last layer of the order are never left out, and a layer is left out at its
+  // first edge
+  always @(posedge clk) begin
+    if (!init_reg && rst_n && leave_out) begin
+      assert (u_sched.u_issue.pf_pos_reg != 6'd0);
+      assert (u_sched.ly_start == u_sched.u_issue.pf_index_reg);
+      assert ({1'b0, u_sched.ly_start} + {5'd0, u_sched.ly_degree} < {1'b0, edges});
+    end
+  end
 
   // Read after write: own count of the watched column's reads in the watched stream that still
   // wait for their write
@@ -473,14 +514,32 @@ module nrv_scoreboard_props (
     end
   endgenerate
 
-  // Every read of a stream iteration after its first carries the halves, slots, iterations and
-  // join flags of the first, so the halves change only at a stream iteration's first read
-  wire [8:0] edges = cur_bg2 ? EDGES_BG2 : EDGES_BG1;
+  // Edges of the layers that the prefetch left out of the stream iteration in progress
+  reg [31:0] left_mask_reg;
+  wire [31:0] left_between = ((32'd1 << read_index) - 32'd1) & ~((32'd2 << last_index_reg) - 32'd1);
 
   always @(posedge clk) begin
+    if (!rst_n || u_sched.pf_start || u_sched.pf_stop) begin
+      left_mask_reg <= 32'd0;
+    end else begin
+      if (read_fire) left_mask_reg <= left_mask_reg & ~left_between;
+      if (leave_out) begin
+        left_mask_reg <= (read_fire ? left_mask_reg & ~left_between : left_mask_reg) |
+            (((32'd1 << u_sched.ly_degree) - 32'd1) << u_sched.ly_start);
+      end
+    end
+  end
+
+  // Every read of a stream iteration after its first carries the halves, slots, iterations and
+  // join flags of the first, so the halves change only at a stream iteration's first read. The
+  // reads follow the schedule, except that they pass over whole layers that were left out.
+  always @(posedge clk) begin
     if (!init_reg && rst_n) begin
+      if (read_fire) assert (!left_mask_reg[read_index]);
       if (read_fire && !read_pass_first) begin
-        assert (read_seen_reg && (read_index == last_index_reg + 9'd1));
+        assert (read_seen_reg && (read_index > last_index_reg));
+        assert ((left_between & ~left_mask_reg) == 32'd0);
+        if (read_index != last_index_reg + 9'd1) assert (read_layer_first);
         assert ((read_en == last_en_reg) && (read_join == last_join_reg));
         assert ((read_slot == last_slot_reg) && (read_iter == last_iter_reg));
       end
@@ -504,6 +563,7 @@ module nrv_scoreboard_props (
   // Write masks. The harness keeps its own records of the layers between read and write, with
   // the halves that read them, their slots and whether the layer opens a stream iteration.
   reg [1:0] layer_ren_reg[0:3];
+  reg [1:0] layer_skip_reg[0:3];
   reg [1:0] layer_slot_reg[0:3];
   reg [3:0] layer_open_reg;
   reg [1:0] layer_head_reg;
@@ -523,6 +583,7 @@ module nrv_scoreboard_props (
     if (read_fire && read_layer_first) layer_first_idx_reg <= read_pass_first;
     if (read_fire && read_layer_last) begin
       layer_ren_reg[layer_tail_reg]  <= read_en;
+      layer_skip_reg[layer_tail_reg] <= read_skip;
       layer_slot_reg[layer_tail_reg] <= read_slot;
       layer_open_reg[layer_tail_reg] <= layer_open_now;
     end
@@ -531,6 +592,7 @@ module nrv_scoreboard_props (
   // Write side: the mask of the stream iteration being written, taken at its first write, and the
   // mask of each write as it moves down the pipeline
   wire [1:0] head_ren = layer_ren_reg[layer_head_reg];
+  wire [1:0] head_skip = layer_skip_reg[layer_head_reg];
   wire [1:0] head_slot = layer_slot_reg[layer_head_reg];
   wire head_open = layer_open_reg[layer_head_reg];
   wire [1:0] head_running = {
@@ -539,8 +601,10 @@ module nrv_scoreboard_props (
   };
   reg [1:0] iter_mask_reg;
   reg [1:0] layer_mask_reg;
+  reg [1:0] layer_skip_mask_reg;
   reg [5:1] wpipe_valid_reg;
   reg [1:0] wpipe_mask_reg[1:5];
+  reg [1:0] wpipe_skip_reg[1:5];
 
   wire [1:0] expected_mask = head_open ? head_running : (iter_mask_reg & head_running);
   wire [1:0] go_mask = layer_start ? expected_mask : layer_mask_reg;
@@ -553,11 +617,16 @@ module nrv_scoreboard_props (
       wpipe_valid_reg <= {wpipe_valid_reg[4:1], write_go};
     end
     if (layer_start) begin
-      layer_mask_reg <= expected_mask;
-      iter_mask_reg  <= expected_mask;
+      layer_mask_reg      <= expected_mask;
+      iter_mask_reg       <= expected_mask;
+      layer_skip_mask_reg <= head_skip;
     end
     wpipe_mask_reg[1] <= go_mask;
-    for (stage = 2; stage <= 5; stage = stage + 1) wpipe_mask_reg[stage] <= wpipe_mask_reg[stage-1];
+    wpipe_skip_reg[1] <= layer_start ? head_skip : layer_skip_mask_reg;
+    for (stage = 2; stage <= 5; stage = stage + 1) begin
+      wpipe_mask_reg[stage] <= wpipe_mask_reg[stage-1];
+      wpipe_skip_reg[stage] <= wpipe_skip_reg[stage-1];
+    end
   end
 
   generate
@@ -575,7 +644,7 @@ module nrv_scoreboard_props (
           min_age_reg <= 2'd0;
         end else begin
           if (min_wr_en[half]) min_due_reg <= 1'b0;
-          if (layer_start && expected_mask[half]) min_due_reg <= 1'b1;
+          if (layer_start && expected_mask[half] && !head_skip[half]) min_due_reg <= 1'b1;
           min_age_reg <= (min_due_reg && !min_wr_en[half]) ? min_age_reg + 2'd1 : 2'd0;
         end
       end
@@ -593,10 +662,15 @@ module nrv_scoreboard_props (
             assert (head_decided == layer_iter[half*ITER_W+:ITER_W] - 5'd1);
           end
 
-          // No posterior, sign, minimum or hard-decision write enable of a masked half
-          assert (post_wr_en[half] == (wpipe_valid_reg[3] && wpipe_mask_reg[3][half]));
-          assert (sign_wr_en[half] == (wpipe_valid_reg[3] && wpipe_mask_reg[3][half]));
-          if (hd_wr_en[half]) assert (wpipe_valid_reg[5] && wpipe_mask_reg[5][half]);
+          // No posterior, sign, minimum or hard-decision write enable of a masked half or of a
+          // half that skips the layer
+          assert (post_wr_en[half] ==
+              (wpipe_valid_reg[3] && wpipe_mask_reg[3][half] && !wpipe_skip_reg[3][half]));
+          assert (sign_wr_en[half] ==
+              (wpipe_valid_reg[3] && wpipe_mask_reg[3][half] && !wpipe_skip_reg[3][half]));
+          if (hd_wr_en[half]) begin
+            assert (wpipe_valid_reg[5] && wpipe_mask_reg[5][half] && !wpipe_skip_reg[5][half]);
+          end
           if (min_wr_en[half]) assert (min_due_reg);
           assert (min_age_reg != 2'd3);
         end
@@ -624,6 +698,10 @@ module nrv_scoreboard_props (
       cover (stream_restart);
       cover (u_sched.u_write.hold && !u_sched.u_write.ws_active_reg &&
           (u_sched.u_write.lf_count_reg != 3'd0));
+`endif
+`ifdef NRV_FREE_SKIP
+      cover (leave_out);
+      cover (read_fire && read_layer_first && (read_en == 2'b11) && (read_skip == 2'b01));
 `endif
       cover (age_reg == 7'd16);
     end

@@ -1,12 +1,18 @@
 # Reachability of the scoreboard and stream cases within the depth of scoreboard.sby, in the same
-# model and abstraction. The points, with the step at which each is reached: a stalled read (15), a
-# stream restarted at layer 0 (15), a layer drained with a half's writes off (18), a forward of the
-# posterior formed in the cycle of the read (22), a read of one half stalled on the other half's
-# mark (24), a forward of the posterior written the cycle before (25), a stream change after a code
-# block of the other graph or lifting size waited, with no abort (25), a join in stream iteration 2
-# beside a running code block (29), a first write held for a decision (31), a mark 16 cycles old (40)
-# and a read of a new stream that passes a mark of the old one (41). The run stops once every point
-# is reached, so the depth of 46 leaves five cycles of margin.
+# model and abstraction, with skip_thr 0 and the skipping logic cut as in scoreboard_stream.sby. The
+# points, with the step at which each is reached: a stalled read (15), a stream restarted at layer 0
+# (15), a layer drained with a half's writes off (18), a forward of the posterior formed in the
+# cycle of the read (22), a read of one half stalled on the other half's mark (24), a forward of
+# the posterior written the cycle before (25), a stream change after a code block of the other
+# graph or lifting size waited, with no abort (25), a join in stream iteration 2 beside a running
+# code block (25 to 29), a first write held for a decision (31), a mark 16 cycles old (40) and a
+# read of a new stream that passes a mark of the old one (41). The run stops once every point is
+# reached, so the depth of 46 leaves five cycles of margin.
+#
+# With -D NRV_FREE_SKIP in place of -D NRV_SKIP_OFF and the cut of scoreboard.sby, the same run
+# also reaches a half that skips a layer its partner reads (13) and a layer left out (14), so the
+# free choice of scoreboard.sby is not vacuous. That run takes about 17 processor minutes and is
+# not part of make formal.
 [options]
 mode cover
 depth 46
@@ -15,8 +21,9 @@ depth 46
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D NRV_STREAM -I. nrv_sched_rom_small.v nrv_bg_rom.v nrv_dec_shift_calc.v nrv_sched_half.v nrv_sched_block.v nrv_sched_issue.v nrv_sched_write.v nrv_layer_sched.v nrv_scoreboard_props.sv --top nrv_scoreboard_props
+read_slang -D FORMAL -D NRV_STREAM -D NRV_SKIP_OFF -I. nrv_sched_rom_small.v nrv_bg_rom.v nrv_dec_shift_calc.v nrv_sched_half.v nrv_sched_block.v nrv_sched_issue.v nrv_sched_write.v nrv_layer_sched.v nrv_scoreboard_props.sv --top nrv_scoreboard_props
 prep -top nrv_scoreboard_props
+cutpoint w:u_sched.u_issue.skip_now w:u_sched.u_issue.skip_hold w:u_sched.u_issue.leave_ok
 memory_map
 opt -fast
 

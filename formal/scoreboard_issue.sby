@@ -21,7 +21,11 @@
 # and to the next index to issue, tie the layer and stream-iteration flags to that index, tie the
 # latched halves of the stream iteration to its last read, and keep the idle tag free of new marks.
 #
-# The proof takes under a processor minute.
+# No code block reaches iteration 4 here, so no layer is skipped or left out and the reads follow
+# the schedule one edge after another, as the invariants require. scoreboard.sby and
+# scoreboard_stream.sby take skipping as a free choice.
+#
+# The proof takes about a processor minute.
 [options]
 mode prove
 depth 20
