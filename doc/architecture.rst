@@ -1358,6 +1358,88 @@ hard-decision slot of its half, so it waits until that slot is free. A failed
 HARQ fetch does not end a load early, because a started code block runs to its
 end. A reset clears both halves and the stream.
 
+Layer skipping
+~~~~~~~~~~~~~~
+
+Each half decides which layers its code block skips (specification, section
+"Layer skipping"), and the stream leaves a layer out when no half of the
+stream iteration writes it. The decision never depends on the partner half or
+on timing, so the result of a code block is that of the reference model.
+
+The settled test runs in the lanes. Each check-node lane keeps one bit that is
+set when an edge of the layer other than the degree-one edge has a magnitude
+``min(|Q|, 31)`` below the code block's ``skip_thr``. This is the
+specification's test on min1, or on min2 when min1 belongs to the degree-one
+edge, formed from the registered r5 magnitude beside the min1 and min2
+compares. The schedule flags the degree-one edge (row 4 or later, column
+r + 22 on BG1 and r + 10 on BG2), and the flag and the threshold of each half
+reach the lanes at r4 with the other lane-wide controls. Each group ORs the
+bits of its lanes below Zc into a register beside the parity, and the
+scheduler takes ``r6_low_any`` from the groups in the cycle of the parity. A
+processing is settled when both reductions are zero.
+
+The scheduler keeps the settled result of each half per base-graph row until
+the layer's minimum-memory word is written, and then shifts it into a two-bit
+history per half, hard-decision slot and row. The history is updated only by
+a write with the half's layer write enable on, and it is cleared when a code
+block joins the slot, as the layer-written flags are.
+
+At the first edge of every layer, the issue stage decides for each half of
+the stream iteration whether it skips the layer: its ``skip_thr`` is not zero,
+its own iteration is even and at least 4, and both history bits of the row are
+set. A half that skips runs the layer with its layer write enable off, as a
+masked half does. It writes no posterior, sign, minimum-memory word, hard
+decision or frame entry, forwards no posterior and adds no parity or
+sign-change term, while the scoreboard marks and Q-buffer slots are released
+as usual. The iteration mask and the layer write enable are separate, so a
+half that skips the last layer of an iteration still takes the decision of
+that iteration. The issue stage holds the first edge of a layer while the
+previous processing of its row in a half that may skip is still on its way to
+the history, which can only happen when nearly every layer between the two
+was left out.
+
+The prefetch leaves out a layer that every half of the stream iteration skips.
+It walks the layer order one layer ahead of the edges it fetches, with a
+table of the first edge, degree and row of each position of the order, and
+evaluates the next layer from the halves, slots and iterations that the issue
+stage latched at the first read of the stream iteration. A layer is left out
+only when that first read has issued, every half of the stream iteration
+skips it by the rule above and no half still has the row's previous
+processing in flight. Otherwise the layer is fetched and the issue stage
+decides, so the prefetch never changes a result. A left-out layer costs the
+prefetch at most one cycle. The first and the last layer of the order are
+never left out: the first read of a stream iteration counts the iterations of
+its code blocks, and the last write carries the decision. A stream iteration
+whose other layers are all left out therefore issues two layers and ends.
+
+A posterior column stays in the frame of the layer that last wrote it in the
+half, which with skipping depends on the code block. Each half keeps a frame
+table with the own shift (``V mod Zc``) of the last edge that wrote each
+column with the layer write enable on, written at the w stage and cleared when
+a code block joins the half. A read rotates by its own shift minus the
+column's frame, modulo Zc, beside the issue checks. A read in the cycle in
+which its column's write is formed takes that write's shift through a bypass
+under the condition that lets it take the forwarded posterior, and otherwise
+the table. With ``skip_thr`` 0 the rotation equals the difference of the
+schedule table, which an assertion checks, and every edge, stall and cycle is
+that of a core without skipping.
+
+A code block has converged after iteration t when t was clean (no parity term
+and no sign change) and, if it skipped a layer in t, t - 1 was clean too. Each
+half keeps, per slot, the clean flag of the last decided iteration and a flag
+and a count of the layers skipped in each iteration parity. The count of an
+iteration is added to the code block's total when its decision is taken with
+the half enabled, and is cleared at the code block's next iteration start, so
+a stream iteration that a mask repeats counts once. The total leaves the core
+with the done pulse (``done_skipped``), and every left-out layer gives one
+``left_out`` pulse. The register file adds them into STAT_SKIPPED and
+STAT_LEFT_OUT.
+
+While either code block of a core has skipping on, a code block that would
+join a half whose partner is decoding, unmasked, in an even iteration of its
+own waits one stream iteration, once, so that the two code blocks skip in the
+same stream iterations.
+
 Core performance
 ~~~~~~~~~~~~~~~~
 
@@ -2121,6 +2203,16 @@ parity and sign-change results, the block parameters, the abort and slot-free
 inputs and the pool answers are free inputs. A small model of each half's
 input buffer stands in for the load side, so a code block is offered to a
 half only after its load, and a pool grant only follows a request.
+
+``scoreboard`` also takes layer skipping as a free choice. It adds two
+layers of 2 edges to the BG1 table (17 edges), cuts each half's skip
+decision and its part of the prefetch's left-out test from their rule, and
+assumes only that a half skips a layer it reads, so the
+third layer of BG1 can be left out of any stream iteration whose first read
+has issued. ``scoreboard_stream`` and ``scoreboard_cover`` run with
+``skip_thr`` 0 and cut the skip decision, the hold and the left-out test,
+assumed off, so the skipping logic leaves their model (see the known
+issues).
 
 ======================  ==================  ==============================================  ===========
 Proof                   Method              Properties                                      Time

@@ -552,9 +552,11 @@ written.
      - The settled test leaves the degree-one edge out of the magnitude test
        (a flag in the schedule table, min2 when the index of min1 names that
        edge) and keeps it in the parity.
-     - ``test_skip_model.test_untransmitted_degree_one``, and the model's
+     - ``test_skip_model.test_untransmitted_degree_one``, the model's
        skipped-edge fraction at the budget point in ``make fer`` (skipping
-       case). The core cycle test is not written yet.
+       case), and the core's skip cases at Zc 2 to 384
+       (``test_dec_core_skip_lanes64``, ``test_dec_core_skip_lanes384``),
+       bit-exact with the model.
    * - 48
      - Half A skips layer L and half B does not, so L is issued with the
        writes of A off. The read of column c by layer M issues in the cycle in
@@ -567,9 +569,10 @@ written.
      - The frame bypass follows the condition of the forwarded posterior
        exactly: same half, write enable on, same hard-decision slot.
        Otherwise the frame table is read.
-     - Not covered yet: the core test with one half skipping a layer that
-       the other processes and a stalled read of that layer's column, and the
-       frame assertion, come with the core's implementation.
+     - ``skip_beside_partner`` (``test_dec_core_skip_lanes64``), in which
+       skipped rows have a later read stalled on their write, and the frame
+       assertion of ``nrv_dec_skip_sva`` with ``skip_thr`` 0 in every core
+       test.
    * - 49
      - Both code blocks settle layer L in iterations 2 and 3. With skipping
        allowed in any iteration after two settled ones, each skips L in its
@@ -580,9 +583,10 @@ written.
      - Skipping only in even iterations from 4 on, and a join that waits one
        stream iteration, only on an unmasked decoding partner, to keep both
        halves at the same iteration parity.
-     - ``test_skip_model.test_skip_iterations`` for the even-iteration rule.
-       The core cycle test with back-to-back code blocks in both halves and
-       the top-level test with joins at both parities are not written yet.
+     - ``test_skip_model.test_skip_iterations`` for the even-iteration rule,
+       ``skip_join_parity`` and ``skip_left_out`` in the core bench, and the
+       budget case (``test_dec_core_skip_budget_lanes384``), which shows the
+       halves two iterations apart (row 56).
    * - 50
      - BG1 rate 1/3 lies 0.222 dB (to 0.236) behind sum-product and BG2 rate
        1/5 0.284 dB (to 0.304). A skipping loss of up to 0.1 dB at the
@@ -594,3 +598,102 @@ written.
        value, which is set per base graph and may be 0.
      - ``make fer`` (skipping case, on the evaluation seeds, which the
        thresholds were not chosen on)
+   * - 51
+     - A half waits for a pool grant and is outside the halves latched at the
+       first read of stream iteration s, while the other half leaves its
+       settled layers out. The grant arrives before the first write of s,
+       whose mask is taken at that write, so the half would run s with only
+       the first and last layers and could be declared converged on them.
+     - high
+     - None needed. The write mask of a layer is the set of halves that read
+       it, reduced by the halves whose code block has finished, so a half
+       outside the latched halves never writes in that stream iteration and
+       a grant takes effect at the next first read.
+     - The assertion that a half's write enable implies it was latched at the
+       first read (``nrv_dec_skip_sva``), and ``skip_masked_halves`` (pool
+       wait beside a skipping partner).
+   * - 52
+     - A half at an even iteration from 4 on has its writes masked after its
+       reads of stream iteration s (full hard-decision slots, a pause or an
+       abort). Its layers drain with writes off and never update the settled
+       state, so a pending mark that only the settled-state update clears
+       holds the first edge of the same layer in s + 1 for ever.
+     - high
+     - A pending mark is also cleared at the layer's write start when that
+       half's layer write enable is off, and the marks of a half are cleared
+       when a code block joins it.
+     - ``skip_masked_halves`` and ``skip_abort_and_pause`` in the core bench,
+       and the hold-mark assertions of ``nrv_dec_skip_sva``.
+   * - 53
+     - ET off, 8 iterations. The last layer that holds systematic column 0
+       is skipped in iteration 8 while an earlier layer with that column is
+       processed, so the hard-decision slot holds the column in the earlier
+       layer's frame. An output stage that rotates back by a frame fixed per
+       graph fails the CRC of a code block that the model decodes correctly.
+     - high
+     - None needed. Every hard-decision write stores the own shift of its
+       edge beside the signs, and the output stage rotates each column back
+       by the stored shift.
+     - ``skip_budget_bg1`` and ``skip_cycles_bg2`` at 384 lanes, which
+       compare the hard decisions of every code block with the model.
+   * - 54
+     - The skip count of iteration t is reset at the first read of t + 1 or
+       added at the decision of t. The reads of t + 1 start before the
+       decision of t, so either the skips of t are lost or those of t + 1
+       are counted with t, and twice when t + 1 is masked and repeated.
+     - medium
+     - Two counts per slot, one per iteration parity, as the convergence
+       terms are. A count is cleared at the first read of an iteration of its
+       parity and added to the code block's total at that iteration's
+       decision with the half enabled.
+     - ``done_skipped`` against the model's skip counts in every skip case
+       of the core bench, and STAT_SKIPPED in ``test_top_skip_lanes64`` and
+       ``test_inline_skip``.
+   * - 55
+     - BG2 with every middle layer left out, so a stream iteration issues
+       rows 6 and 3 only. The decision of s - 1 rides the last write of row 3
+       and could come after the first read of s + 1, which would then latch
+       a half at an iteration it repeats.
+     - medium
+     - None needed. A stream iteration starts only after the decision of the
+       stream iteration two before it, so at most two are open, and the
+       first read of s + 1 takes its halves and iterations from a state that
+       includes the decision of s - 1. ``scoreboard_stream`` proves the
+       stream rules with stream iterations of 5 edges.
+     - ``scoreboard_stream`` (at ``skip_thr`` 0) and
+       ``skip_every_middle_layer``, whose stream iterations issue only the
+       first and last layer.
+   * - 56
+     - At the budget point the second half's first code block finishes its
+       load 396 cycles after the first, later than one 336-cycle stream
+       iteration, so the halves run two iterations apart. Layers are then
+       left out only when both code blocks skip them in the same stream
+       iteration, which at this point, where nearly all skipping falls in
+       iteration 8, almost never happens.
+     - high (performance)
+     - Not fixed in this version. Keeping the halves in the same iteration
+       needs a new stream to wait for the partner's load, which costs a load
+       time per stream. The miss is listed in the known issues with the
+       measured figure.
+     - ``test_dec_core_skip_budget_lanes384``, expected to miss: 0.11 %
+       fewer cycles per code block against the model's 12.36 % of edges.
+   * - 57
+     - A stream iteration whose middle layers are all left out pays one
+       bubble per left-out layer, 44 cycles on BG1 and 40 on BG2, 13 % and
+       17 % of the stream iteration that skipping saves.
+     - low (performance)
+     - Not changed. One cycle per left-out layer is the architecture's
+       limit, and a run of left-out layers found in one cycle needs a lookup
+       of every position of the order at once.
+     - ``skip_every_middle_layer`` in the core bench.
+   * - 58
+     - ET on, pool off. A code block changes a sign in its last allowed
+       iteration but one, skips a layer in its last one and is clean there.
+       The t - 1 window rejects convergence and no iteration follows, so the
+       code block fails where it would have converged without skipping.
+     - low
+     - Not changed. The rule is that of the specification and the reference
+       model, and the frame-error-rate study measures its cost with early
+       termination on.
+     - ``make fer`` (skipping case): no loss at the recommended threshold on
+       any code.

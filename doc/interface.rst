@@ -270,8 +270,13 @@ stopped after the iteration before.
 
 A core leaves a layer out of its issue stream for a stream iteration when no
 half may write it, that is, when each half skips it, is empty or is known to
-be masked for that iteration. A half that skips a layer its partner
-processes runs the layer with its writes off. The saving in cycles therefore
+be masked for that iteration. The first and the last layer of the layer
+order are never left out, because they carry the start and the decision of
+the stream iteration. A half that skips a layer its partner processes, or
+the first or last layer, runs the layer with its writes off. A code block
+that reads a stream iteration ahead of its decision and then turns out to
+have converged may have layers left out of that iteration, which STAT_LEFT_OUT
+counts and STAT_SKIPPED does not. The saving in cycles therefore
 depends on which code blocks share a core, while the decoded result does
 not.
 
@@ -281,10 +286,6 @@ found no loss at FER 1e-2 on any of its four codes. With early termination on
 near that point, skipping saves about 1 % of the edges and can add up to 3 %,
 because a code block that skips a layer in an even iteration stops after the
 next odd one at the earliest.
-
-Note that the decoder cores of this version do not implement layer skipping
-yet. They ignore ``skip_thr`` and process every layer, and STAT_SKIPPED and
-STAT_LEFT_OUT read zero (see the known issues).
 
 STAT_SKIPPED and STAT_LEFT_OUT show how often layers were skipped (section
 "Registers").
@@ -574,8 +575,12 @@ rule of section "Layer skipping". STAT_LEFT_OUT counts the layers left out of
 the issue stream of either core at the time each is left out, and a stream
 iteration that restarts after a pause counts them again. It depends on how
 code blocks pair up in the halves and on timing. While each core holds at
-most one code block at a time, no stream pauses and no job is aborted, it
-equals STAT_SKIPPED. Both stay at zero while every job has ``skip_thr`` 0.
+most one code block at a time, no stream pauses, no job is aborted and every
+job has early termination off, it is at most STAT_SKIPPED, because a
+skipped processing of the first or last layer of the order, or of a layer
+that the prefetch reaches before the stream iteration's first read has
+issued, is not left out. Both stay at zero while
+every job has ``skip_thr`` 0.
 
 Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 n``.
 

@@ -27,34 +27,59 @@ data corruption or hang.
        microarchitecture, section "Frame error rate". This is the best figure
        after two attempts at the check node (a scale, then the correction
        with the layer order).
-   * - Layer skipping in the cores
-     - Layer skipping is specified (interface, section "Layer skipping"),
-       built into the reference model and the frame-error-rate run, and
-       tested there (``test_skip_model``, ``test_fer_short``, ``make fer``
-       skipping case). The decoder cores are not changed yet. They ignore
-       ``skip_thr`` and process every layer, STAT_SKIPPED and STAT_LEFT_OUT
-       read zero, and the register header does not list the field and the
-       counters. A descriptor or command with ``skip_thr`` other than 0
-       therefore decodes as with skipping off, which differs from the model
-       only in the skip counts, because the study found no frame that
-       skipping decodes differently at FER 1e-2. The core, top-level, SVA,
-       formal, mutant and synthesis work of the feature is still to be done.
+   * - Layer skipping, layout
+     - Layer skipping changed the scheduler, the lane datapath and the check
+       node. ``make synth`` was run on the changed units (README, section
+       "Results"), but ``make pnr`` and ``make gate`` were not run again, so
+       the routed figures of the README are those of the units before
+       skipping.
+   * - Layer-skipping hold not covered
+     - The cover point ``cover_skip_hold`` of ``nrv_dec_skip_sva`` (the
+       issue stage holding a layer's first edge until the row's previous
+       processing has updated its settled history) is not reached by any
+       test and is waived in ``dv/coverage_exclusions.tsv``. Between two
+       processings of a row there are always the last and the first layer
+       of the order, and the scoreboard already holds the read for the
+       writes of the previous processing. A stream restarted at layer 0
+       while its drained layers still wait for their write phase can reach
+       it, but no test builds that timing. The assertions that check the
+       hold's marks hold in every skip case.
+   * - Layer skipping in the formal proofs
+     - Only ``scoreboard`` takes layer skipping as a free choice (a
+       four-layer BG1 table whose third layer can be left out, and any half
+       may skip any layer it reads). ``scoreboard_stream`` and
+       ``scoreboard_cover`` run with ``skip_thr`` 0 and cut the skip
+       decision, the hold and the left-out test, which are assumed off as
+       ``skip_thr`` 0 makes them, and ``scoreboard_issue`` has no code block
+       past iteration 3, so none of the three sees a skipped layer. With the
+       skipping logic in the model, the stream proof took more than 900
+       processor seconds to step 38 against 359 before skipping, and the
+       cover with the free choice 1,051 s (it reached a skip beside the
+       partner at step 13 and a left-out layer at step 14), too much for the
+       CI time budget.
    * - Layer-skipping cycle budget
      - The architecture budgets at least 20 % fewer core cycles per code
        block with skipping on, for BG1 rate 1/3 at Zc 384, early termination
-       off and 8 iterations, 1 dB above the model's FER 1e-2 point. At that
-       point the model skips 12.19 % of the edges at the recommended
-       ``skip_thr`` of 4 and 12.50 % at the lowest value, 1
-       (``python3 dv/fer.py --skip-budget``, and with ``--skip-thr 1``, 600
-       frames each), so no threshold reaches the budget. A layer is skipped only after
-       two settled processings, as the requirements ask, and only in even
-       iterations, and the layers of most code blocks first settle in
-       iteration 5 or later, so iteration 8 is skipped almost whole and
-       iterations 4 and 6 hardly at all. The core cannot save more cycles
-       than the edges it skips, so the budget is expected to be missed once
-       the cores are built. BG2 rate 1/5 at the same point skips 12.18 %.
-       With early termination on, skipping adds 5.09 % (BG1) and 2.98 %
-       (BG2) to the edges processed at that point.
+       off and 8 iterations, 1 dB above the model's FER 1e-2 point. The core
+       case ``skip_budget_bg1`` (``test_dec_core_skip_budget_lanes384``,
+       expected to fail and marked so) measured 1,344.0 cycles per code block
+       back to back with skipping off and 1,342.5 at ``skip_thr`` 4, 0.11 %
+       fewer, while the model skipped 12.36 % of the edges of the same
+       frames. Counting the last code block, which runs alone, the saving is
+       5.08 %. A layer is left out only when both halves skip it, and nearly
+       all skipping at this point falls in a code block's iteration 8
+       (96.8 % of it skipped, against 0.7 % of iteration 6). The second half's
+       first code block finishes its load 396 cycles after the first, later
+       than one 336-cycle stream iteration, so the halves run two iterations
+       apart, and a code block's iteration 8 always runs beside its
+       partner's iteration 6. The join rule keeps only the parity of the
+       iterations in step. BG2 rate 1/5 saved 0 % (``skip_cycles_bg2``,
+       model 11.50 %). This is the best figure after two attempts: the
+       threshold screen of the frame-error-rate study, whose lowest value
+       skips 12.50 % of the edges in the model, and the cores with the join
+       rule. Keeping the halves in the same iteration would need a new
+       stream to wait for the partner's load (design review, row 56), which
+       is not built.
    * - Decoder core timing, full size
      - ``make synth`` gives the 384-lane lane half ``nrv_dec_half``
        +734.4 ps and the core glue of two halves +561.4 ps of setup slack at

@@ -63,9 +63,12 @@ The status of each unit is listed under Results, and every gap is in
   compressor on the combiner's memory side keep the combine pass and the
   decoder load at 8 bits, and over three transmissions the 5- and 4-bit
   level tables lose at most 0.014 dB and 0.051 dB at FER 1e-2.
-- Layer skipping (`skip_thr`) is specified and built into the reference
-  model and the frame-error-rate run, but not yet into the decoder cores,
-  which process every layer (see known issues).
+- Layer skipping per job (`skip_thr`, 4 recommended on both graphs): each
+  half skips, in even iterations from 4 on, a layer whose two previous
+  processings were settled, and a core leaves a layer out of its issue
+  stream when every half skips it. Decoded results never depend on the
+  partner half or on timing, and STAT_SKIPPED and STAT_LEFT_OUT count the
+  skips. The cycle saving at the budget point is missed (see known issues).
 
 ## Release 1.2
 
@@ -187,11 +190,12 @@ those of the requirements.
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
 | FER loss at 1e-2 of 5- and 4-bit HARQ buffers against 8-bit ones, three transmissions (rv 0, 2, 3), BG1 R 2/3 and BG2 R 1/2 per transmission, Zc 64, QPSK (95 % interval) | 5 bits: at most 0.014 dB (upper ends at most 0.024 dB); 4 bits: at most 0.051 dB (upper ends at most 0.063 dB), after the second and the third transmission | at most 0.1 dB (5 bits) and 0.3 dB (4 bits) | `make fer` HARQ case, run as `python3 dv/fer.py --harq-only --workers 3` (2,330 processor seconds) |
-| FER loss at 1e-2 of layer skipping in the reference model, `skip_thr` 4 on both graphs, early termination on, Zc 64, QPSK (95 % interval) | 0.000 dB (0.000 to 0.000) on all four codes, every gap to sum-product unchanged; the cores do not skip yet | at most 0.05 dB, and no code newly past 0.3 dB | `make fer` skipping case, run as `python3 dv/fer.py --skip-only --workers 3` (599 processor seconds) |
+| FER loss at 1e-2 of layer skipping in the reference model, `skip_thr` 4 on both graphs, early termination on, Zc 64, QPSK (95 % interval) | 0.000 dB (0.000 to 0.000) on all four codes, every gap to sum-product unchanged | at most 0.05 dB, and no code newly past 0.3 dB | `make fer` skipping case, run as `python3 dv/fer.py --skip-only --workers 3` (599 processor seconds) |
 | Edges skipped by the reference model at the core's skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, 1 dB above the FER 1e-2 point) | 12.19 % at `skip_thr` 4, 12.50 % at 1 (BG2 R 1/5: 12.18 %); with early termination on, skipping adds 5.09 % to the edges processed | at least 20 % fewer core cycles (missed, see known issues) | `python3 dv/fer.py --skip-budget`, with and without `--skip-thr 1` |
-| Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +734.4 ps (256,534 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +561.4 ps (78,106 cells, 14 macros, both halves as timing models), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +157.5 ps against the unit port budget. Release 1.0's one-stream core: +545.3 ps, 328,426 cells and 198 macros | 2,222 ps | `make synth` |
-| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +385.9 ps, `nrv_rx_front` with the HARQ expander and compressor +364.3 ps (201,843 cells; release 1.1: +314.9 ps, 162,362 cells), `nrv_dec_path` +385.9 ps, total negative slack 0 | 2,222 ps | `make synth` |
-| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +199.7 ps (`nrv_job_queue`) to +1,023.6 ps (`nrv_regfile` of the inline build), total negative slack 0 | 2,222 ps | `make synth` (52 minutes from a clean copy with three runs at a time, then 21 minutes for `nrv_rx_front` and the glue levels after the last compressor change) |
+| Core cycles per code block at the skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, back to back in both halves), `skip_thr` 4 against 0 | 1,342.5 against 1,344.0, 0.11 % fewer (5.08 % counting the last block, which runs alone), model 12.36 % of the edges skipped on the same frames; BG2 R 1/5: 916.0 against 916.0 (model 11.50 %) | at least 20 % fewer (missed, see known issues) | `dec_core` test_dec_core_skip_budget_lanes384, skip_budget_bg1 and skip_cycles_bg2 |
+| Decoder core of two halves at 384 lanes before placement, slow corner, with layer skipping | lane half `nrv_dec_half` +693.5 ps (257,944 cells, 191 macros, check-node lanes as timing models; release 1.2: +734.4 ps, 256,534 cells), core glue with the scheduler and output stage +558.0 ps (99,138 cells, 14 macros, both halves as timing models; release 1.2: +561.4 ps, 78,106 cells), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +195.9 ps against the unit port budget (release 1.2: +157.5 ps) | 2,222 ps | `make synth`, run as `make -C syn synth` with the changed units and glue levels |
+| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +448.8 ps (28,651 cells; release 1.2: +385.9 ps), `nrv_rx_front` with the HARQ expander and compressor +364.3 ps (201,843 cells; release 1.1: +314.9 ps, 162,362 cells; +299.8 ps with the wider code-block parameters of layer skipping), `nrv_dec_path` +471.5 ps (release 1.2: +385.9 ps), total negative slack 0 | 2,222 ps | `make synth` |
+| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +199.7 ps (`nrv_job_queue`) to +1,023.6 ps (`nrv_regfile` of the inline build), total negative slack 0, on the RTL of release 1.2; with the layer-skipping counters `nrv_regfile` +956.9 ps and its inline build +974.2 ps, both shells +536.5 ps; the encode path, job queue, inline units and both tops were not run again | 2,222 ps | `make synth` (52 minutes from a clean copy with three runs at a time, then 21 minutes for `nrv_rx_front` and the glue levels after the last compressor change) |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros, on an earlier version's RTL (before the min1 correction) | 2,222 ps | `make synth` flow with `LANES=64` |
 | Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +227.8 ps, WC hold +46.4 ps, BC setup +694.6 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
 | Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), unit clocks balanced to one latency | WC setup +159.3 ps, WC hold +46.4 ps, BC setup +694.9 ps, BC hold +11.6 ps; hold between units +24.0 ps at the fast corner (release 1.0: +0.5 ps) | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
