@@ -171,19 +171,19 @@ data corruption or hang.
    * - CI time
      - ``.ci/run`` in a clean clone with an empty ``HOME``, pinned to two
        cores (``taskset -c 0,1``) on an otherwise idle machine, passed in
-       3,302 s (55.0 minutes, 6,497 s of processor time), within the hour
-       set for a two-core machine but with little margin: lint 105 s, elab
-       226 s, test 1,707 s, coverage 4 s, mutants 727 s, and the proofs
-       beside them at the lowest priority, which ended with the run (README,
-       Results). Release 1.2 took 139.3 minutes on a loaded machine. No test
-       moved to ``make test-long``, and every proof keeps its depth. The
-       largest items are the 384-lane core build and run (309 s and 455 s of
-       processor time), the 384-lane lookaside build and runs, the 64-lane
-       lookaside and inline builds, the three scoreboard proofs (360 s to
-       590 s each) and the two elaborations (about 200 s and 8 GB each).
-       On two cores every processor second that a new test or proof adds
-       costs about half a second of wall time, so the hour is at risk as
-       features are added.
+       3,841 s (64.0 minutes, 7,271 s of processor time), past the hour set
+       for a two-core machine: lint 132 s, elab 230 s, test 1,732 s,
+       coverage 5 s, mutants 744 s, and the proofs beside them at the lowest
+       priority, which ended 1,000 s after the mutants (README, Results).
+       The tree before layer skipping took 55.0 minutes. Layer skipping
+       added about 480 s of processor time to the proofs (``scoreboard``
+       545 s with the free choice, ``scoreboard_cover`` 609 s,
+       ``scoreboard_stream`` 586 s), 1,416 s against 1,325 s to the mutants
+       after two eqy proofs were cut down, and the skip cases of the core
+       and top benches. At 7,271 s of processor time even a perfect packing
+       takes 60.6 minutes on two cores, so about five minutes of processor
+       time must come out. No test moved to ``make test-long``, and every
+       proof keeps its depth.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

@@ -201,7 +201,7 @@ those of the requirements.
 | Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), unit clocks balanced to one latency | WC setup +159.3 ps, WC hold +46.4 ps, BC setup +694.9 ps, BC hold +11.6 ps; hold between units +24.0 ps at the fast corner (release 1.0: +0.5 ps) | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists of the two-half core from X | 13 blocks bit-exact in 9,166 cycles, joins at stream iterations 3 and 2, two stream changes with a waiting block, reset from X | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases, lookaside 384-lane HARQ formats and throughput with 5- and 4-bit buffers) | 7 passed in 640 s of wall time on four workers, on the tree of the CI figures | pass | `make test-long`, run as `pytest -m long -n 4` |
-| CI on two cores | 55.0 minutes for `make ci` (3,302 s of wall time, 6,497 s of processor time): lint 105 s (204 s processor), elab 226 s (429 s), test 1,707 s (3,126 s, 153 passed), coverage 4 s (98.7 % lines, 99.2 % branches, 83 of 88 cover points, 5 waived), mutants 727 s (1,325 s; 48 rows: 40 killed, M03 and M05 waived, M30, M43, M46, M47, M49 and M50 proved by eqy), and the proofs beside them (1,404 s of processor time, done 3,302 s after the start); release 1.2 took 139.3 minutes | at most an hour on two cores | `make ci` run as `taskset -c 0,1 bash .ci/run` |
+| CI on two cores | 64.0 minutes for `make ci` with layer skipping (3,841 s of wall time, 7,271 s of processor time): lint 132 s (254 s processor), elab 230 s (448 s), test 1,732 s (3,281 s, 157 passed and the budget case as its known miss), coverage 5 s (98.6 % lines, 99.1 % branches, 89 of 95 cover points, 6 waived), mutants 744 s (1,416 s; 52 rows: 43 killed, M03 and M05 waived, M30, M43, M46, M47, M49, M50 and M51 proved by eqy), and the proofs beside them (1,862 s of processor time, the last ending 1,000 s after the mutants); release 1.2's tree took 55.0 minutes | at most an hour on two cores (missed, see known issues) | `make ci` run as `taskset -c 0,1 bash .ci/run` |
 | CI on eight cores | 27.5 minutes for `make ci` (1,650 s of wall time, 8,114 s of processor time) before the three eqy proofs were cut down: lint 63 s, elab 189 s, test 808 s, coverage 4 s, mutants 584 s, proofs 700 s beside them | | `make ci` run as `bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
