@@ -759,6 +759,18 @@ module nrv_sched_issue #(
   // Settled history, pending rows and frame table of each half
   wire [2*SH_W-1:0] frame_delta;
 
+  // Difference of two shifts modulo Zc
+  function [SH_W-1:0] shift_mod;
+    input [SH_W-1:0] shift;
+    input [SH_W-1:0] frame;
+    input [SH_W-1:0] zc;
+    reg [SH_W:0] diff;
+    begin
+      diff = {1'b0, shift} - {1'b0, frame};
+      shift_mod = diff[SH_W] ? diff[SH_W-1:0] + zc : diff[SH_W-1:0];
+    end
+  endfunction
+
   genvar half;
   generate
     for (half = 0; half < 2; half = half + 1) begin : g_skip
@@ -767,6 +779,7 @@ module nrv_sched_issue #(
       reg [LAYERS-1:0] settled_reg;
       reg [1:0] pending_count_reg[0:LAYERS-1];
       reg [SH_W-1:0] frame_reg[0:COLS-1];
+      reg [SH_W-1:0] frame_r0_reg;
       reg frame_slot_reg;
 
       // Decision at the issue stage, from the code block of the edge
@@ -849,6 +862,7 @@ module nrv_sched_issue #(
       // land after the clear. A code block that starts as an aborted one never joins and leaves
       // the table to the code block that runs.
       wire frame_clear = fire && r0_iter_first && prop_join[half];
+      wire frame_write = w_valid && w_en[half] && (w_slot[half] == frame_slot_reg);
 
       integer col;
       always @(posedge clk) begin
@@ -858,8 +872,27 @@ module nrv_sched_issue #(
         end else if (frame_clear) begin
           frame_slot_reg <= prop_slot[half];
           for (col = 0; col < COLS; col = col + 1) frame_reg[col] <= {SH_W{1'b0}};
-        end else if (w_valid && w_en[half] && (w_slot[half] == frame_slot_reg)) begin
+        end else if (frame_write) begin
           frame_reg[w_col] <= w_vmod;
+        end
+      end
+
+      // Hold the table entry of the issue stage's column in a register that follows the table,
+      // read as the stage loads and rewritten by a write to that column. This keeps the table
+      // read out of the path to r0_shift, which leaves the unit.
+      wire [6:0] next_col = r0_item_next[F_COL+:7];
+      wire [SH_W-1:0] frame_load = (frame_write && (w_col == next_col)) ? w_vmod : frame_reg[next_col];
+      wire [SH_W-1:0] frame_hold = (frame_write && (w_col == r0_col)) ? w_vmod : frame_r0_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          frame_r0_reg <= {SH_W{1'b0}};
+        end else if (frame_clear) begin
+          frame_r0_reg <= {SH_W{1'b0}};
+        end else if (r0_load) begin
+          frame_r0_reg <= frame_load;
+        end else begin
+          frame_r0_reg <= frame_hold;
         end
       end
 
@@ -867,12 +900,10 @@ module nrv_sched_issue #(
       // column's write is formed takes that write's frame, under the forwarding condition.
       wire frame_bypass = w_valid && (w_col == r0_col) && w_en[half] &&
           (w_slot[half] == slot_now[half]);
-      wire [SH_W-1:0] frame = frame_bypass ? w_vmod : frame_reg[r0_col];
-      wire [SH_W:0] frame_diff = {1'b0, r0_vmod} - {1'b0, frame};
-      wire [SH_W-1:0] frame_wrap = frame_diff[SH_W-1:0] + cur_zc[SH_W-1:0];
+      wire [SH_W-1:0] held_delta = shift_mod(r0_vmod, frame_r0_reg, cur_zc[SH_W-1:0]);
+      wire [SH_W-1:0] bypass_delta = shift_mod(r0_vmod, w_vmod, cur_zc[SH_W-1:0]);
 
-      assign frame_delta[half*SH_W+:SH_W] = frame_diff[SH_W] ? frame_wrap :
-          frame_diff[SH_W-1:0];
+      assign frame_delta[half*SH_W+:SH_W] = frame_bypass ? bypass_delta : held_delta;
     end
   endgenerate
 
