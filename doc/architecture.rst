@@ -1395,8 +1395,13 @@ as usual. The iteration mask and the layer write enable are separate, so a
 half that skips the last layer of an iteration still takes the decision of
 that iteration. The issue stage holds the first edge of a layer while the
 previous processing of its row in a half that may skip is still on its way to
-the history, which can only happen when nearly every layer between the two
-was left out.
+the history. With the present layer orders this hold never acts. The first
+layer of the order is never left out and lies between two processings of any
+other row, and its last reads wait for the writes of the last layer, so the
+history update always comes first (by at least 41 cycles on BG2 with every
+middle layer left out). Before the first layer itself lies the whole odd
+iteration before it, in which the deciding half skipped nothing. The checker asserts that the hold stays idle, so a
+new order or write order that lets it act is found at once.
 
 The prefetch leaves out a layer that every half of the stream iteration skips.
 It walks the layer order one layer ahead of the edges it fetches, with a

@@ -33,17 +33,17 @@ data corruption or hang.
        "Results"), but ``make pnr`` and ``make gate`` were not run again, so
        the routed figures of the README are those of the units before
        skipping.
-   * - Layer-skipping hold not covered
-     - The cover point ``cover_skip_hold`` of ``nrv_dec_skip_sva`` (the
-       issue stage holding a layer's first edge until the row's previous
-       processing has updated its settled history) is not reached by any
-       test and is waived in ``dv/coverage_exclusions.tsv``. Between two
-       processings of a row there are always the last and the first layer
-       of the order, and the scoreboard already holds the read for the
-       writes of the previous processing. A stream restarted at layer 0
-       while its drained layers still wait for their write phase can reach
-       it, but no test builds that timing. The assertions that check the
-       hold's marks hold in every skip case.
+   * - Layer-skipping hold never acts
+     - The issue stage's hold of a layer's first edge until the row's
+       previous processing has updated its settled history cannot act with
+       the present layer orders (microarchitecture, section "Layer
+       skipping"), so the hold itself is never exercised. The checker
+       ``nrv_dec_skip_sva`` asserts in every simulation that it stays idle
+       (``a_skip_hold_idle``), in place of the cover point that no test
+       could reach. The smallest margin seen was 41 cycles, on BG2 with
+       every middle layer left out. The prefetch's test of the same counts
+       before it leaves a layer out was never seen to find one set either,
+       but that was measured on the core cases, not proved.
    * - Layer skipping in the formal proofs
      - Only ``scoreboard`` takes layer skipping as a free choice (a
        four-layer BG1 table whose third layer can be left out, and any half

@@ -1170,6 +1170,12 @@ module nrv_dec_skip_sva #(
   a_left_out_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) left_out == $past(leave_out));
 
+  // With the present layer orders a row's settled history is updated before the row's next
+  // first edge reaches the issue stage, so the hold never acts. An order or write order that
+  // lets it act stops here, because the hold case then needs tests of its own.
+  a_skip_hold_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_valid && stream_run && skip_hold));
+
   // Cover points of layer skipping
   generate
     for (half = 0; half < 2; half++) begin : g_cover
@@ -1187,8 +1193,6 @@ module nrv_dec_skip_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) leave_out);
   cover_left_out_in_row :
   cover property (@(posedge clk) disable iff (!rst_n) leave_out && left_last);
-  cover_skip_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) read_valid && stream_run && skip_hold);
   cover_join_deferred :
   cover property (@(posedge clk) disable iff (!rst_n) pass_fire && (join_deferred != 2'b00));
   cover_converged_window :
