@@ -537,7 +537,7 @@ offset-table or DEC_CTRL write, which gets SLVERR.
 Offset  Register           Access  Contents
 ======  =================  ======  ===================================================
 0x000   ID                 RO      0x4E52564C
-0x004   VERSION            RO      0x00010200
+0x004   VERSION            RO      0x00010300
 0x008   CAPS               RO      [8:0] lane count, [16] encoder present,
                                    [17] inline variant, [27:24] number of rings
 0x010   IRQ_STATUS         W1C     [7:0] ring n wrote a completion record,

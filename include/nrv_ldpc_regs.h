@@ -39,7 +39,7 @@
 #define NRV_DEC_CTRL_RESET      0x00000003u
 
 #define NRV_ID_VALUE            0x4E52564Cu
-#define NRV_VERSION_VALUE       0x00010200u
+#define NRV_VERSION_VALUE       0x00010300u
 
 /* CAPS fields */
 #define NRV_CAPS_LANES_SHIFT    0

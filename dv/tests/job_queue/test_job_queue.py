@@ -58,7 +58,7 @@ async def jq_registers(dut):
     """Identification, read-write registers with strobes, read-only fields and W1C status."""
     bench = await start(dut, 21, 20000, "jq_registers")
     assert await bench.read(REG_ID) == 0x4E52564C
-    assert await bench.read(REG_VERSION) == 0x00010200
+    assert await bench.read(REG_VERSION) == 0x00010300
     caps = await bench.read(REG_CAPS)
     assert caps & 0x1FF == 384 and (caps >> 16) & 1 == 1 and (caps >> 17) & 1 == 0 and (caps >> 24) & 0xF == 8
     dut._log.info("registers: ID, VERSION and CAPS %#x read back", caps)
