@@ -109,7 +109,7 @@ fer:
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
 # Run the proofs side by side, longest first by measured processor time, each in its own folder
-FORMAL_ORDER := scoreboard_cover scoreboard scoreboard_stream reassembly scoreboard_issue reassembly_order reassembly_retire
+FORMAL_ORDER := scoreboard scoreboard_stream scoreboard_cover reassembly scoreboard_issue reassembly_order reassembly_retire
 
 formal:
 	@$(MAKE) --no-print-directory -j $(CORES) $(addprefix formal-,$(filter $(FORMAL_JOBS),$(FORMAL_ORDER)) \

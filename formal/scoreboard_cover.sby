@@ -11,14 +11,21 @@
 #
 # With -D NRV_FREE_SKIP in place of -D NRV_SKIP_OFF and the cut of scoreboard.sby, the same run
 # also reaches a half that skips a layer its partner reads (13) and a layer left out (14), so the
-# free choice of scoreboard.sby is not vacuous. That run takes about 17 processor minutes and is
-# not part of make formal.
+# free choice of scoreboard.sby is not vacuous. That run took about 17 processor minutes with
+# the word-level engine and is not part of make formal.
+#
+# The engine solves the gate-level model that sby synthesizes with abc and leaves the model's
+# functions of the state to the solver instead of unrolling them (--syn --nounroll), because
+# yices then needs about half the processor time. No VCD is written, because a pass needs only
+# the witness of each trace. To depth 26 the two changes take the run from 93 s to 34 s, and the
+# full run reaches step 41 in under 6 processor minutes, both on one loaded machine.
 [options]
 mode cover
 depth 46
+vcd off
 
 [engines]
-smtbmc yices
+smtbmc --syn --nounroll yices
 
 [script]
 read_slang -D FORMAL -D NRV_STREAM -D NRV_SKIP_OFF -I. nrv_sched_rom_small.v nrv_bg_rom.v nrv_dec_shift_calc.v nrv_sched_half.v nrv_sched_block.v nrv_sched_issue.v nrv_sched_write.v nrv_layer_sched.v nrv_scoreboard_props.sv --top nrv_scoreboard_props

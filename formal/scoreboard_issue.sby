@@ -22,8 +22,8 @@
 # latched halves of the stream iteration to its last read, and keep the idle tag free of new marks.
 #
 # No code block reaches iteration 4 here, so no layer is skipped or left out and the reads follow
-# the schedule one edge after another, as the invariants require. scoreboard.sby and
-# scoreboard_stream.sby take skipping as a free choice.
+# the schedule one edge after another, as the invariants require. Only the scoreboard proof takes
+# skipping as a free choice, and the stream and cover proofs run with skip_thr 0.
 #
 # The proof takes about a processor minute.
 [options]

@@ -22,13 +22,14 @@
 # (step 25 in scoreboard_cover.sby), a join in stream iteration 2 (step 29) and a first write held
 # for a decision (step 31), with room for the writes that follow.
 #
-# The AIG engine reaches depth 40 in more than 6 processor minutes.
+# abc sweeps the model for equivalent nodes (&fraig -x) before bmc3, which takes about a third off
+# the processor time to depth 40 (610 s against 940 s, both on one loaded machine).
 [options]
 mode bmc
 depth 40
 
 [engines]
-abc bmc3
+abc &get; &fraig -x; &put; bmc3
 
 [script]
 read_slang -D FORMAL -D NRV_STREAM -D NRV_SKIP_OFF -I. nrv_sched_rom_small.v nrv_bg_rom.v nrv_dec_shift_calc.v nrv_sched_half.v nrv_sched_block.v nrv_sched_issue.v nrv_sched_write.v nrv_layer_sched.v nrv_scoreboard_props.sv --top nrv_scoreboard_props
