@@ -73,3 +73,10 @@ endif
 ifeq ($(TOP),nrv_layer_sched)
 export HOLD_SLACK_MARGIN = 20
 endif
+
+# The datapath's check-node output registers came out of routing at +9.4 ps at
+# the fast corner, short of the 10 ps that the assembled core keeps, so the
+# datapath repairs with 20 ps as well
+ifeq ($(TOP),nrv_dec_datapath)
+export HOLD_SLACK_MARGIN = 20
+endif
