@@ -2227,7 +2227,7 @@ Proof                   Method              Properties                          
                                             twice before its write, the halves of a
                                             stream iteration stay fixed, and joins happen
                                             only at its first read
-``scoreboard``          bounded, 46 cycles  no read passes a pending mark of its own        5 min
+``scoreboard``          bounded, 46 cycles  no read passes a pending mark of its own        13 min
                                             stream unless it takes the write formed in
                                             that cycle, every write answers a read, a mark
                                             is cleared by its own write within 24 cycles,

@@ -27,12 +27,6 @@ data corruption or hang.
        microarchitecture, section "Frame error rate". This is the best figure
        after two attempts at the check node (a scale, then the correction
        with the layer order).
-   * - Layer skipping, layout
-     - Layer skipping changed the scheduler, the lane datapath and the check
-       node. ``make synth`` was run on the changed units (README, section
-       "Results"), but ``make pnr`` and ``make gate`` were not run again, so
-       the routed figures of the README are those of the units before
-       skipping.
    * - Layer-skipping hold never acts
      - The issue stage's hold of a layer's first edge until the row's
        previous processing has updated its settled history cannot act with
@@ -82,7 +76,7 @@ data corruption or hang.
        is not built.
    * - Decoder core timing, full size
      - ``make synth`` gives the 384-lane lane half ``nrv_dec_half``
-       +734.4 ps and the core glue of two halves +561.4 ps of setup slack at
+       +693.5 ps and the core glue of two halves +547.7 ps of setup slack at
        the slow corner before placement, with no slew or capacitance
        violation, and every other run of both tops positive slack. The
        full-size core is never placed, so these figures hold no wire delay. The original
@@ -91,14 +85,14 @@ data corruption or hang.
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
    * - Hold margin between core units
-     - The core assembled from the routed units keeps +24.0 ps of hold
+     - The core assembled from the routed units keeps +29.8 ps of hold
        slack between units at the fast corner (release 1.0: +0.5 ps), because
        ``make pnr`` gives every unit's clock one latency target through
        balance cells ahead of its clock pin in the assembled core. Those
        cells stand for the balancing that the core's own clock tree must do
        when the units are placed together. They are not placed, their wires
        are ideal, and they are sized at the fast corner, so at the slow
-       corner the units' median latencies spread from 256.8 ps to 343.7 ps,
+       corner the units' median latencies spread from 232.9 ps to 322.7 ps,
        which costs setup slack only. The report finds the worst path between
        units among the four worst paths of every endpoint. The units' own
        runs still time their register inputs with the fixed minimum input
@@ -107,14 +101,14 @@ data corruption or hang.
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may
        use up to 70 % of the period on each side. The core assembled from
-       the routed units has +159.3 ps of setup slack at the slow corner and
-       +694.9 ps at the fast one, so no such path is long. ``make synth``
+       the routed units has +69.8 ps of setup slack at the slow corner and
+       +678.0 ps at the fast one, so no such path is long. ``make synth``
        times every unit boundary end to end in the level above it.
    * - Hold buffers in the datapath
-     - After clock-tree synthesis the 16-lane datapath needs 1,413 hold
-       buffers (1,178 before its macro inputs were referenced to the macro
-       clock), the input unit 953 with its 40 ps margin, the scheduler
-       398 with its 20 ps margin and the output unit 1. In an earlier datapath
+     - After clock-tree synthesis the 16-lane datapath needs 2,648 hold
+       buffers with its 20 ps margin (2,061 with 10 ps), the input unit
+       1,158 with its 40 ps margin, the scheduler 484 with its 20 ps margin
+       and the output unit 1. In an earlier datapath
        run the macro clock pins sat about 94 ps earlier on the clock tree
        than the flip-flops, which is the likely cause. No clock-tree setting
        was tried. The macro-input rule assumes that the driving register
@@ -140,8 +134,8 @@ data corruption or hang.
        and its answer assumed. That assumption and the write-side properties,
        including the 24-cycle bound on a mark, are proved only to depth 46 by
        ``formal/scoreboard.sby``, and the stream, join and mask properties
-       only to depth 40 by ``formal/scoreboard_stream.sby`` (abc bmc3, about
-       4.5 processor minutes each). Both depths reach a stream change with a
+       only to depth 40 by ``formal/scoreboard_stream.sby`` (abc bmc3 after an equivalence sweep, 759 s and 638 s of
+       processor time in the last CI run). Both depths reach a stream change with a
        code block waiting and a join in stream iteration 2. A k-induction
        proof of the whole scheduler did not finish on release 1.0's
        scheduler and was not tried again.
@@ -169,21 +163,22 @@ data corruption or hang.
        384-lane ``top`` cases AbortOnBothCores and AbortMultiBlockBesideRing, and for the inline top
        only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
-     - ``.ci/run`` in a clean clone with an empty ``HOME``, pinned to two
-       cores (``taskset -c 0,1``) on an otherwise idle machine, passed in
-       3,841 s (64.0 minutes, 7,271 s of processor time), past the hour set
-       for a two-core machine: lint 132 s, elab 230 s, test 1,732 s,
-       coverage 5 s, mutants 744 s, and the proofs beside them at the lowest
-       priority, which ended 1,000 s after the mutants (README, Results).
-       The tree before layer skipping took 55.0 minutes. Layer skipping
-       added about 480 s of processor time to the proofs (``scoreboard``
-       545 s with the free choice, ``scoreboard_cover`` 609 s,
-       ``scoreboard_stream`` 586 s), 1,416 s against 1,325 s to the mutants
-       after two eqy proofs were cut down, and the skip cases of the core
-       and top benches. At 7,271 s of processor time even a perfect packing
-       takes 60.6 minutes on two cores, so about five minutes of processor
-       time must come out. No test moved to ``make test-long``, and every
-       proof keeps its depth.
+     - The hour set for CI on a two-core machine is not shown for release
+       1.3. The last run on an otherwise idle machine, before the proof
+       engines were changed, passed in 64.0 minutes (7,271 s of processor
+       time) pinned to two cores. The release 1.3 tree passed ``.ci/run`` in
+       a clean clone with an empty ``HOME`` pinned to two cores in 91.9
+       minutes, but beside layout, synthesis and the long tests on the
+       other six cores, which took the test step from 3,281 s to 6,165 s of
+       processor time, so that run measures nothing about an idle machine.
+       The proofs took 1,839 s of processor time beside it against 1,862 s
+       before on an idle machine, although the three long proofs had cut
+       834 s of their time when measured side by side on one loaded machine.
+       This is the second attempt at the hour (the first was release 1.2's
+       test split), and the best figure is 64.0 minutes. The ways still open
+       are named in the README's earlier figures: sharing compiled objects
+       between mutant builds and a 384-lane core build without line
+       coverage.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

@@ -70,31 +70,36 @@ The status of each unit is listed under Results, and every gap is in
   partner half or on timing, and STAT_SKIPPED and STAT_LEFT_OUT count the
   skips. The cycle saving at the budget point is missed (see known issues).
 
-## Release 1.2
+## Release 1.3
 
-Release 1.2 adds the second item of the requirements' later work, HARQ
-buffer compression, to release 1.1. A decode job keeps its HARQ buffers at
-8, 5 or 4 bits per circular-buffer position, which cuts HARQ memory and its
-traffic by 37 % or 50 %. The format is the descriptor and command field
-`harq_fmt`, and the layout, level tables and rules are in the specification
-(section "HARQ buffers"). VERSION reads 0x00010200. The release checks and
-their results, measured on the release 1.2 tree (the later CI figures are
-under Results):
+Release 1.3 adds the third item of the requirements' later work, layer
+skipping, to release 1.2. A decode job sets `skip_thr` in its descriptor or
+inline command, and each lane half of a core then skips, in even iterations
+from 4 on, a layer whose two previous processings were settled. A core leaves
+a layer out of its issue stream when every half skips it, and STAT_SKIPPED
+and STAT_LEFT_OUT count the skips. The rules are in the specification
+(section "Layer skipping"), and decoded results never depend on the partner
+half or on timing. VERSION reads 0x00010300. The release checks and their
+results, measured on the release 1.3 tree:
 
 | Check | Result | Run by |
 | --- | --- | --- |
-| Lint, tests, coverage, elaboration, proofs and mutants | passed on two cores in 139.3 minutes, over the hour set for a two-core machine (see known issues): lint, test (131 passed), coverage (98.7 % lines, 99.2 % branches, 83 of 88 cover points, 5 waived), elab, mutants (48 rows: 40 killed, M03 and M05 waived, M30, M43, M46, M47, M49 and M50 proved by eqy) and the proofs | `make ci`, run as `taskset -c 0,1 bash .ci/run` |
-| Long tests | passed, 7 tests in separate runs on this RTL | `make test-long` |
-| Synthesis of both tops at 384 lanes, slow corner | every run with positive slack | `make synth` |
-| Frame-error-rate loss of the 5- and 4-bit buffers over three transmissions | within 0.1 dB and 0.3 dB, with the upper end of every interval | `make fer`, HARQ case |
-| Layout of the decoder core units at 16 lanes and the assembled core, and the core tests on the routed netlists | not run again, because no file of the decoder core changed since release 1.1 (the shared definitions gained only the new fields, the level tables and VERSION, which no core file reads), so the figures under Results are release 1.1's | `make pnr`, `make gate` |
-| Fixed-point FER gap to sum-product | not run again, because the model's decoder is unchanged since release 1.0 | `make fer` |
+| Lint, tests, coverage, elaboration, proofs and mutants | passed in 91.9 minutes pinned to two cores, beside layout, synthesis and the long tests on the other six cores, so not a measurement of the hour set for a two-core machine (see known issues): lint, test (157 passed, the budget case as its known miss), coverage (98.6 % lines, 99.1 % branches, 89 of 94 cover points, 5 waived), elab, mutants (52 rows: 43 killed, M03 and M05 waived, 7 proved by eqy) and the proofs | `make ci`, run as `taskset -c 0,1 bash .ci/run` |
+| Long tests | 7 passed on two workers in 1,868 s beside other runs | `make test-long` |
+| Synthesis of both tops at 384 lanes, slow corner | every run with positive slack and total negative slack 0 (figures under Results) | `make synth` |
+| Layout of the decoder core units at 16 lanes and the assembled core | every unit routed with 0 DRC violations and every net routed, no negative slack at either corner, assembled core +15.4 ps of hold at the fast corner and +29.8 ps between units | `make pnr` |
+| Core tests on the routed netlists from X | passed on the four routed netlists and on the 16-lane RTL | `make gate` |
+| Frame-error-rate loss of layer skipping at `skip_thr` 4 | 0.000 dB on all four codes, every gap to sum-product unchanged | `make fer`, skipping case |
+| Fixed-point FER gap to sum-product and the HARQ format case | not run again, because the model's decoder with skipping off is unchanged since release 1.0 and its HARQ formats since release 1.2 | `make fer` |
 
-Release 1.1 added two circulants per cycle in each decoder core and read
-VERSION 0x00010100. Release 1.0 issued one circulant per cycle in each core
-and read 0x00010000. The figures are under Results, and the FER miss of
-release 1.0 and the other open points are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The cycle saving that the microarchitecture budgets for skipping at the
+core's budget point is missed (0.11 % against at least 20 %), and the
+reason is in [doc/known_issues.rst](doc/known_issues.rst).
+
+Release 1.2 added HARQ buffer compression to 5 and 4 bits and read VERSION
+0x00010200, release 1.1 two circulants per cycle in each decoder core
+(0x00010100), and release 1.0 one circulant per cycle in each core
+(0x00010000).
 
 ## Documents
 
@@ -186,27 +191,28 @@ those of the requirements.
 | DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
 | DMA at the lookaside top, 64 lanes | 16 reads and 16 writes in flight over all clients | 16 and 16 | `top` top_cover_tests, ClientLatency |
 | DMA write clients at the lookaside top, 384 lanes, write responses held | 16 bursts in flight for the HARQ write-back, decoded-TB and coded-bit clients | 16 | `top` test_top_lanes384, ClientWrites |
-| Coverage of `make test` | 99.7 % of lines, 99.4 % of branches, 65 of 70 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
+| Coverage of `make test` | 98.6 % of lines, 99.1 % of branches, 89 of 94 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
 | FER loss at 1e-2 of 5- and 4-bit HARQ buffers against 8-bit ones, three transmissions (rv 0, 2, 3), BG1 R 2/3 and BG2 R 1/2 per transmission, Zc 64, QPSK (95 % interval) | 5 bits: at most 0.014 dB (upper ends at most 0.024 dB); 4 bits: at most 0.051 dB (upper ends at most 0.063 dB), after the second and the third transmission | at most 0.1 dB (5 bits) and 0.3 dB (4 bits) | `make fer` HARQ case, run as `python3 dv/fer.py --harq-only --workers 3` (2,330 processor seconds) |
-| FER loss at 1e-2 of layer skipping in the reference model, `skip_thr` 4 on both graphs, early termination on, Zc 64, QPSK (95 % interval) | 0.000 dB (0.000 to 0.000) on all four codes, every gap to sum-product unchanged | at most 0.05 dB, and no code newly past 0.3 dB | `make fer` skipping case, run as `python3 dv/fer.py --skip-only --workers 3` (599 processor seconds) |
+| FER loss at 1e-2 of layer skipping in the reference model, `skip_thr` 4 on both graphs, early termination on, Zc 64, QPSK (95 % interval) | 0.000 dB (0.000 to 0.000) on all four codes, every gap to sum-product unchanged | at most 0.05 dB, and no code newly past 0.3 dB | `make fer` skipping case, run as `python3 dv/fer.py --skip-only --workers 2` (1,301 processor seconds beside layout runs) |
 | Edges skipped by the reference model at the core's skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, 1 dB above the FER 1e-2 point) | 12.19 % at `skip_thr` 4, 12.50 % at 1 (BG2 R 1/5: 12.18 %); with early termination on, skipping adds 5.09 % to the edges processed | at least 20 % fewer core cycles (missed, see known issues) | `python3 dv/fer.py --skip-budget`, with and without `--skip-thr 1` |
 | Core cycles per code block at the skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, back to back in both halves), `skip_thr` 4 against 0 | 1,342.5 against 1,344.0, 0.11 % fewer (5.08 % counting the last block, which runs alone), model 12.36 % of the edges skipped on the same frames; BG2 R 1/5: 916.0 against 916.0 (model 11.50 %) | at least 20 % fewer (missed, see known issues) | `dec_core` test_dec_core_skip_budget_lanes384, skip_budget_bg1 and skip_cycles_bg2 |
-| Decoder core of two halves at 384 lanes before placement, slow corner, with layer skipping | lane half `nrv_dec_half` +693.5 ps (257,944 cells, 191 macros, check-node lanes as timing models; release 1.2: +734.4 ps, 256,534 cells), core glue with the scheduler and output stage +558.0 ps (99,138 cells, 14 macros, both halves as timing models; release 1.2: +561.4 ps, 78,106 cells), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +195.9 ps against the unit port budget (release 1.2: +157.5 ps) | 2,222 ps | `make synth`, run as `make -C syn synth` with the changed units and glue levels |
-| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +448.8 ps (28,651 cells; release 1.2: +385.9 ps), `nrv_rx_front` with the HARQ expander and compressor +364.3 ps (201,843 cells; release 1.1: +314.9 ps, 162,362 cells; +299.8 ps with the wider code-block parameters of layer skipping), `nrv_dec_path` +471.5 ps (release 1.2: +385.9 ps), total negative slack 0 | 2,222 ps | `make synth` |
-| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +199.7 ps (`nrv_job_queue`) to +1,023.6 ps (`nrv_regfile` of the inline build), total negative slack 0, on the RTL of release 1.2; with the layer-skipping counters `nrv_regfile` +956.9 ps and its inline build +974.2 ps, both shells +536.5 ps; the encode path, job queue, inline units and both tops were not run again | 2,222 ps | `make synth` (52 minutes from a clean copy with three runs at a time, then 21 minutes for `nrv_rx_front` and the glue levels after the last compressor change) |
+| Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +693.5 ps (257,944 cells, 191 macros, check-node lanes as timing models; release 1.2: +734.4 ps, 256,534 cells), core glue with the scheduler and output stage +547.7 ps (98,527 cells, 14 macros, both halves as timing models; release 1.2: +561.4 ps, 78,106 cells), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +195.9 ps against the unit port budget (1,047 cells; release 1.2: +157.5 ps, 1,040 cells) | 2,222 ps | `make synth` |
+| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +448.8 ps (28,651 cells; release 1.2: +385.9 ps, 28,545 cells), `nrv_rx_front` with the HARQ expander and compressor +299.8 ps (202,216 cells; release 1.2: +364.3 ps, 201,843 cells), `nrv_dec_path` +471.5 ps (release 1.2: +385.9 ps), total negative slack 0 | 2,222 ps | `make synth` |
+| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +199.7 ps (`nrv_job_queue`) to +1,012.6 ps (`nrv_regfile` of the inline build), total negative slack 0; `nrv_regfile` with the skip counters +985.9 ps (15,096 cells; release 1.2: 14,669), its inline build 19,203 cells (release 1.2: 18,517), both shells +536.5 ps (release 1.2: +386 ps), lookaside top +686.2 ps, inline top +432.5 ps | 2,222 ps | `make synth` (40 minutes from a clean copy with three runs at a time on five cores, beside other runs) |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros, on an earlier version's RTL (before the min1 correction) | 2,222 ps | `make synth` flow with `LANES=64` |
-| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output) | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +227.8 ps, WC hold +46.4 ps, BC setup +694.6 ps, BC hold +1.1 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
-| Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), unit clocks balanced to one latency | WC setup +159.3 ps, WC hold +46.4 ps, BC setup +694.9 ps, BC hold +11.6 ps; hold between units +24.0 ps at the fast corner (release 1.0: +0.5 ps) | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
-| Core tests on the four routed netlists of the two-half core from X | 13 blocks bit-exact in 9,166 cycles, joins at stream iterations 3 and 2, two stream changes with a waiting block, reset from X | pass | `make gate` |
-| Long tests (16-bit ring index wrap, inline 384-lane multi-block cases, lookaside 384-lane HARQ formats and throughput with 5- and 4-bit buffers) | 7 passed in 640 s of wall time on four workers, on the tree of the CI figures | pass | `make test-long`, run as `pytest -m long -n 4` |
-| CI on two cores | 64.0 minutes for `make ci` with layer skipping (3,841 s of wall time, 7,271 s of processor time): lint 132 s (254 s processor), elab 230 s (448 s), test 1,732 s (3,281 s, 157 passed and the budget case as its known miss), coverage 5 s (98.6 % lines, 99.1 % branches, 89 of 95 cover points, 6 waived), mutants 744 s (1,416 s; 52 rows: 43 killed, M03 and M05 waived, M30, M43, M46, M47, M49, M50 and M51 proved by eqy), and the proofs beside them (1,862 s of processor time, the last ending 1,000 s after the mutants); release 1.2's tree took 55.0 minutes | at most an hour on two cores (missed, see known issues) | `make ci` run as `taskset -c 0,1 bash .ci/run` |
+| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output), release 1.3 | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +158.6 ps, WC hold +29.1 ps, BC setup +677.5 ps, BC hold +13.4 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
+| Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), unit clocks balanced to one latency | WC setup +69.8 ps, WC hold +46.6 ps, BC setup +678.0 ps, BC hold +15.4 ps; hold between units +29.8 ps at the fast corner | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
+| Core tests on the four routed netlists of the two-half core from X | passed, netlist core from X and 16-lane RTL, in 415 s for both runs | pass | `make gate` |
+| Long tests (16-bit ring index wrap, inline 384-lane multi-block cases, lookaside 384-lane HARQ formats and throughput with 5- and 4-bit buffers) | 7 passed in 1,868 s of wall time on two workers beside other runs, on the release 1.3 tree | pass | `make test-long`, run as `pytest -m long -n 2` |
+| CI on two cores | not measured on an idle machine for release 1.3. Pinned to two cores beside layout, synthesis and the long tests, `make ci` passed in 5,514 s (91.9 minutes, 10,730 s of processor time, the test step alone 6,165 s against 3,281 s on the idle machine before): lint 152 s, elab 278 s, test 3,202 s, coverage 8 s, mutants 1,135 s, proofs 1,839 s of processor time beside them (`scoreboard` 759 s, `scoreboard_stream` 638 s, `scoreboard_cover` 273 s). The last idle figure, before the proof engines were changed, is 64.0 minutes (7,271 s of processor time, proofs 1,862 s) | at most an hour on two cores (not shown, see known issues) | `make ci` run as `taskset -c 0,1 bash .ci/run` |
 | CI on eight cores | 27.5 minutes for `make ci` (1,650 s of wall time, 8,114 s of processor time) before the three eqy proofs were cut down: lint 63 s, elab 189 s, test 808 s, coverage 4 s, mutants 584 s, proofs 700 s beside them | | `make ci` run as `bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
 (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath` and `nrv_dec_output`,
-each under 30,000 cells) from the same configuration and constraints as the
+the scheduler at about 50,000 cells after synthesis and the others under
+25,000) from the same configuration and constraints as the
 full design, because the whole 16-lane core ran out of memory in detailed
 routing. The two-half core is then timed as a whole from its glue and six
 unit instances, an input unit and a datapath in each half, with every unit's

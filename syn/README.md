@@ -48,9 +48,9 @@ unrouted net, untimed endpoint, negative setup or hold slack at either
 corner, or hold slack under 10 ps in the assembled core. `make -C syn pnr-report` reads the finished runs again
 without running the flow.
 
-A unit layout takes 35 to 65 minutes with two to four threads, and the
-scheduler's and the datapath's detailed routers each grow to about 11 GB, so
-two of them cannot run beside each other on a 24 GB machine. `make pnr` runs
+A unit layout takes 35 to 95 minutes with two to seven threads. The
+scheduler's detailed router grows to about 19 GB and the datapath's to about
+11 GB, so the scheduler must route alone on a 24 GB machine. `make pnr` runs
 two units at once (`PNR_JOBS`) with two threads each (`PNR_CORES`), and the
 flow continues a run from its last finished stage. You should start it on
 its own copy of the tree and pass the copy with `NRV_ROOT`, for example
@@ -213,15 +213,15 @@ routed on these machines. The whole
 one-stream core of release 1.0 at 16 lanes (about 67,000 cells and 12 macros)
 did not route either: the detailed router of that run grew to 18.3 GB at 20 %
 of its first pass, with two threads, and was stopped by the kernel. `make pnr`
-therefore lays out the four units of the core separately, each under 30,000
-cells after synthesis (as `make -C syn pnr-report STAGE=synth` counts them),
+therefore lays out the four units of the core separately, the scheduler at
+about 50,000 cells after synthesis and the others under 25,000 (as `make -C syn pnr-report STAGE=synth` counts them),
 and the two-half core uses the input unit and the datapath once per half.
 
 | Unit | Contents | Lanes | Cells after synthesis | Macros |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | input buffer RAM and column assembly of one half | 16 | 16,166 | 2 |
-| `nrv_layer_sched` | layer scheduler with its ROMs, scoreboard and one code-block control per half | none (built at 16) | 29,777 | 0 |
-| `nrv_dec_datapath` | posterior, minimum, sign and Q memories, check nodes and shift network of one half | 16 | 20,757 | 10 |
+| `nrv_dec_input` | input buffer RAM and column assembly of one half | 16 | 16,520 | 2 |
+| `nrv_layer_sched` | layer scheduler with its ROMs, scoreboard and one code-block control per half | none (built at 16) | 49,750 | 0 |
+| `nrv_dec_datapath` | posterior, minimum, sign and Q memories, check nodes and shift network of one half | 16 | 21,147 | 10 |
 | `nrv_dec_output` | hard-decision slots of both halves, load-order FIFO and 1-bit rotator | 16 | 22,452 | 0 |
 
 The core holds the same pipeline at any lane count, so the logic depth of
@@ -238,28 +238,27 @@ The tables below give the figures of the last runs. Slack is in ps at the WC
 corner before placement, and the worst path is the one with the least setup
 slack.
 
-The runs below come from one `make synth` of a clean copy of the tree with
-nothing kept from earlier runs (52 minutes with three runs at a time on a
-shared eight-core machine), followed by `make synth UNITS=nrv_rx_front` after
-the last change to the HARQ compressor and its level tables, which ran
-`nrv_rx_front` and every glue level again (21 minutes). Each row is one run, and its report is
+The runs below come from one `make synth` of a clean copy of the release 1.3
+tree with nothing kept from earlier runs (40 minutes with three runs at a time
+on five cores of an eight-core machine, beside a layout run and CI on the other
+cores). Each row is one run, and its report is
 `build/syn/synth/<run>_384_synth.rpt`. The total negative slack of every run
 is 0, and no endpoint of any run is untimed.
 
 | Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_cnu` (one lane) | 1,040 | 0 | 137 | 158 | input `w_fin_sel` to output `w_changed`, 16 levels, against the 840 ps unit budget |
-| `nrv_dec_half` (lanes as 384 instances of the lane run) | 256,534 | 191 | 110,924 | 734 | `u_input.lane_pos_reg` to output `s_load_ready`, 15 levels |
-| `nrv_dec_core` (scheduler and output stage, both halves as instances of the half run) | 78,106 | 14 | 13,664 | 561 | `abort_ring` to `done_converged`, 9 levels |
-| `nrv_rx_front` (with the HARQ expander and compressor) | 201,843 | 48 | 38,990 | 364 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 23 levels |
-| `nrv_dispatch` | 28,545 | 0 | 3,832 | 386 | `abort_ring` to `soft_skip`, 13 levels |
+| `nrv_dec_cnu` (one lane) | 1,047 | 0 | 135 | 196 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
+| `nrv_dec_half` (lanes as 384 instances of the lane run) | 257,944 | 191 | 111,187 | 694 | `u_input.lane_pos_reg` to output `s_load_ready`, 14 levels |
+| `nrv_dec_core` (scheduler and output stage, both halves as instances of the half run) | 98,527 | 14 | 16,406 | 548 | `abort_ring` to `done_converged`, 9 levels |
+| `nrv_rx_front` (with the HARQ expander and compressor) | 202,216 | 48 | 38,975 | 300 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
+| `nrv_dispatch` | 28,651 | 0 | 3,838 | 449 | `abort_ring` to `pool_job_valid`, 11 levels |
 | `nrv_iter_pool` | 6,659 | 0 | 758 | 178 | `pool_req_tag` to `pool_req_ready`, 16 levels |
 | `nrv_reassembly` | 11,291 | 0 | 1,494 | 381 | `s_order_data` to `s_order_ready`, 12 levels |
 | `nrv_enc_path` | 142,901 | 14 | 21,362 | 370 | `abort_ring` to `u_encoder.in_buf_reg`, 27 levels |
 | `nrv_dma` | 239,934 | 72 | 46,078 | 622 | `rd_req_len` to a read command FIFO entry, 15 levels |
 | `nrv_job_queue` | 42,212 | 8 | 7,405 | 200 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 19 levels |
-| `nrv_regfile` | 14,669 | 0 | 1,851 | 984 | `stat_job_err` to `stat_errors_reg`, 8 levels |
-| `nrv_regfile_inline` | 18,517 | 0 | 2,356 | 1,024 | `stat_job_valid` to `stat_jobs_reg`, 8 levels |
+| `nrv_regfile` | 15,096 | 0 | 1,906 | 986 | `stat_job_valid` to `stat_errors_reg`, 9 levels |
+| `nrv_regfile_inline` | 19,203 | 0 | 2,408 | 1,013 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
 | `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 815 | `push` to `drop`, 2 levels |
 | `nrv_inline_in` | 2,045 | 0 | 199 | 346 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
 | `nrv_inline_out` | 5,220 | 0 | 723 | 507 | `s_cpl_record` to `m_axis_tuser`, 9 levels |
@@ -272,29 +271,31 @@ that the path passes no cell of the level itself.
 
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_path` | 70 | 6 | 386 | `abort_ring` through `nrv_dispatch` to `soft_skip`, 2 levels |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 386 | the same path through `u_dec_path`, 2 levels |
+| `nrv_dec_path` | 620 | 6 | 472 | `u_dispatch` into the statistics outputs (`stat_cb_iters`), 8 levels |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 537 | `abort_ring` through `u_dec_path` to `soft_skip`, 2 levels |
 | `nrv_ldpc_lookaside_top` | 1 | 3 | 686 | `u_enc_path` into `u_job_queue` (`s_enc_cpl_valid`), 0 levels |
 | `nrv_ldpc_inline_top` | 7 | 4 | 433 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
-The worst path of the decode path and of both shells runs from the abort
-ring input through the dispatcher to its `soft_skip` output. The shell holds
-the port gating register and its gates, and `nrv_dec_path` holds the job
-counter behind its `idle` output.
+The worst path of both shells runs from the abort ring input through the
+dispatcher to its `soft_skip` output, and that of `nrv_dec_path` from the
+dispatcher into the statistics outputs, which now include the per-half queues
+of skip counts. The shell holds the port gating register and its gates, and
+`nrv_dec_path` holds the job counter behind its `idle` output.
 
-Two decoder cores (each of two halves of 256,534 cells and 384 lanes of
-1,040, and 78,106 cells of scheduler, output stage and glue) and the other
-units add up to about 3.47 million cells and 0.80 mm2 of cell and macro area
-in the lookaside build.
+Two decoder cores (each of two halves of 257,944 cells and 384 lanes of
+1,047, and 98,527 cells of scheduler, output stage and glue) and the other
+units add up to about 3.53 million cells and 0.81 mm2 of cell and macro area
+in the lookaside build. Layer skipping added about 20,400 cells to each
+core's scheduler and 7 cells to each lane.
 
 Every lane-wide control of the decoder core leaves a register copy per group
 of 16 lanes, and the parity and changed-sign reductions are registered per
 group. The enable, write enable and address of the posterior, Q-buffer,
 minimum-memory, input-buffer and sign macros come from registered copies,
 each driving its own group of macros. The check-node lane on its own shows
-158 ps, because its changed-sign output is a combinational path that meets
+196 ps, because its changed-sign output is a combinational path that meets
 the 840 ps budget between unit ports. Inside the lane half that path is timed
-end to end, and the half's worst path (+734.4 ps) ends at its `s_load_ready`
+end to end, and the half's worst path (+693.5 ps) ends at its `s_load_ready`
 output.
 
 No cell of the core exceeds a slew or capacitance limit before placement.
@@ -342,57 +343,63 @@ check, which launches and captures on one edge, so `constraint.sdc` keeps
 hold with a margin of 10 ps. The layer scheduler is placed at a density of
 0.38 instead of 0.50, to spread its ROM and scoreboard logic.
 
-The runs below are the unit runs of `make pnr` on the RTL of release 1.1, up
-to three at a time on a six-core machine that ran nothing else beside them
-apart from single short simulations of the gate bench and timing reports.
-The input unit and the output unit ran with two threads each,
-the datapath with one thread up to global routing and four after it, and the
-scheduler with three threads and then, for its second layout, four. The
-input unit and the datapath are unchanged since release 1.0, and their runs
-gave the same routed wire length and the same violation counts in every
-detailed routing pass as release 1.0's. Memory is the peak of the flow's
-largest step, and run time is the sum of its steps.
+The runs below are the unit runs of `make pnr` on the RTL of release 1.3,
+with layer skipping, on an eight-core machine. Up to three ran at a time,
+beside single core simulations, a frame-error-rate run and the proof
+experiments of that session, so their run times are longer than on an idle
+machine. The input unit ran with two threads, the output unit with three,
+the datapath with four and the scheduler with five up to global routing and
+seven in detailed routing, which started only after the other routers had
+ended. The output unit is unchanged since release 1.1 and gave the same
+cells, wire length, violation counts and slacks. Memory is the peak of the
+flow's largest step, and run time is the sum of its steps.
 
 | Unit at 16 lanes | Cells after layout | Hold buffers after CTS | Detailed routing | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | 17,087 (2 macros) | 953 | 0 in the sixth pass (5,155, 563, 316, 15 and 1 before), 17,784 of 17,784 nets, 84,931 um | 5.8 GB | 34.4 min |
-| `nrv_layer_sched` | 29,823 | 398 | 0 in the seventh pass (11,966, 2,543, 1,990, 74, 7 and 1 before), 30,104 of 30,104 nets, 256,654 um | 12.0 GB | 43.4 min |
-| `nrv_dec_datapath` | 22,747 (10 macros) | 1,413 | 0 in the fifth pass (5,524, 628, 350 and 1 before), 23,396 of 23,396 nets, 173,720 um | 10.8 GB | 38.1 min |
-| `nrv_dec_output` | 21,462 | 1 | 0 in the fourth pass (4,736, 366 and 111 before), 21,412 of 21,412 nets, 85,376 um | 7.3 GB | 37.7 min |
+| `nrv_dec_input` | 17,459 (2 macros) | 1,158 | 0 in the fifth pass (5,041, 572, 393 and 5 before), 18,157 of 18,157 nets, 84,068 um | 5.9 GB | 86.5 min |
+| `nrv_layer_sched` | 44,336 | 484 | 0 in the seventh pass (12,872, 1,844, 1,194, 46, 1 and 1 before), 44,434 of 44,434 nets, 284,965 um | 18.9 GB | 95.1 min |
+| `nrv_dec_datapath` | 24,273 (10 macros) | 2,648 | 0 in the fifth pass (5,700, 480, 304 and 2 before), 24,934 of 24,934 nets, 171,535 um | 10.8 GB | 58.4 min |
+| `nrv_dec_output` | 21,462 | 1 | 0 in the fourth pass (4,736, 366 and 111 before), 21,412 of 21,412 nets, 85,376 um | 7.7 GB | 68.3 min |
 
 | Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold | Clock latency, BC median |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | +444.6 ps | +96.8 ps | +1,000.5 ps | +21.2 ps | 99.6 ps |
-| `nrv_layer_sched` | +227.8 ps | +53.5 ps | +694.6 ps | +15.7 ps | 142.2 ps |
-| `nrv_dec_datapath` | +662.6 ps | +46.4 ps | +1,270.4 ps | +1.1 ps | 163.2 ps |
+| `nrv_dec_input` | +347.6 ps | +98.0 ps | +965.9 ps | +34.7 ps | 103.0 ps |
+| `nrv_layer_sched` | +158.6 ps | +52.0 ps | +677.5 ps | +16.1 ps | 154.1 ps |
+| `nrv_dec_datapath` | +668.9 ps | +29.1 ps | +1,236.9 ps | +13.4 ps | 152.8 ps |
 | `nrv_dec_output` | +943.1 ps | +47.6 ps | +1,247.2 ps | +15.4 ps | 117.4 ps |
 
-The output unit's detailed routing was stopped once at the start of its
-first pass, because three routers at once would have outgrown the machine's
-memory, and it ran again after the input unit had finished. Its run time
-counts the second run only.
+Layer skipping took the scheduler from 29,777 to 49,750 cells after
+synthesis, mostly for the frame tables (68 shifts of 9 bits per half), the
+settled history and pending counts of every row per half and slot, and the
+layer-position table of the prefetch. Its detailed router
+peaked at 18.9 GB with seven threads, so the unit was not split. It must run
+alone. Its first layout came out of clock-tree synthesis with -160.1 ps of
+setup slack at the slow corner on the `r0_shift` outputs, whose path read
+the frame table at the issue stage's column, subtracted and wrapped modulo
+Zc. The issue stage now
+holds its column's table entry in a register that follows the table, read as
+the stage loads and rewritten by a write to that column, so the output path
+starts at that register. The second layout has +158.6 ps there after routing.
 
-The input unit missed hold at the fast corner by 8.7 ps on the write data
-pins of its input-buffer macros with the 10 ps margin in an earlier version,
-because routing added delay there that the estimate after CTS does not see.
-`config.mk` therefore repairs hold in that unit with a margin of 40 ps. The
-scheduler's first layout of this version came out of routing with +9.1 ps at
-the fast corner on its issue pipeline registers (`pipe_item_reg`, 0 logic
-levels), which left the assembled core 0.9 ps short of the 10 ps it keeps,
-so the scheduler now repairs with 20 ps and was laid out again from CTS on.
-With 20 ps it needed 398 hold buffers after CTS (13 with 10 ps) and came
-out of routing at +15.7 ps. Its run time adds the second layout's stages from
-CTS on (stages 4 to 6) to the first layout's synthesis, floorplan and
-placement. The first layout routed in eight passes (11,635, 2,599, 2,006,
-43, 5, 2, 2 and 0 violations), 256,424 um of wire, 11.4 GB and 60.7 minutes
-with three threads beside the input and output units.
+The datapath's first layout of this version came out of routing with +4.4 ps
+of its own at the fast corner and left the assembled core at +9.4 ps, 0.6 ps
+short of the 10 ps it keeps, on a path from a check-node output register to
+a Q-buffer bypass register (0 logic levels). It routed in five passes (5,350,
+551, 279, 2 and 0 violations), with 2,061 hold buffers after CTS, 170,923 um
+of wire, 10.8 GB and 78.4 minutes. `config.mk` now repairs hold in the
+datapath with 20 ps, as in the scheduler, and the datapath was laid out
+again from synthesis, which gives the figures above.
+
+The input unit repairs hold with 40 ps, because its macro write-data pins
+lost about 19 ps between the estimate after CTS and the routed result in an
+earlier version. The scheduler repairs with 20 ps, because in release 1.1 its
+issue pipeline registers came out of routing at +9.1 ps with 10 ps.
 
 The scheduler of two halves has one register copy of every memory port
-control per half, so its issue decision drives about 205 copy registers
-instead of release 1.0's 138. It routed at density 0.38 with no global
-routing overflow and was not split. Its worst setup path runs from the
-write-slot register of the issue stage to the `r0_old_load` output
-(16 logic levels).
+control per half. It routed at density 0.38 with no global routing overflow.
+Its worst setup path runs from the issue stage's shift field to the
+`r0_shift` output (21 logic levels), through the frame subtraction and the
+wrap modulo Zc.
 
 #### The assembled core
 
@@ -422,32 +429,30 @@ either corner.
 
 | Unit instance | Balance cells | BC median latency (spread) | WC median latency (spread) |
 | --- | --- | --- | --- |
-| `half0_u_input`, `half1_u_input` | 6 | 186.9 ps (180.5 to 201.9) | 343.7 ps (338.0 to 381.1) |
-| `u_sched` | 2 | 180.8 ps (174.2 to 188.3) | 317.5 ps (310.9 to 326.1) |
-| `half0_u_datapath`, `half1_u_datapath` | 0 | 163.2 ps (134.0 to 183.8) | 256.8 ps (206.0 to 275.6) |
-| `u_output` | 4 | 178.2 ps (171.2 to 188.7) | 321.4 ps (314.1 to 331.9) |
+| `half0_u_input`, `half1_u_input` | 5 | 177.4 ps (170.4 to 185.4) | 322.7 ps (317.3 to 330.4) |
+| `u_sched` | 0 | 154.1 ps (146.4 to 169.1) | 237.4 ps (228.7 to 250.1) |
+| `half0_u_datapath`, `half1_u_datapath` | 0 | 152.8 ps (101.1 to 178.0) | 232.9 ps (135.6 to 250.8) |
+| `u_output` | 3 | 166.7 ps (159.7 to 177.2) | 299.3 ps (291.9 to 309.7) |
 
 The balance cells slow down more than the unit trees at the slow corner, so
-the units, balanced at the fast corner, have median latencies from 256.8 ps
-to 343.7 ps at the slow corner. That skew costs setup only, and the core
-keeps +159.3 ps of setup slack there.
+the units, balanced at the fast corner, have median latencies from 232.9 ps
+to 322.7 ps at the slow corner. That skew costs setup only, and the core
+keeps +69.8 ps of setup slack there.
 
 | Core at 16 lanes | WC setup | WC hold | BC setup | BC hold | BC hold between units |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_core`, 131,025 cells and 24 macros | +159.3 ps | +46.4 ps | +694.9 ps | +11.6 ps | +24.0 ps |
+| `nrv_dec_core`, 149,329 cells and 24 macros | +69.8 ps | +46.6 ps | +678.0 ps | +15.4 ps | +29.8 ps |
 
-The worst hold path of the core at the fast corner lies inside a datapath
-(+11.6 ps, into a Q-buffer bypass register), and the worst one between units
-runs from the datapath's changed-sign flag (`wb_changed_any`) to the
-scheduler's convergence register through two cells (+24.0 ps, and +48.4 ps
-at the slow corner). Release 1.0's closest paths between units, from the
-scheduler to the lane-group control registers of the datapath (+0.5 ps to
-+6 ps), therefore now have at least +24.0 ps, because the scheduler's
-registers no longer see the clock earlier than the datapath's. The worst
-setup path of the core runs from the input unit's parameter register through
-the glue's ready select to the `s_load_ready` port (19 logic levels), and it
-has less slack than in release 1.0 (+444.8 ps) because the input unit's
-clock now arrives later by its six balance cells.
+The worst hold path of the core at the fast corner lies inside the output
+unit (+15.4 ps, between two registers of its rotator), and the worst one
+between units runs from the scheduler's issue position register to a
+lane-group register of the datapath through two cells (+29.8 ps, and +46.6 ps
+at the slow corner, from the scheduler to the input unit). The worst setup
+path of the core runs from the input unit's parameter register through the
+glue's ready select to the `s_load_ready` port (19 logic levels), and it has
+less slack than in release 1.1 (+159.3 ps), because the input unit's clock
+arrives later by its five balance cells and its own path to that port is
+longer with the wider code-block parameters.
 
 Each unit's parasitics are read under its instance path. A net that reaches
 a unit port then loses the wire between the port and the unit's first cell,
@@ -460,6 +465,6 @@ leaves between the units. The data nets between units still lose their port
 wires, which makes their data arrive early. That is pessimistic for hold, and
 for setup the lost wire is small against the slack.
 
-`make gate` on the four routed netlists (`6_final.v` of this version) passes
+`make gate` on the four routed netlists of release 1.3 (`6_final.v`) passes both runs, the netlist core from X and the 16-lane RTL, with the same four tests as in release 1.1, in 415 s for both runs.
 all four tests with every macro word and flip-flop starting at X, and on the
 16-lane RTL: 13 code blocks bit-exact with the model in 9,166 cycles (`blocks` 6 in 4,850 cycles, `joins` 4 with joins at stream iterations 3 and 2, `stream_changes` 3 with two stream changes that waited), each control output known from the end of reset, in 184 s for both runs.
