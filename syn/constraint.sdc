@@ -8,75 +8,103 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# Give every port a maximum and a minimum delay
+# Port budgets
+set port_max [expr {$clk_period * 0.3}]
+set capture_hold 10
+
+# Drive and load every port as a neighbouring unit would
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 [all_outputs]
 
-# Hold an input that reaches a RAM macro pin without passing a register from
-# the arrival of that macro's clock on, at every corner. The macros hold their
-# pins for 50 ps after the clock, and their clock can arrive later than at the
-# registers of the neighbouring unit that launch the input, so a fixed delay
-# from the clock edge left these paths short of hold at the fast corner in
-# the core assembled from the routed units. OpenSTA keeps one reference pin
-# per port, so the maximum delay is taken from the macro clock as well, and
-# registers that the same input reaches are held to the same rule.
-set input_names [dict create]
-foreach port $inputs {
-  dict set input_names [get_full_name $port] 1
+# A unit's ports face the registers and macros of the neighbouring units,
+# whose clocks the enclosing level balances to the latency of this unit's own
+# tree. Every port is therefore timed from the arrival of the clock at the
+# first register or macro behind it (-reference_pin), which follows the tree
+# at every corner. The minimum input delay is 0 from that pin, so the driving
+# register is given no clock-to-output delay, and the skew left between the
+# units is covered by the hold uncertainty. An output must hold past the
+# reference clock by the capturing register's hold time. OpenSTA keeps one
+# reference pin per port, so the maximum delays use the same pin.
+
+# Give the clock pin of the cell that holds an endpoint or startpoint pin
+proc nrv_clock_pin {pin_name} {
+  if {[string first / $pin_name] < 0} {
+    return ""
+  }
+  set cell [get_cells -of_objects [get_pins $pin_name]]
+  set clocks {}
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_property $pin direction] == "input" && [get_property $pin is_register_clock]} {
+      lappend clocks [get_full_name $pin]
+    }
+  }
+  if {[llength $clocks] == 0} {
+    return ""
+  }
+  # Use the write clock of a two-port macro, which shares one net with its read clock
+  return [get_pins [lindex [lsort -decreasing $clocks] 0]]
 }
 
-# Find the macros in name order
-set macros [dict create]
-foreach macro [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] {
-  dict set macros [get_full_name $macro] $macro
-}
-
-# Reference each input to the first macro it reaches. A two-port macro is
-# referenced to its write clock, which shares one net with its read clock.
-set macro_inputs [dict create]
-foreach name [lsort [dict keys $macros]] {
-  set clock_pins [dict create]
-  set data_pins {}
-  foreach pin [get_pins -of_objects [dict get $macros $name]] {
-    set pin_name [get_full_name $pin]
-    if {[get_property $pin direction] != "input"} {
+# Give the clock pin of the first macro in a list of pins, or else of the
+# first register, by name. Macros come first because their clocks can sit
+# later on the tree than the registers of the same unit.
+proc nrv_first_clock {pins} {
+  set macro_names {}
+  set register_names {}
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    if {[string first / $name] < 0} {
       continue
-    } elseif {[string match *clk $pin_name]} {
-      dict set clock_pins $pin_name $pin
+    } elseif {[string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend macro_names $name
     } else {
-      lappend data_pins $pin
+      lappend register_names $name
     }
   }
-  if {[dict size $clock_pins] == 0} {
-    error "constraint.sdc: RAM macro $name has no clock pin"
-  }
-  set reference [dict get $clock_pins [lindex [lsort -decreasing [dict keys $clock_pins]] 0]]
-
-  set ports {}
-  foreach start [get_fanin -to $data_pins -flat -startpoints_only] {
-    set start_name [get_full_name $start]
-    if {[dict exists $input_names $start_name] && ![dict exists $macro_inputs $start_name]} {
-      lappend ports $start_name
-      dict set macro_inputs $start_name 1
+  foreach name [concat [lsort $macro_names] [lsort $register_names]] {
+    set clock [nrv_clock_pin $name]
+    if {$clock != ""} {
+      return $clock
     }
   }
-  if {[llength $ports] > 0} {
-    set_input_delay -max [expr {$clk_period * 0.3}] -clock clk -reference_pin $reference [get_ports $ports]
-    set_input_delay -min 0 -clock clk -reference_pin $reference [get_ports $ports]
-  }
+  return ""
 }
 
-# Hold the other inputs until the clock tree insertion delay has passed,
-# because the registers that drive them sit on a tree as deep as this one.
-# Without it, every input needs a chain of hold buffers.
-set register_inputs {}
+# Reference each input to the first macro or register it reaches
+set input_reference [dict create]
 foreach port $inputs {
-  if {![dict exists $macro_inputs [get_full_name $port]]} {
-    lappend register_inputs $port
+  set name [get_full_name $port]
+  set reference [nrv_first_clock [get_fanout -from $port -flat -endpoints_only]]
+  if {$reference != ""} {
+    set_input_delay -max $port_max -clock clk -reference_pin $reference $port
+    set_input_delay -min 0 -clock clk -reference_pin $reference $port
+    dict set input_reference $name $reference
+  } else {
+    set_input_delay -max $port_max -clock clk $port
+    set_input_delay -min 0 -clock clk $port
   }
 }
-if {[llength $register_inputs] > 0} {
-  set_input_delay -max [expr {$clk_period * 0.3}] -clock clk $register_inputs
-  set_input_delay -min [expr {$clk_period * 0.25}] -clock clk $register_inputs
+
+# Reference each output to the first register that launches it, or else to
+# the reference of the first input that reaches it
+foreach port [all_outputs] {
+  set starts [get_fanin -to $port -flat -startpoints_only]
+  set reference [nrv_first_clock $starts]
+  if {$reference == ""} {
+    foreach start $starts {
+      set start_name [get_full_name $start]
+      if {[dict exists $input_reference $start_name]} {
+        set reference [dict get $input_reference $start_name]
+        break
+      }
+    }
+  }
+  if {$reference != ""} {
+    set_output_delay -max $port_max -clock clk -reference_pin $reference $port
+    set_output_delay -min [expr {-$capture_hold}] -clock clk -reference_pin $reference $port
+  } else {
+    set_output_delay -max $port_max -clock clk $port
+    set_output_delay -min [expr {-$capture_hold}] -clock clk $port
+  }
 }
-set_output_delay -max [expr {$clk_period * 0.3}] -clock clk [all_outputs]
-set_output_delay -min 20 -clock clk [all_outputs]
