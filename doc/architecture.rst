@@ -1472,6 +1472,10 @@ Clock                                            450 MHz at the slow corner
 Area                                             about twice that of a core with one half
 ===============================================  ===============================================
 
+Decode throughput counts decoded information bits (the A bits of each TB,
+without CRC). The core figures count the 8,448 bits of a BG1 code block, as
+the core target of the requirements does.
+
 Each half decodes a BG1 code block in 8 stream iterations of 336 cycles, so
 a core with both halves fed completes one every 1,344 cycles. Rate recovery
 takes ``(E + N)/64`` cycles per code block and the soft-bit read the same

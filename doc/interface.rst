@@ -152,7 +152,7 @@ changes nothing. The decode path holds a job in these cases:
 
 A write to any of the twelve table words counts as a table write, whatever
 its strobes. DEC_STATUS bit 0 reads one exactly when a table or DEC_CTRL
-write in the cycle of the read would be accepted.
+write taking effect in the cycle of the read would be accepted.
 
 DEC_CTRL switches the min1 correction of the check node (see Min1
 correction) for each base graph. A DEC_CTRL write follows the rule of a table
@@ -429,8 +429,8 @@ zero, including the iteration fields of a job that decoded no code block.
 A decode job that ends before all its code blocks were decoded (an error or
 an abort) reports tb_crc_ok as zero, and every code block that was not
 decoded counts as not good in fail_count and fail_map. A job with a parameter
-error, and a job aborted or flushed before it reached its path, reports C,
-fail_count and fail_map as zero. When a job meets more than one event, a decode job
+error or a sequence error, and a job aborted or flushed before it reached its
+path, reports C, fail_count and fail_map as zero. When a job meets more than one event, a decode job
 reports aborted ahead of any DMA error, and an encode job reports a DMA read
 error, then a DMA write error, ahead of aborted.
 
@@ -543,7 +543,9 @@ Offset  Register           Access  Contents
 0x010   IRQ_STATUS         W1C     [7:0] ring n wrote a completion record,
                                    [15:8] ring n entered the error state,
                                    [16] inline command dropped on a full FIFO
-0x014   IRQ_ENABLE         RW      same layout as IRQ_STATUS
+                                   (stays zero in the lookaside build)
+0x014   IRQ_ENABLE         RW      same layout as IRQ_STATUS, bit 16 holds what is
+                                   written in either build
 0x018   DEC_STATUS         RO      [0] decode path idle, so the offset tables and
                                    DEC_CTRL can be written
 0x01C   DEC_CTRL           RW      [0] BG1 min1 correction on, [1] BG2 min1
@@ -582,7 +584,9 @@ that the prefetch reaches before the stream iteration's first read has
 issued, is not left out. Both stay at zero while
 every job has ``skip_thr`` 0.
 
-Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 n``.
+Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 n``. The inline
+build has no rings. CAPS[27:24] reads 0 there, and the ring registers start
+nothing.
 
 ======  =================  ======  ===================================================
 Offset  Register           Access  Contents
@@ -622,14 +626,17 @@ Offset  Register           Access  Contents
 The command FIFO holds 16 commands, and CMD_STATUS counts the commands pushed
 that the decode path has not yet taken. The decode path takes a command once
 the first beat of its TB is presented and the soft-bit adapter and the
-dispatcher are ready for a new job. A push while the FIFO is full is dropped and sets IRQ_STATUS
-bit 16.
+dispatcher are ready for a new job. A push acts in the cycle after its write takes effect, and it is dropped
+when the FIFO then holds 16 commands, even if the decode path takes one in
+that cycle. A dropped push sets IRQ_STATUS bit 16.
 
 CMD_CTRL acts on the command queue as CTRL does on a ring. Flush ends every
 command pushed before the write that the decode path has not taken, in
 order, with status flushed and one beat with TKEEP zero. Commands already
 taken run normally. Abort ends every command pushed before the
-write that has not yet ended, in order, with status aborted. An aborted
+write that has not yet ended, in order, with status aborted. A command ends
+when its TLAST beat is presented, so an abort also turns a flushed command
+whose beat is not yet presented into aborted. An aborted
 command whose output has not started sends one beat with TKEEP zero, and one
 whose output has started sends its A/8 bytes, whose content is undefined. The
 rest of a TB that was being received is dropped up to its TLAST, and a TB that
@@ -660,14 +667,20 @@ which reserves the completion slot. Among the rings with a descriptor to take,
 the decode path serves the highest priority of the decode rings first and
 rotates among rings of equal priority in increasing ring number, starting
 after the ring it served last, and the encode path does the same for encode
-rings. Records of one ring are written in descriptor order. CPL_HEAD
-advances, and the ring's IRQ_STATUS bit is set, only after the record's write
-has its B response.
+rings. TAIL passes a descriptor when its fetch returns while the ring runs. A
+fetch that returns after the ring has stopped, been aborted or entered the
+error state is dropped, and TAIL does not pass it. That descriptor is fetched
+again when the ring runs, or read by a flush. Records of one ring are written
+in descriptor order. CPL_HEAD advances, and the ring's IRQ_STATUS bit is set,
+only after the record's write has its B response, and both follow that
+response within four cycles. A bit of IRQ_STATUS[15:8] is set in the cycle
+after STATUS first shows the error state.
 
 A CTRL write with abort or flush set also stores the enable, type and
 priority fields written with it, so software writes enable as zero together
 with abort. Writing CTRL with enable 0 stops the ring: it takes no further descriptor, and
-the jobs it holds complete normally. Abort ends every job of the ring that has
+the jobs it holds complete normally. A CTRL write with enable and abort clear
+leaves a ring that is not running in its state. Abort ends every job of the ring that has
 been taken: each completes in its turn with status aborted, and the ring stops.
 The HARQ buffers and output buffers of an aborted job are undefined. Flush
 applies to a ring that is not running (idle, stopped or in the error state),
@@ -682,11 +695,12 @@ A descriptor fetch that returns an error puts the ring in the error state with
 the descriptor's index in ERR_SLOT, and TAIL is not advanced past it. A
 completion write that returns an error also puts the ring in the error state,
 with the index of that record in ERR_SLOT. ERR_SLOT and ERR_INFO keep their
-values until the next error. The ring takes no further
-descriptor, jobs already taken run to completion, and their records are held.
-When software enables the ring again, the failed record and the held records
-are written in order, and fetching continues at TAIL, which is the first
-descriptor never taken. No job ever runs twice.
+values until the next error. In the error state the ring takes no further
+descriptor, and jobs already taken run to completion. After a descriptor
+fetch error their records are written as usual. After a completion write
+error they are held, and when software enables the ring again, the failed
+record and the held records are written in order. Fetching continues at TAIL,
+which is the first descriptor never taken. No job ever runs twice.
 
 Memory ordering
 ---------------
@@ -815,6 +829,11 @@ Where requests meet
 
 * When a register read and a register write are accepted in the same cycle,
   the read returns the value from before the write.
+* A register write takes effect in the cycle after its address and data have
+  both been accepted, or later while the B response of the write before it
+  waits for BREADY. Its B response is presented from the next cycle. A read
+  accepted before that B response is first presented returns the value from
+  before the write, and a read accepted from then on returns the new value.
 * A write to an offset table or to DEC_CTRL is accepted or refused as a whole,
   from the state that every register write accepted before it has left. A CTRL
   write that enables a decode ring, or a CMD_PUSH, accepted before the table
@@ -825,8 +844,8 @@ Where requests meet
   once the ring is enabled. A CTRL write or a CMD_PUSH accepted after the
   table write finds the new table in place, and its jobs decode with it. The
   same holds for a DEC_CTRL write in place of the table write.
-* A job that completes in the cycle of a table or DEC_CTRL write still holds
-  the decode path, and the write gets SLVERR.
+* A job that completes in the cycle in which a table or DEC_CTRL write takes
+  effect still holds the decode path, and the write gets SLVERR.
 * An interrupt event in the same cycle as a write-1-to-clear of its
   IRQ_STATUS bit leaves the bit set.
 * A HEAD write that races with a descriptor fetch is safe, because the block
@@ -902,8 +921,8 @@ Reset
 
 A reset clears all control state, drops every job, leaves every ring idle and
 empties the command FIFO. Registers return to their reset values (zero except
-ID, VERSION and CAPS). While ``rst_n`` is low, and until the first rising edge
-of ``clk`` that samples it high, every VALID and READY output is low and no
+ID, VERSION, CAPS and DEC_CTRL). While ``rst_n`` is low, and until the first
+rising edge of ``clk`` that samples it high, every VALID and READY output is low and no
 port accepts a transfer. An access presented in the first cycle after that
 edge is accepted normally. The AXI peers must be reset together with the
 block, as AMBA requires, because a transfer cut by the reset is not

@@ -172,7 +172,9 @@ which took those three proofs from about 1,450 to 72 processor seconds.
 ## Results
 
 Each figure was measured by the test or target named next to it. Targets are
-those of the requirements.
+those of the requirements. Decode throughput counts decoded information bits
+(the A bits of each TB, without CRC), and the core figures count the 8,448
+bits of a BG1 code block.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
