@@ -403,14 +403,22 @@ module nrv_dec_core_sva #(
     end
   end
 
+  // Look back only from an edge whose previous sample came after reset. After a reset of one edge
+  // that sample still holds the state from before reset.
+  logic [1:0] rst_n_seen;
+
+  always_ff @(posedge clk) rst_n_seen <= {rst_n_seen[0], rst_n};
+
+  wire past_valid = rst_n_seen != 2'b10;
+
   a_controls_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && (!$stable(
       offset_adj_bg1
   ) || !$stable(
       offset_adj_bg2
   ) || !$stable(
       min1_corr_en
-  ) |-> blocks_held == 4'd0);
+  )) |-> blocks_held == 4'd0);
 
   // Every copy of a memory port control in a half equals the half's first, the read copies of
   // both halves are equal, and the write copies equal the registers they were split from, under
@@ -1128,7 +1136,6 @@ module nrv_dec_skip_sva #(
     if (!rst_n || pf_reset) begin
       left_set  <= '0;
       left_last <= 1'b0;
-      if (!rst_n) read_seen <= 1'b0;
     end else begin
       if (leave_out) begin
         left_set[ly_start]    <= 1'b1;
@@ -1146,11 +1153,20 @@ module nrv_dec_skip_sva #(
         end
       end
     end
-    if (read_fire) begin
-      last_index <= read_index;
-      read_seen  <= 1'b1;
-    end
+    if (read_fire) last_index <= read_index;
+
+    // Clear the seen flag even when a read fires at the reset edge
+    if (!rst_n) read_seen <= 1'b0;
+    else if (read_fire) read_seen <= 1'b1;
   end
+
+  // Look back only from an edge whose previous sample came after reset. After a reset of one edge
+  // that sample still holds the state from before reset.
+  logic [1:0] rst_n_seen;
+
+  always_ff @(posedge clk) rst_n_seen <= {rst_n_seen[0], rst_n};
+
+  wire past_valid = rst_n_seen != 2'b10;
 
   // The first and the last layer of the order are never left out, and a layer is left out at
   // its start
@@ -1168,7 +1184,7 @@ module nrv_dec_skip_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       read_fire |-> !left_set[read_index]);
   a_left_out_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) left_out == $past(leave_out));
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> left_out == $past(leave_out));
 
   // With the present layer orders a row's settled history is updated before the row's next
   // first edge reaches the issue stage, so the hold never acts. An order or write order that

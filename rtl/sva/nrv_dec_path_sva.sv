@@ -167,15 +167,23 @@ module nrv_dec_path_sva #(
       idle |-> !cmd_valid && !load_valid && !status_valid && !order_valid && !info_valid &&
                core_load_valid == '0 && hd_valid == '0 && blocks[0] == '0 && blocks[1] == '0);
 
+  // Look back only from an edge whose previous sample came after reset. After a reset of one edge
+  // that sample still holds the state from before reset.
+  logic [1:0] rst_n_seen;
+
+  always_ff @(posedge clk) rst_n_seen <= {rst_n_seen[0], rst_n};
+
+  wire past_valid = rst_n_seen != 2'b10;
+
   // The tables and the min1 correction change only while the path is idle and stays so
   a_tables_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && (!$stable(
       offset_adj_bg1
   ) || !$stable(
       offset_adj_bg2
   ) || !$stable(
       min1_corr_en
-  ) |-> idle && $past(
+  )) |-> idle && $past(
       idle
   ));
 

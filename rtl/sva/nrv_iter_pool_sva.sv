@@ -16,6 +16,14 @@ module nrv_iter_pool_sva (
   localparam TAG_W = `NRV_TAG_W;
   localparam ITER_W = `NRV_ITER_W;
 
+  // Look back only from an edge whose previous sample came after reset. After a reset of one edge
+  // that sample still holds the state from before reset.
+  logic [1:0] rst_n_seen;
+
+  always_ff @(posedge clk) rst_n_seen <= {rst_n_seen[0], rst_n};
+
+  wire past_valid = rst_n_seen != 2'b10;
+
   // Requests are held until taken, and each taken request gets exactly one answer, in the next cycle
   for (genvar requester = 0; requester < 4; requester++) begin : g_req
     nrv_hs_checker #(
@@ -32,7 +40,7 @@ module nrv_iter_pool_sva (
     assert property (@(posedge clk) disable iff (!rst_n)
         pool_req_valid[requester] && pool_req_ready[requester] |=> pool_grant_valid[requester]);
     a_grant_asked :
-    assert property (@(posedge clk) disable iff (!rst_n) pool_grant_valid[requester] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && pool_grant_valid[requester] |-> $past(
         pool_req_valid[requester] && pool_req_ready[requester]
     ));
     a_ready_asked :

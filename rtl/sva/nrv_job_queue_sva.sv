@@ -87,6 +87,14 @@ module nrv_job_queue_sva #(
       .data (enc_job)
   );
 
+  // Look back only from an edge whose previous sample came after reset. After a reset of one edge
+  // that sample still holds the state from before reset.
+  logic [1:0] rst_n_seen;
+
+  always_ff @(posedge clk) rst_n_seen <= {rst_n_seen[0], rst_n};
+
+  wire past_valid = rst_n_seen != 2'b10;
+
   // Abort is a single pulse per ring
   a_abort_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,13 +126,13 @@ module nrv_job_queue_sva #(
 
       // A taken descriptor always has its completion slot
       a_slot_reserved :
-      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      assert property (@(posedge clk) disable iff (!rst_n) past_valid && $changed(
           ring_tail[r*16+:16]
       ) |-> {1'b0, reserved} <= ring_len);
 
       // Only posted descriptors are taken
       a_tail_posted :
-      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      assert property (@(posedge clk) disable iff (!rst_n) past_valid && $changed(
           ring_tail[r*16+:16]
       ) |-> ring_head[r*16+:16] != $past(
           ring_tail[r*16+:16]
@@ -132,7 +140,7 @@ module nrv_job_queue_sva #(
 
       // The completion head only moves forward by one
       a_head_step :
-      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      assert property (@(posedge clk) disable iff (!rst_n) past_valid && $changed(
           ring_cpl_head[r*16+:16]
       ) |-> ring_cpl_head[r*16+:16] == $past(
           ring_cpl_head[r*16+:16]

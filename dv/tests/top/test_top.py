@@ -88,6 +88,10 @@ def test_top_skip_lanes64():
     build("top64", 64, "top_skip_tests")
 
 
+def test_top_short_reset_lanes64():
+    build("top64", 64, "top_short_reset_tests")
+
+
 # Two flushes of 32,760 descriptors take close to a million cycles, so the wrap runs in make test-long only
 @pytest.mark.long
 def test_top_queue_wrap_lanes64():
