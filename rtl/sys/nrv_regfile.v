@@ -89,7 +89,8 @@ module nrv_regfile #(
 );
 
   localparam RINGS = 8;
-  localparam [31:0] CAPS_VALUE = {4'd0, 4'd8, 6'd0, INLINE[0], ENCODER[0], 7'd0, LANES[8:0]};
+  localparam [3:0] CAPS_RINGS = (INLINE != 0) ? 4'd0 : 4'd8;
+  localparam [31:0] CAPS_VALUE = {4'd0, CAPS_RINGS, 6'd0, INLINE[0], ENCODER[0], 7'd0, LANES[8:0]};
   localparam IRQ_W = 17;
   localparam [11:0] RING_END = `NRV_REG_RING_BASE + 8 * `NRV_REG_RING_STRIDE;
   localparam [11:0] CMD_END = `NRV_REG_CMD_BASE + 12'h040;
