@@ -983,8 +983,14 @@ SERVE         passes the requested beats. After an abort it pads with zero
 PAD           TLAST came early, zero beats up to the requested count
 DROP_EXTRA    the count was reached without TLAST, beats are dropped up to it
 DROP_OLD      drops the rest of a TB with an older tag
-REPORT        reports a length error for the command's tag
 ============  ===============================================================
+
+Every command that reads soft bits owes one length verdict from the cycle
+its soft-bit read is accepted. The verdict is given, in command order, when
+the TLAST that ends its TB is taken (right length only on beat
+``ceil(G/64)`` with TKEEP covering soft bit ``G-1``), or at once when the
+command is aborted. The adapter never waits to hand it over, because the
+queue behind it is as deep as the sequence stream.
 
 ``nrv_inline_out`` stands in for the decoded-TB write client. It takes the
 entries of the sequence stream in order. A sequence error or a cancelled
@@ -998,9 +1004,12 @@ in which that record is raised. Taking the request first would pair the next
 job's payload with the aborted command and leave the record waiting forever.
 Each 512-bit payload beat takes one load cycle and two output cycles, so the
 stream carries at most two beats in three cycles. The final half beat, with
-TLAST, TKEEP and TUSER, is held until the write response has been given and
-the completion record has arrived. A length error whose tag matches the record
-turns an ok status into a length error. After an abort, a count of the entries
+TLAST, TKEEP and TUSER, is held until the write response has been given, the
+completion record has arrived and, for a command that read soft bits, its
+length verdict is at the head of the verdict queue. A length error there
+turns an ok status into a length error. A TB with extra beats therefore
+holds its TLAST beat until the sender's late TLAST, which the adapter takes
+at once because it drops extra beats without waiting on the decode path. After an abort, a count of the entries
 then in the sequence stream turns the status of each of them into aborted as
 it leaves.
 
@@ -1019,8 +1028,9 @@ checker ``nrv_inline_out_sva`` is bound at the inline top. It counts the open
 HARQ write-backs of every job from the combiner's tag and the DMA write
 responses, and checks that a TLAST beat with a record is presented only when
 its job has none open. It also checks that no record is offered while a
-payload moves, and that an offered record is taken within 64 cycles of
-TREADY. ``nrv_reassembly_sva`` checks the other side, that the record of a job
+payload moves, that an offered record is taken within 64 cycles of
+TREADY not spent waiting for a length verdict, and that a verdict never
+waits for room. ``nrv_reassembly_sva`` checks the other side, that the record of a job
 without output is raised no later than the next job's write request.
 
 =========  =============  ==================  ===============================
@@ -1028,7 +1038,8 @@ Stream     Direction      Depth               Contents
 =========  =============  ==================  ===============================
 seq        in to out      16                  command tag, payload flag, sequence
                                               error, flushed or aborted
-len        in to out      4                   command tag with a length error
+len        in to out      16                  length verdict of a command that
+                                              read soft bits
 =========  =============  ==================  ===============================
 
 Decoder core

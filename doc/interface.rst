@@ -874,9 +874,11 @@ Where requests meet
 * A record written after the failing completion write can reach memory before
   the ring enters the error state. It is written again, with the same content,
   when the ring is enabled, and CPL_HEAD counts it only then.
-* A CMD_CTRL write ends only the commands pushed before it. A command whose
-  TLAST beat was presented (TVALID high) before the write keeps its status,
-  because a presented beat does not change.
+* A CMD_CTRL write ends only the commands pushed before it. An abort acts in
+  the cycle after its write is accepted, also while the write waits for the B
+  response of the write before it. A command whose TLAST beat was presented
+  (TVALID high) in or before the cycle in which the abort is accepted keeps
+  its status, because a presented beat does not change.
 * A CMD_CTRL flush acts on the command FIFO two cycles after the write is
   accepted. A command that CMD_STATUS still counts then is flushed, even when
   the first beat of its TB is already presented (for example right behind the
@@ -907,6 +909,10 @@ its last beat.
   read as zero LLRs. A TB that ends earlier is padded with zero LLRs, and one
   with more beats has them dropped up to TLAST. Both decode and complete with status length
   error, unless the job reports another error.
+* The TLAST beat on ``m_axis_dec`` of a command that reads soft bits is
+  presented only after the TLAST that ends its TB has been taken from the
+  input stream, or after the command is aborted. A TB with extra beats
+  therefore holds its command's TLAST beat until the sender ends it.
 
 Every command ends with exactly one TLAST beat on ``m_axis_dec``, which
 carries its tag and status. A command with payload sends its A/8 bytes and

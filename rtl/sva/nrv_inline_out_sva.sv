@@ -17,6 +17,9 @@ module nrv_inline_out_sva (
     input logic                  job_done_valid,
     input logic                  send_final,
     input logic                  send_empty,
+    input logic                  verdict_wait,
+    input logic                  s_len_valid,
+    input logic                  s_len_ready,
     input logic                  harq_wr_req_valid,
     input logic                  harq_wr_req_ready,
     // Only the job sequence bits of the tag are used
@@ -70,15 +73,20 @@ module nrv_inline_out_sva (
   assert property (@(posedge clk) disable iff (!rst_n) payload_moving |-> !s_cpl_valid);
 
   // Take an offered record within a bound of ready cycles. Only the beats of commands
-  // that ended without a job can stand in front of it.
+  // that ended without a job can stand in front of it. Cycles spent waiting for the length
+  // verdict wait on the sender's TLAST, so they are not counted.
   logic [6:0] record_wait;
   always_ff @(posedge clk) begin
     if (!rst_n || !s_cpl_valid || s_cpl_ready) record_wait <= 7'd0;
-    else if (m_axis_tready) record_wait <= record_wait + 7'd1;
+    else if (m_axis_tready && !verdict_wait) record_wait <= record_wait + 7'd1;
   end
 
   a_record_progress :
   assert property (@(posedge clk) disable iff (!rst_n) record_wait < RECORD_BOUND);
+
+  // The verdict queue is as deep as the command order, so a verdict never waits for room
+  a_verdict_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s_len_valid |-> s_len_ready);
 
   // Count HARQ write-backs open per job. Jobs are numbered by the dispatcher's 7-bit sequence, which
   // the write-back carries in its tag, and records leave in that order. Write responses come back in
@@ -152,6 +160,9 @@ bind nrv_ldpc_inline_top nrv_inline_out_sva u_inline_out_sva (
     .job_done_valid    (u_inline_out.job_done_valid),
     .send_final        (u_inline_out.send_final),
     .send_empty        (u_inline_out.send_empty),
+    .verdict_wait      (u_inline_out.verdict_wait),
+    .s_len_valid       (u_inline_out.s_len_valid),
+    .s_len_ready       (u_inline_out.s_len_ready),
     .harq_wr_req_valid (u_shell.harq_wr_req_valid),
     .harq_wr_req_ready (u_shell.dma_wr_req_ready[0]),
     .harq_wr_tag       (u_shell.u_dec_path.u_rx_front.u_harq_combine.cbp_reg[`NRV_CBP_TAG]),

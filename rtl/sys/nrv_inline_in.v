@@ -36,7 +36,7 @@ module nrv_inline_in (
     output wire [     `NRV_TAG_W-1:0] m_seq_tag,
     output wire                       m_len_valid,
     input  wire                       m_len_ready,
-    output wire [     `NRV_TAG_W-1:0] m_len_tag
+    output wire                       m_len_err
 );
 
   localparam TAG_W = `NRV_TAG_W;
@@ -48,7 +48,6 @@ module nrv_inline_in (
   localparam ST_PAD = 3'd3;
   localparam ST_DROP_EXTRA = 3'd4;
   localparam ST_DROP_OLD = 3'd5;
-  localparam ST_REPORT = 3'd6;
 
   localparam [1:0] SEQ_RUN = 2'd0;
   localparam [1:0] SEQ_SKIPPED = 2'd1;
@@ -120,12 +119,42 @@ module nrv_inline_in (
 
   assign s_axis_tready = (serving && m_rd_ready) || dropping;
 
-  assign m_len_valid = (state_reg == ST_REPORT);
-  assign m_len_tag = job_tag_reg;
-
   wire [5:0] request_last = s_rd_req_len[5:0] - 1'b1;
   wire short_final = !s_axis_tkeep[last_byte_reg];
   wire [BEATS_W-1:0] request_beats = s_rd_req_len[BEATS_W+5:6] + {{(BEATS_W - 1) {1'b0}}, |s_rd_req_len[5:0]};
+
+  // Give one length verdict for every command that reads soft bits, in command order. An aborted
+  // command gets its verdict at the abort, because its TLAST beat must not wait for the sender.
+  reg verdict_owed_reg;
+  reg len_valid_reg;
+  reg len_err_reg;
+
+  wire tlast_served = serving && s_axis_tvalid && m_rd_ready && s_axis_tlast;
+  wire tlast_dropped = (state_reg == ST_DROP_EXTRA) && s_axis_tvalid && s_axis_tlast;
+  wire length_right = tlast_served && final_beat && !short_final;
+  wire verdict = verdict_owed_reg && (abort_job_reg || tlast_served || tlast_dropped);
+
+  assign m_len_valid = len_valid_reg;
+  assign m_len_err   = len_err_reg;
+
+  // Register the verdict. The queue behind it is as deep as the sequence stream and never refuses it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_owed_reg <= 1'b0;
+      len_valid_reg    <= 1'b0;
+      len_err_reg      <= 1'b0;
+    end else begin
+      if (waiting && s_rd_req_valid) verdict_owed_reg <= 1'b1;
+      else if (verdict) verdict_owed_reg <= 1'b0;
+
+      if (verdict) begin
+        len_valid_reg <= 1'b1;
+        len_err_reg   <= !abort_job_reg && !length_right;
+      end else if (m_len_ready) begin
+        len_valid_reg <= 1'b0;
+      end
+    end
+  end
 
   // Note a stream beat offered and not taken
   always @(posedge clk) begin
@@ -179,8 +208,7 @@ module nrv_inline_in (
             end
           end else if (s_axis_tvalid && m_rd_ready) begin
             beats_left_reg <= beats_left_reg - 1'b1;
-            if (final_beat && s_axis_tlast && short_final) state_reg <= ST_REPORT;
-            else if (final_beat && s_axis_tlast) state_reg <= ST_HEAD;
+            if (final_beat && s_axis_tlast) state_reg <= ST_HEAD;
             else if (final_beat) state_reg <= ST_DROP_EXTRA;
             else if (s_axis_tlast) state_reg <= ST_PAD;
           end
@@ -189,20 +217,16 @@ module nrv_inline_in (
         ST_PAD: begin
           if (m_rd_ready) begin
             beats_left_reg <= beats_left_reg - 1'b1;
-            if (final_beat) state_reg <= abort_job_reg ? ST_HEAD : ST_REPORT;
+            if (final_beat) state_reg <= ST_HEAD;
           end
         end
 
         ST_DROP_EXTRA: begin
-          if (s_axis_tvalid && s_axis_tlast) state_reg <= abort_job_reg ? ST_HEAD : ST_REPORT;
+          if (s_axis_tvalid && s_axis_tlast) state_reg <= ST_HEAD;
         end
 
         ST_DROP_OLD: begin
           if (s_axis_tvalid && s_axis_tlast) state_reg <= ST_HEAD;
-        end
-
-        ST_REPORT: begin
-          if (m_len_ready) state_reg <= ST_HEAD;
         end
 
         default: state_reg <= ST_HEAD;

@@ -12,7 +12,7 @@ module nrv_inline_out (
     input  wire [     `NRV_TAG_W-1:0] s_seq_tag,
     input  wire                       s_len_valid,
     output wire                       s_len_ready,
-    input  wire [     `NRV_TAG_W-1:0] s_len_tag,
+    input  wire                       s_len_err,
     input  wire                       ctrl_abort,
     input  wire                       s_wr_req_valid,
     output wire                       s_wr_req_ready,
@@ -55,7 +55,7 @@ module nrv_inline_out (
   localparam [1:0] SEQ_SKIPPED = 2'd1;
   localparam [1:0] SEQ_FLUSHED = 2'd2;
 
-  // Command order and length errors
+  // Command order and length verdicts
   wire             seq_valid;
   wire             seq_ready;
   wire [      1:0] seq_code;
@@ -63,11 +63,11 @@ module nrv_inline_out (
   wire [TAG_W-1:0] seq_tag;
   wire             len_valid;
   wire             len_ready;
-  wire [TAG_W-1:0] len_tag;
+  wire             len_err;
   wire [      4:0] seq_level;
-  // The length FIFO level is not needed: the sender only pushes while not full
+  // The verdict queue level is not needed, because the queue is as deep as the sequence stream
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      2:0] len_level;
+  wire [      4:0] len_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nrv_fifo #(
@@ -87,18 +87,18 @@ module nrv_inline_out (
   );
 
   nrv_fifo #(
-      .WIDTH (TAG_W),
-      .DEPTH (4),
-      .ADDR_W(2)
+      .WIDTH (1),
+      .DEPTH (16),
+      .ADDR_W(4)
   ) u_len_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(s_len_valid),
       .s_ready(s_len_ready),
-      .s_data (s_len_tag),
+      .s_data (s_len_err),
       .m_valid(len_valid),
       .m_ready(len_ready),
-      .m_data (len_tag),
+      .m_data (len_err),
       .level  (len_level)
   );
 
@@ -116,14 +116,15 @@ module nrv_inline_out (
   // Commands that have not ended when CMD_CTRL aborts end as aborted, in order
   reg [4:0] abort_left_reg;
   reg head_keep_reg;
+  reg stall_reg;
+  reg stall_aborted_reg;
   wire aborting = (abort_left_reg != 5'd0);
   wire head_aborted = aborting && !head_keep_reg;
   wire [4:0] seq_held = seq_level + {4'd0, s_seq_valid && s_seq_ready} - {4'd0, seq_ready};
 
-  // Leave out a command whose TLAST beat is on the stream and stalled, because a presented beat must
-  // not change its sideband. The command keeps its own status and the abort starts behind it.
-  wire tlast_shown = m_axis_tvalid && m_axis_tlast;
-  wire head_keep_next = (head_keep_reg || tlast_shown) && !seq_ready;
+  // Keep a TLAST beat that waited through the write out of the abort count
+  wire tlast_waiting = stall_reg && m_axis_tvalid && m_axis_tlast;
+  wire head_keep_next = (head_keep_reg || tlast_waiting) && !seq_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -138,11 +139,29 @@ module nrv_inline_out (
     end
   end
 
+  // Hold the abort term of a stalled beat. An abort that arrives while the beat waits for TREADY
+  // must not change its sideband.
+  wire beat_aborted = stall_reg ? stall_aborted_reg : (head_aborted || ctrl_abort);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stall_reg         <= 1'b0;
+      stall_aborted_reg <= 1'b0;
+    end else begin
+      stall_reg         <= m_axis_tvalid && !m_axis_tready;
+      stall_aborted_reg <= beat_aborted;
+    end
+  end
+
+  // Hold the TLAST beat of a command that read soft bits until its length verdict is in. The
+  // verdict stays at the head of its queue until the beat leaves, so the status cannot change.
+  wire verdict_wait = seq_payload && !len_valid;
+  wire beat_len_err = seq_payload && len_err;
+
   // Status sideband from the record
   wire [7:0] record_status = s_cpl_record[`NRV_R_STATUS];
-  wire len_hit = len_valid && (len_tag == s_cpl_record[`NRV_R_TAG]);
-  wire [7:0] status = head_aborted ? `NRV_ST_ABORTED :
-                       (len_hit && (record_status == `NRV_ST_OK)) ? `NRV_ST_LEN_ERR : record_status;
+  wire [7:0] status = beat_aborted ? `NRV_ST_ABORTED :
+                       (beat_len_err && (record_status == `NRV_ST_OK)) ? `NRV_ST_LEN_ERR : record_status;
   wire [63:0] record_user = {
     s_cpl_record[`NRV_R_ITER_MAX],
     s_cpl_record[`NRV_R_ITER_MIN],
@@ -153,19 +172,19 @@ module nrv_inline_out (
     s_cpl_record[`NRV_R_PHASE],
     s_cpl_record[`NRV_R_RESP],
     1'b0,
-    s_cpl_record[`NRV_R_TB_CRC_OK] && !head_aborted,
+    s_cpl_record[`NRV_R_TB_CRC_OK] && !beat_aborted,
     status,
     s_cpl_record[`NRV_R_TAG]
   };
-  wire [7:0] seq_status = head_aborted ? `NRV_ST_ABORTED :
+  wire [7:0] seq_status = beat_aborted ? `NRV_ST_ABORTED :
                            (seq_code == SEQ_SKIPPED) ? `NRV_ST_SEQ_ERR :
                            (seq_code == SEQ_FLUSHED) ? `NRV_ST_FLUSHED : `NRV_ST_ABORTED;
   wire [63:0] seq_user = {40'd0, seq_status, seq_tag};
 
   // Output beat
   wire send_half = (state_reg == ST_HALF) && !last_half;
-  wire send_final = (state_reg == ST_FINAL) && s_cpl_valid;
-  wire send_empty = (state_reg == ST_EMPTY) && s_cpl_valid;
+  wire send_final = (state_reg == ST_FINAL) && s_cpl_valid && !verdict_wait;
+  wire send_empty = (state_reg == ST_EMPTY) && s_cpl_valid && !verdict_wait;
   wire send_seq = (state_reg == ST_SEQ);
 
   assign m_axis_tvalid = send_half || send_final || send_empty || send_seq;
@@ -182,7 +201,7 @@ module nrv_inline_out (
   assign m_wr_resp_valid = (state_reg == ST_RESP);
   assign s_cpl_ready     = record_done;
   assign seq_ready       = record_done || (send_seq && out_fire);
-  assign len_ready       = record_done && len_hit;
+  assign len_ready       = record_done && seq_payload;
   assign job_done_valid  = seq_ready;
   assign job_done_err    = send_seq || (status != `NRV_ST_OK);
 

@@ -139,7 +139,7 @@ module nrv_ldpc_inline_top #(
   wire [      TAG_W-1:0] seq_tag;
   wire                   len_valid;
   wire                   len_ready;
-  wire [      TAG_W-1:0] len_tag;
+  wire                   len_err;
   wire                   out_req_valid;
   wire                   out_req_ready;
   wire [     ADDR_W-1:0] out_req_addr_unused;
@@ -353,7 +353,7 @@ module nrv_ldpc_inline_top #(
       .m_seq_tag         (seq_tag),
       .m_len_valid       (len_valid),
       .m_len_ready       (len_ready),
-      .m_len_tag         (len_tag)
+      .m_len_err         (len_err)
   );
 
   assign s_axis_soft_tready = axis_soft_tready_int && port_enable;
@@ -369,7 +369,7 @@ module nrv_ldpc_inline_top #(
       .s_seq_tag      (seq_tag),
       .s_len_valid    (len_valid),
       .s_len_ready    (len_ready),
-      .s_len_tag      (len_tag),
+      .s_len_err      (len_err),
       .ctrl_abort     (cmd_abort),
       .s_wr_req_valid (out_req_valid),
       .s_wr_req_ready (out_req_ready),

@@ -332,6 +332,15 @@ module nrv_regfile #(
 
   wire ctrl_write = do_write && (INLINE != 0) && (aw_addr_reg == `NRV_REG_CMD_CTRL) && w_strb_reg[0];
 
+  // Catch a CMD_CTRL abort in the cycle its write is accepted, ahead of the register update. The
+  // output stream must show it on every TLAST beat first presented after that cycle.
+  wire aw_take = s_axil_awvalid && s_axil_awready;
+  wire w_take = s_axil_wvalid && s_axil_wready;
+  wire write_accept = (aw_take || w_take) && (aw_take || aw_held_reg) && (w_take || w_held_reg);
+  wire [11:0] accept_addr = aw_held_reg ? aw_addr_reg : {s_axil_awaddr[11:2], 2'b00};
+  wire accept_abort = w_held_reg ? (w_strb_reg[0] && w_data_reg[0]) : (s_axil_wstrb[0] && s_axil_wdata[0]);
+  wire abort_write = (INLINE != 0) && write_accept && (accept_addr == `NRV_REG_CMD_CTRL) && accept_abort;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (r = 0; r < 16; r = r + 1) cmd_word_reg[r] <= 32'd0;
@@ -341,7 +350,7 @@ module nrv_regfile #(
     end else begin
       cmd_push  <= do_write && (INLINE != 0) && (aw_addr_reg == `NRV_REG_CMD_PUSH);
       // Abort wins when both bits are written
-      cmd_abort <= ctrl_write && w_data_reg[0];
+      cmd_abort <= abort_write;
       cmd_flush <= ctrl_write && !w_data_reg[0] && w_data_reg[1];
       if (do_write && wr_cmd_hit)
         cmd_word_reg[aw_addr_reg[5:2]] <= merge(

@@ -104,3 +104,19 @@ def test_inline_skip():
 @pytest.mark.long
 def test_inline_harq_fmt_multi_block():
     run_inline("inline_harq_fmt", lanes=384, testcase="four_transmissions,mixed_formats")
+
+
+def test_inline_caps():
+    run_inline("inline_caps")
+
+
+def test_inline_stalled_status():
+    run_inline("inline_stalled_status")
+
+
+def test_inline_short_reset():
+    run_inline("inline_short_reset")
+
+
+def test_inline_long_tail():
+    run_inline("inline_long_tail")
