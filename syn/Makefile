@@ -129,9 +129,14 @@ unit_report = $(if $(filter final,$(2)),NRV_STAGE=nets NRV_RESULTS=$(call pnr_re
 # both lane halves flattened into it, is mapped to cells with the units as
 # black boxes, whose parameter overrides are stripped for OpenSTA. Each unit's
 # clock pin then gets a chain of balance cells, so that the registers of every
-# unit see the clock at the latency of the latest unit.
+# unit see the clock at the latency of the latest unit. The chains are sized
+# again from the latencies that the assembled core measured, until they no
+# longer change or after three timing runs.
 PNR_GLUE = $(PNR_WORK)/nrv_dec_core_$(LANES)_glue.v
 PNR_CORE = $(PNR_WORK)/nrv_dec_core_$(LANES)_core.rpt
+core_sta = NRV_STAGE=core NRV_TOP=nrv_dec_core NRV_GLUE=$(PNR_GLUE) NRV_SDC=constraint.sdc NRV_REPORT=$(PNR_CORE) \
+  NRV_RESULTS="$(foreach unit,$(PNR_UNITS),$(call pnr_results,$(unit)))" \
+  WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" sta -no_splash -exit sta_report.tcl
 define core_report
 rm -rf $(PNR_WORK)/*/asap7/nrv_dec_core_$(LANES)
 $(ORFS) WORK_HOME=$(PNR_WORK) TOP=nrv_dec_core NICKNAME=nrv_dec_core FILELIST=rtl/core.f \
@@ -140,9 +145,14 @@ awk '/^  [A-Za-z0-9_$$]+ #\($$/ {name = $$1; skip = 1; next} \
   skip && /^  \) / {sub(/^  \) /, "  " name " "); skip = 0} !skip {print}' \
   $(call pnr_results,nrv_dec_core)/1_2_yosys.v > $(PNR_GLUE).flat
 python3 core_clock.py glue $(PNR_GLUE).flat $(PNR_GLUE) $(pnr_reports)
-NRV_STAGE=core NRV_TOP=nrv_dec_core NRV_GLUE=$(PNR_GLUE) NRV_SDC=constraint.sdc NRV_REPORT=$(PNR_CORE) \
-  NRV_RESULTS="$(foreach unit,$(PNR_UNITS),$(call pnr_results,$(unit)))" \
-  WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" sta -no_splash -exit sta_report.tcl
+$(core_sta)
+for pass in 2 3; do \
+  python3 core_clock.py glue $(PNR_GLUE).flat $(PNR_GLUE) --core $(PNR_CORE) $(pnr_reports) > $(PNR_GLUE).log \
+    || { cat $(PNR_GLUE).log; exit 1; }; \
+  cat $(PNR_GLUE).log; \
+  grep -q "balance unchanged" $(PNR_GLUE).log && break; \
+  $(core_sta) || exit 1; \
+done
 endef
 
 # Collect the unit and core reports, and fail on a missing run or line, a

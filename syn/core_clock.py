@@ -5,11 +5,14 @@ import re
 import sys
 
 # Balance cell and its delay at the fast corner when it drives another of its
-# kind or a unit's first clock buffer (ASAP7 Liberty, 10.7 ps to 11.9 ps)
+# kind (ASAP7 Liberty, 10.7 ps to 11.9 ps). The first pass sizes the chains
+# with it, and later passes with the delay that the assembled core measured.
 BALANCE_CELL = 'BUFx2_ASAP7_75t_R'
 BALANCE_STEP_PS = 11.0
 
 LATENCY_LINE = re.compile(r'^(\S+): clock latency at \d+ register and macro pins, BC median (-?[0-9.]+) ps')
+INSTANCE_LINE = re.compile(r'^\S+: (\S+) clock after (\d+) balance cells at \d+ register and macro pins, '
+                           r'BC median (-?[0-9.]+) ps')
 
 
 def unit_latencies(reports):
@@ -25,17 +28,69 @@ def unit_latencies(reports):
     return latencies
 
 
-def balance_glue(source, target, reports):
+def instance_latencies(path):
+    """Return the balance cell count and fast-corner median of every unit instance of a core report."""
+    found = {}
+    with open(path) as report:
+        for line in report:
+            match = INSTANCE_LINE.match(line)
+            if match:
+                found[match.group(1)] = (int(match.group(2)), float(match.group(3)))
+    if not found:
+        sys.exit(f"core_clock: {path} has no unit instance clock lines")
+    return found
+
+
+def chain_lengths(latencies, instances, core_report):
+    """Give each unit module its number of balance cells.
+
+    Without a core report every module is brought to the latest module's own
+    median at the nominal cell delay. With one, each chain is corrected by the
+    median that the core measured behind it, at the cell delay it measured.
+    """
+    latest = max(latencies.values())
+    if core_report is None:
+        return {module: round((latest - own) / BALANCE_STEP_PS) for module, own in latencies.items()}
+
+    measured = instance_latencies(core_report)
+    cells = {}
+    medians = {}
+    for name, module in instances.items():
+        if name not in measured:
+            sys.exit(f"core_clock: {core_report} has no clock line for {name}")
+        count, median = measured[name]
+        if cells.setdefault(module, count) != count:
+            sys.exit(f"core_clock: instances of {module} have different balance chains in {core_report}")
+        medians.setdefault(module, []).append(median)
+    medians = {module: sum(values) / len(values) for module, values in medians.items()}
+
+    # Take each chain's delay per cell from the core, and size every chain
+    # again to reach the latest unit's own median
+    steps = {module: (medians[module] - latencies[module]) / cells[module] for module in cells if cells[module] > 0}
+    default = sum(steps.values()) / len(steps) if steps else BALANCE_STEP_PS
+    if min(list(steps.values()) + [default]) <= 0:
+        sys.exit("core_clock: a measured balance cell delay is not positive")
+    target = max(latencies.values())
+    lengths = {module: round((target - latencies[module]) / steps.get(module, default)) for module in cells}
+    spread = max(medians.values()) - min(medians.values())
+    cell_delays = ', '.join(f"{module} {step:.1f} ps" for module, step in sorted(steps.items()))
+    print(f"core_clock: medians spread over {spread:.1f} ps, measured per balance cell: {cell_delays or 'none'}")
+    if lengths == cells:
+        print("core_clock: balance unchanged")
+    return lengths
+
+
+def balance_glue(source, target, reports, core_report=None):
     """Rename the unit instances of a flattened core glue and give each a delay chain on its clock.
 
     Every unit's clock is delayed to the latency of the latest unit, so that the
     registers of every unit see the clock at one latency target.
     """
     latencies = unit_latencies(reports)
-    latest = max(latencies.values())
     with open(source) as glue:
         lines = glue.read().split('\n')
 
+    # Find the unit instances and their clock connections
     header = re.compile(r'^  (\w+) (\\\S+|\w+)\s*\($')
     chains = []
     current = None
@@ -44,35 +99,34 @@ def balance_glue(source, target, reports):
         if match and match.group(1) in latencies:
             module, name = match.groups()
             name = re.sub(r'^\\g_half\[(\d+)\]\.u_half\.', r'half\1_', name)
-            length = round((latest - latencies[module]) / BALANCE_STEP_PS)
             lines[number] = f"  {module} {name} ("
-            current = (module, name, length, [])
+            current = (module, name, [])
             chains.append(current)
         elif current and line.strip() in ('.clk(clk),', '.clk(clk)'):
-            module, name, length, hits = current
-            hits.append(number)
-            if length:
-                lines[number] = line.replace('.clk(clk)', f'.clk({name}_clk)')
+            current[2].append(number)
         elif current and line.strip() == ');':
             current = None
-
-    # Write the chains before the end of the module
-    cells = []
-    for module, name, length, hits in chains:
-        if len(hits) != 1:
-            sys.exit(f"core_clock: instance {name} of {module} has {len(hits)} clock connections to clk")
-        nets = ['clk'] + [f"{name}_clk_{stage}" for stage in range(1, length)] + [f"{name}_clk"]
-        for stage in range(length):
-            cells.append(f"  wire {nets[stage + 1]};")
-        for stage in range(length):
-            cells.append(f"  {BALANCE_CELL} {name}_clk_buf{stage} (.A({nets[stage]}), .Y({nets[stage + 1]}));")
-        print(f"core_clock: {name} ({module}) at {latencies[module]:.1f} ps, {length} balance buffers "
-              f"to {latest:.1f} ps")
     if not chains:
         sys.exit(f"core_clock: no unit instance in {source}")
     for module in latencies:
         if not any(chain[0] == module for chain in chains):
             sys.exit(f"core_clock: no instance of {module} in {source}")
+    lengths = chain_lengths(latencies, {name: module for module, name, _ in chains}, core_report)
+
+    # Write the chains before the end of the module
+    cells = []
+    for module, name, hits in chains:
+        if len(hits) != 1:
+            sys.exit(f"core_clock: instance {name} of {module} has {len(hits)} clock connections to clk")
+        length = lengths[module]
+        if length:
+            lines[hits[0]] = lines[hits[0]].replace('.clk(clk)', f'.clk({name}_clk)')
+        nets = ['clk'] + [f"{name}_clk_{stage}" for stage in range(1, length)] + [f"{name}_clk"]
+        for stage in range(length):
+            cells.append(f"  wire {nets[stage + 1]};")
+        for stage in range(length):
+            cells.append(f"  {BALANCE_CELL} {name}_clk_buf{stage} (.A({nets[stage]}), .Y({nets[stage + 1]}));")
+        print(f"core_clock: {name} ({module}) at {latencies[module]:.1f} ps, {length} balance buffers")
     end = max(number for number, line in enumerate(lines) if line.startswith('endmodule'))
     lines[end:end] = cells
     with open(target, 'w') as glue:
@@ -192,7 +246,9 @@ def join_spef(output, design, clock, units):
 
 def main():
     command = sys.argv[1:2]
-    if command == ['glue'] and len(sys.argv) > 4:
+    if command == ['glue'] and len(sys.argv) > 5 and sys.argv[4] == '--core':
+        balance_glue(sys.argv[2], sys.argv[3], sys.argv[6:], sys.argv[5])
+    elif command == ['glue'] and len(sys.argv) > 4:
         balance_glue(sys.argv[2], sys.argv[3], sys.argv[4:])
     elif command == ['spef'] and len(sys.argv) > 5:
         units = []
@@ -203,7 +259,7 @@ def main():
             units.append(fields)
         join_spef(sys.argv[2], sys.argv[3], sys.argv[4], units)
     else:
-        sys.exit("usage: core_clock.py glue GLUE_IN GLUE_OUT UNIT_REPORT...\n"
+        sys.exit("usage: core_clock.py glue GLUE_IN GLUE_OUT [--core CORE_REPORT] UNIT_REPORT...\n"
                  "       core_clock.py spef SPEF_OUT DESIGN CLOCK INSTANCE=SPEF=NET=DRIVER...")
 
 

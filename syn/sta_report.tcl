@@ -137,6 +137,31 @@ if {$stage == "pnr-summary"} {
       }
       set value($section) [lrange $fields 1 end]
     }
+
+    # Check the hold slack of every pair of units in the core less the skew
+    # by which the launching unit's clock median trails the capturing one's,
+    # because the balance cells stand for a core tree that brings every unit
+    # to one latency
+    if {$core} {
+      set pair_count [dict create WC 0 BC 0]
+      while {[gets $in line] >= 0} {
+        if {![regexp {^\S+ (WC|BC) hold from (\S+) to (\S+): worst (-?[0-9.]+) ps, clock medians (-?[0-9.]+) ps and\
+              (-?[0-9.]+) ps, } $line -> corner from to worst launch capture]} {
+          continue
+        }
+        dict incr pair_count $corner
+        set skew [expr {max(0.0, $launch - $capture)}]
+        if {$worst - $skew < $core_hold_margin} {
+          lappend violations [format "%s: %s hold from %s to %s %.1f ps, less %.1f ps of clock skew, under the %.1f ps\
+            that the assembled core keeps" $run $corner $from $to $worst $skew $core_hold_margin]
+        }
+      }
+      dict for {corner count} $pair_count {
+        if {$count == 0} {
+          fail "$path has no hold line between units at corner $corner"
+        }
+      }
+    }
     close $in
     lassign $value(cells) top cells macros area untimed endpoints
     if {$core} {
@@ -214,20 +239,33 @@ proc launch_index {pins} {
   return [expr {[llength $pins] - 1}]
 }
 
-# Give the slack and description of the worst path of one corner that leaves
-# one unit instance and enters another, among the four worst paths of every
-# endpoint
-proc worst_between_units {corner min_max instances} {
-  foreach path_end [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 100000 \
-      -endpoint_path_count 4 -sort_by_slack] {
-    set pins [[$path_end path] pins]
-    set from [lindex [split [get_full_name [lindex $pins [launch_index $pins]]] /] 0]
-    set to [lindex [split [get_full_name [$path_end pin]] /] 0]
-    if {$from != $to && [lsearch -exact $instances $from] >= 0 && [lsearch -exact $instances $to] >= 0} {
-      return [list [expr {[$path_end slack] * 1e12}] [describe_path $path_end]]
+# Give the slack and description of the worst hold path of one corner from
+# each unit instance into each other, among the four worst paths of every
+# endpoint that the instance's outputs reach
+proc hold_between_units {corner instances} {
+  set pairs [dict create]
+  foreach from $instances {
+    set outputs [get_pins -quiet -of_objects [get_cells $from] -filter "direction == output"]
+    if {[llength $outputs] == 0} {
+      fail "unit instance $from has no output pin"
+    }
+    foreach path_end [find_timing_paths -path_delay min -scenes $corner -through $outputs \
+        -group_path_count 100000 -endpoint_path_count 4 -sort_by_slack] {
+      set to [lindex [split [get_full_name [$path_end pin]] /] 0]
+      if {$to == $from || [lsearch -exact $instances $to] < 0 || [dict exists $pairs "$from $to"]} {
+        continue
+      }
+      set pins [[$path_end path] pins]
+      if {[lindex [split [get_full_name [lindex $pins [launch_index $pins]]] /] 0] != $from} {
+        continue
+      }
+      dict set pairs "$from $to" [list [expr {[$path_end slack] * 1e12}] [describe_path $path_end]]
     }
   }
-  fail "no path between units at corner $corner"
+  if {[dict size $pairs] == 0} {
+    fail "no path between units at corner $corner"
+  }
+  return $pairs
 }
 
 # Describe a path by its launching pin, endpoint and logic depth
@@ -446,9 +484,17 @@ if {$stage == "final" || $stage == "core"} {
         (%.1f to %.1f), WC median %.1f ps (%.1f to %.1f)" $top $instance $balance \
         {*}[spread [dict get $fast $instance]] {*}[lrange [spread [dict get $slow $instance]] 1 end]]
     }
+    # Give each pair's hold slack with both clock medians, so that the
+    # summary can take back the skew that the balance cells leave
     foreach corner $corners {
-      lappend lines [format "%s %s hold between units: worst %.1f ps, %s" $top $corner \
-        {*}[worst_between_units $corner min $unit_instances]]
+      set latencies [expr {$corner == "BC" ? $fast : $slow}]
+      dict for {pair found} [hold_between_units $corner $unit_instances] {
+        lassign $pair from to
+        lassign $found slack path
+        lappend lines [format "%s %s hold from %s to %s: worst %.1f ps, clock medians %.1f ps and %.1f ps, %s" \
+          $top $corner $from $to $slack [lindex [spread [dict get $latencies $from]] 1] \
+          [lindex [spread [dict get $latencies $to]] 1] $path]
+      }
     }
   }
 }
@@ -571,11 +617,13 @@ foreach line [split $violators "\n"] {
   if {$section == "fanout" || ![regexp {^(\S+)\s.*VIOLATED} $line -> name]} {
     continue
   }
+  # A port's net carries the port's name, and get_nets takes no port object
   set pin [get_pins -quiet $name]
-  if {[llength $pin] == 0} {
-    set pin [get_ports -quiet $name]
+  if {[llength $pin] > 0} {
+    set net [get_nets -quiet -of_objects $pin]
+  } else {
+    set net [get_nets -quiet $name]
   }
-  set net [get_nets -quiet -of_objects $pin]
   if {[llength $net] == 0} {
     continue
   }

@@ -41,15 +41,16 @@ run time and peak memory taken from the flow's stage logs. The core is also
 timed as a whole in `nrv_dec_core_16_core.rpt`, from its own glue netlist and
 the six routed unit instances, each with its own clock tree and parasitics,
 against the ports of the core. That report adds the clock latency of every
-unit instance and the worst hold path between two units at each corner.
-`summary_16.rpt` holds one line per unit and one for the core. It fails when
-a report is missing, when a line does not parse, and on any DRC violation,
-unrouted net, untimed endpoint, negative setup or hold slack at either
-corner, or hold slack under 10 ps in the assembled core. `make -C syn pnr-report` reads the finished runs again
-without running the flow.
+unit instance and the worst hold path from each unit into each other at
+both corners. `summary_16.rpt` holds one line per unit and one for the core.
+It fails when a report is missing, when a line does not parse, and on any
+DRC violation, unrouted net, untimed endpoint, negative setup or hold slack
+at either corner, or hold slack under 10 ps in the assembled core or between
+two of its units (see "The assembled core"). `make -C syn pnr-report` reads
+the finished runs again without running the flow.
 
-A unit layout takes 35 to 95 minutes with two to seven threads. The
-scheduler's detailed router grows to about 19 GB and the datapath's to about
+A unit layout takes 35 to 125 minutes with two to seven threads. The
+scheduler's detailed router grows to about 18 GB and the datapath's to about
 11 GB, so the scheduler must route alone on a 24 GB machine. `make pnr` runs
 two units at once (`PNR_JOBS`) with two threads each (`PNR_CORES`), and the
 flow continues a run from its last finished stage. You should start it on
@@ -120,9 +121,10 @@ Without that clear, the unknown sign reaches the convergence flag
 | --- | --- |
 | Clock `clk` | 2222 ps (450 MHz) |
 | Clock uncertainty | 50 ps for setup, 20 ps for hold |
-| Input delay, maximum and minimum | 666.6 ps (30 % of the period) and 555.5 ps (25 %) from the clock edge |
-| Input delay of an input that reaches a RAM macro without passing a register | 666.6 ps and 0 ps from the macro's write clock pin |
-| Output delay, maximum and minimum | 666.6 ps and 20 ps |
+| Input delay, maximum and minimum | 666.6 ps (30 % of the period) and 0 ps, from the clock pin of the first macro or register that the input reaches |
+| Output delay, maximum and minimum | 666.6 ps and -10 ps, from the clock pin of the first register that launches the output |
+| Input drive | a `BUFx2_ASAP7_75t_R` on every input but `clk` |
+| Output load | 2 fF on every output |
 | Corners | WC (SS, 100 C) for setup, WC and BC (FF, 25 C) after layout |
 
 The same input and output budgets apply to each unit when it is synthesized on
@@ -130,27 +132,27 @@ its own, so a path that crosses from one unit into the next has 30 % of the
 cycle on either side. A combinational path from an input to an output of a
 unit has 840 ps.
 
-The minimum input delay stands for a driving register whose clock arrives
-through a tree as deep as the one inside the block (485 ps to 540 ps at the
-slow corner for the 16-lane core). With a smaller value, every input path
-would need about 500 ps of hold buffers after CTS.
+A port of a unit faces the registers and macros of a neighbouring unit, and
+the level above the units balances their clocks to one latency (see "The
+assembled core"). Each port is therefore timed from the arrival of the clock
+at the register or macro behind it (`-reference_pin`), which follows the
+clock tree at every corner. With a minimum input delay of 0 from that pin,
+the driving register is given no clock-to-output delay at all, and the skew
+that balancing leaves between units is covered by the 20 ps of hold
+uncertainty and checked in the assembled core. An output must stay stable
+for the hold time of the capturing flip-flop (about 9 ps at the fast
+corner), so its minimum output delay is -10 ps from the clock of the
+register that launches it. OpenSTA keeps one reference pin per port, so the
+maximum delays use the same pin.
 
-A RAM macro holds its pins for 50 ps after its clock, and the macros of a
-unit can sit later on its clock tree than the registers of the unit that
-drives them. At the fast corner the clock arrives early everywhere, so the
-fixed 555.5 ps covered these paths in the unit runs while the core assembled
-from the routed units missed hold on them by up to 19.8 ps (scheduler registers to
-the Q-buffer, minimum and posterior macro controls of the datapath). An input
-that reaches a macro pin without passing a register is therefore timed from
-the arrival of the clock at that macro (`-reference_pin`), which follows the
-tree at every corner, so the unit repairs its hold against the macro's own
-clock. OpenSTA keeps one reference pin per port, so the maximum delay is
-taken from the same pin, and registers that the same input reaches are held
-to the same rule. An input that reaches several macros is referenced to the
-first in name order, and a two-port macro to its write clock, which shares
-one net with its read clock. At 16 lanes the rule covers 58 inputs of the
-datapath and 8 of the input unit. The scheduler, the output unit and the
-core have no such input.
+An input is referenced to the first macro it reaches in name order, and only
+when it reaches no macro to the first register, because the macros of a
+unit can sit later on its clock tree than its registers. A two-port macro is
+referenced to its write clock, which shares one net with its read clock. An
+output that no register launches takes the reference of the first input that
+reaches it, and a port that reaches no register or macro is timed from the
+clock edge. At 16 lanes the datapath has 58 inputs referenced to a macro and
+173 to a register.
 
 Before placement, paths from `rst_n` are not timed. The reset net has no
 buffer tree until placement, and its fanout delay would hide the data
@@ -343,63 +345,49 @@ check, which launches and captures on one edge, so `constraint.sdc` keeps
 hold with a margin of 10 ps. The layer scheduler is placed at a density of
 0.38 instead of 0.50, to spread its ROM and scoreboard logic.
 
-The runs below are the unit runs of `make pnr` on the RTL of release 1.3,
-with layer skipping, on an eight-core machine. Up to three ran at a time,
-beside single core simulations, a frame-error-rate run and the proof
-experiments of that session, so their run times are longer than on an idle
-machine. The input unit ran with two threads, the output unit with three,
-the datapath with four and the scheduler with five up to global routing and
-seven in detailed routing, which started only after the other routers had
-ended. The output unit is unchanged since release 1.1 and gave the same
-cells, wire length, violation counts and slacks. Memory is the peak of the
-flow's largest step, and run time is the sum of its steps.
+The runs below are the unit runs of `make pnr` on the present RTL and
+constraints, on an eight-core machine. The datapath (four threads) and the
+input unit (three) ran together, the output unit (two) joined them, and the
+scheduler (six) started as those three finished routing, beside synthesis
+and single simulations, so their run times are longer than on an idle
+machine. Memory is the peak of the flow's largest step, and run time is the
+sum of its steps.
 
-| Unit at 16 lanes | Cells after layout | Hold buffers after CTS | Detailed routing | Peak memory | Run time |
+| Unit at 16 lanes | Cells after layout | Hold buffers after CTS | Detailed routing violations by pass | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | 17,459 (2 macros) | 1,158 | 0 in the fifth pass (5,041, 572, 393 and 5 before), 18,157 of 18,157 nets, 84,068 um | 5.9 GB | 86.5 min |
-| `nrv_layer_sched` | 44,336 | 484 | 0 in the seventh pass (12,872, 1,844, 1,194, 46, 1 and 1 before), 44,434 of 44,434 nets, 284,965 um | 18.9 GB | 95.1 min |
-| `nrv_dec_datapath` | 24,273 (10 macros) | 2,648 | 0 in the fifth pass (5,700, 480, 304 and 2 before), 24,934 of 24,934 nets, 171,535 um | 10.8 GB | 58.4 min |
-| `nrv_dec_output` | 21,462 | 1 | 0 in the fourth pass (4,736, 366 and 111 before), 21,412 of 21,412 nets, 85,376 um | 7.7 GB | 68.3 min |
+| `nrv_dec_input` | 17,964 (2 macros) | 1,635 | 5,163, 564, 306, 3, 0; 18,663 of 18,663 nets, 84,722 um | 5.9 GB | 103.3 min |
+| `nrv_layer_sched` | 46,285 | 2,422 | 12,631, 1,780, 1,317, 12, 0; 46,393 of 46,393 nets, 287,062 um | 17.5 GB | 98.9 min |
+| `nrv_dec_datapath` | 24,518 (10 macros) | 2,880 | 5,831, 710, 364, 6, 0; 25,188 of 25,188 nets, 171,566 um | 10.3 GB | 125.0 min |
+| `nrv_dec_output` | 21,608 | 124 | 4,608, 364, 118, 0; 21,548 of 21,548 nets, 84,792 um | 6.9 GB | 98.1 min |
 
 | Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold | Clock latency, BC median |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | +347.6 ps | +98.0 ps | +965.9 ps | +34.7 ps | 103.0 ps |
-| `nrv_layer_sched` | +158.6 ps | +52.0 ps | +677.5 ps | +16.1 ps | 154.1 ps |
-| `nrv_dec_datapath` | +668.9 ps | +29.1 ps | +1,236.9 ps | +13.4 ps | 152.8 ps |
-| `nrv_dec_output` | +943.1 ps | +47.6 ps | +1,247.2 ps | +15.4 ps | 117.4 ps |
+| `nrv_dec_input` | +361.6 ps | +92.7 ps | +941.2 ps | +33.5 ps | 101.3 ps |
+| `nrv_layer_sched` | +254.6 ps | +52.0 ps | +672.4 ps | +15.1 ps | 152.9 ps |
+| `nrv_dec_datapath` | +695.5 ps | +34.9 ps | +1,239.6 ps | +12.4 ps | 150.6 ps |
+| `nrv_dec_output` | +647.2 ps | +42.4 ps | +1,077.4 ps | +6.2 ps | 117.1 ps |
 
-Layer skipping took the scheduler from 29,777 to 49,750 cells after
-synthesis, mostly for the frame tables (68 shifts of 9 bits per half), the
-settled history and pending counts of every row per half and slot, and the
-layer-position table of the prefetch. Its detailed router
-peaked at 18.9 GB with seven threads, so the unit was not split. It must run
-alone. Its first layout came out of clock-tree synthesis with -160.1 ps of
-setup slack at the slow corner on the `r0_shift` outputs, whose path read
-the frame table at the issue stage's column, subtracted and wrapped modulo
-Zc. The issue stage now
-holds its column's table entry in a register that follows the table, read as
-the stage loads and rewritten by a write to that column, so the output path
-starts at that register. The second layout has +158.6 ps there after routing.
+Timing every port from the clock of the register behind it, rather than
+from a fixed 555.5 ps, took the hold buffers after CTS from 1,158 to 1,635
+in the input unit, 484 to 2,422 in the scheduler, 2,648 to 2,880 in the
+datapath and 1 to 124 in the output unit. The flow repairs hold with a
+margin of 40 ps in the input unit, 20 ps in the scheduler and the datapath
+and 10 ps in the output unit (`config.mk`).
 
-The datapath's first layout of this version came out of routing with +4.4 ps
-of its own at the fast corner and left the assembled core at +9.4 ps, 0.6 ps
-short of the 10 ps it keeps, on a path from a check-node output register to
-a Q-buffer bypass register (0 logic levels). It routed in five passes (5,350,
-551, 279, 2 and 0 violations), with 2,061 hold buffers after CTS, 170,923 um
-of wire, 10.8 GB and 78.4 minutes. `config.mk` now repairs hold in the
-datapath with 20 ps, as in the scheduler, and the datapath was laid out
-again from synthesis, which gives the figures above.
+The scheduler holds most of its cells in the frame tables of layer skipping
+(68 shifts of 9 bits per half), the settled history and pending counts of
+every row per half and slot, and the layer-position table of the prefetch.
+Its detailed router peaked at 17.5 GB, so it must route alone on a 24 GB
+machine. It is placed at density 0.38 and has one register copy of every
+memory port control per half. The issue stage holds its column's
+frame-table entry in a register that follows the table, so the `r0_shift`
+output path starts at a register.
 
 The input unit repairs hold with 40 ps, because its macro write-data pins
-lost about 19 ps between the estimate after CTS and the routed result in an
-earlier version. The scheduler repairs with 20 ps, because in release 1.1 its
-issue pipeline registers came out of routing at +9.1 ps with 10 ps.
-
-The scheduler of two halves has one register copy of every memory port
-control per half. It routed at density 0.38 with no global routing overflow.
-Its worst setup path runs from the issue stage's shift field to the
-`r0_shift` output (21 logic levels), through the frame subtraction and the
-wrap modulo Zc.
+lose about 19 ps between the estimate after CTS and the routed result. The
+scheduler and the datapath repair with 20 ps, because registers of both came
+out of routing short of the 10 ps that the assembled core keeps when they
+repaired with 10 ps.
 
 #### The assembled core
 
@@ -412,47 +400,54 @@ instances: one scheduler, one output unit, and an input unit and a datapath
 in each half (`half0_u_input`, `half1_u_datapath` and so on).
 
 Each unit's clock tree is built in its own run, so the units reach their
-registers at different latencies (at the fast corner, medians of 99.6 ps in
-the input unit to 163.2 ps in the datapath). With the core's clock wiring
-taken as zero, release 1.0's core had only +0.5 ps of hold between the
-scheduler and the datapath, whose tree was 40 ps later. The core therefore
-gives the units one latency target. `core_clock.py` reads each unit's
-median fast-corner latency from its report and puts a chain of `BUFx2`
-balance cells ahead of each unit's clock pin (about 11 ps per cell at the
-fast corner), so that every unit reaches the latency of the latest one. This
-stands for the balancing that the core's own clock tree must do when the
-units are placed together. The balance cells are not placed, so their wires
-are ideal. The core report gives the latency of every unit after its cells
-and the worst hold path between two units at each corner, and
-`summary_16.rpt` fails when the core has less than 10 ps of hold slack at
-either corner.
+registers at different latencies (at the fast corner, medians of 101.3 ps in
+the input unit to 152.9 ps in the scheduler). The core therefore gives the
+units one latency target, which stands for the balancing that the core's own
+clock tree must do when the units are placed together. `core_clock.py` puts
+a chain of `BUFx2` balance cells ahead of each unit's clock pin. The first
+timing run sizes the chains at a nominal 11 ps per cell, and each later run
+sizes them again from the latency and the delay per cell that the assembled
+core measured behind each chain, until the lengths no longer change or three
+runs have been made. The balance cells are not placed, so their wires are
+ideal. The core report gives the latency of every unit after its cells and
+the worst hold path from each unit into each other at both corners, with
+both units' clock medians.
+
+`summary_16.rpt` fails when any hold slack of the core is negative or under
+10 ps, and when the hold slack of a pair of units, less the amount by which
+the launching unit's clock median trails the capturing unit's, is under
+10 ps at either corner. Only that lead can be a credit, because a tree that
+brings every unit to one latency would take it away.
 
 | Unit instance | Balance cells | BC median latency (spread) | WC median latency (spread) |
 | --- | --- | --- | --- |
-| `half0_u_input`, `half1_u_input` | 5 | 177.4 ps (170.4 to 185.4) | 322.7 ps (317.3 to 330.4) |
-| `u_sched` | 0 | 154.1 ps (146.4 to 169.1) | 237.4 ps (228.7 to 250.1) |
-| `half0_u_datapath`, `half1_u_datapath` | 0 | 152.8 ps (101.1 to 178.0) | 232.9 ps (135.6 to 250.8) |
-| `u_output` | 3 | 166.7 ps (159.7 to 177.2) | 299.3 ps (291.9 to 309.7) |
+| `half0_u_input`, `half1_u_input` | 3 | 151.8 ps (145.6 to 163.7) | 274.2 ps (270.0 to 279.8) |
+| `u_sched` | 0 | 152.9 ps (142.3 to 167.2) | 236.0 ps (223.6 to 248.4) |
+| `half0_u_datapath`, `half1_u_datapath` | 0 | 150.6 ps (100.5 to 183.7) | 230.5 ps (134.4 to 244.0) |
+| `u_output` | 2 | 154.6 ps (146.4 to 162.6) | 275.5 ps (266.9 to 280.7) |
 
-The balance cells slow down more than the unit trees at the slow corner, so
-the units, balanced at the fast corner, have median latencies from 232.9 ps
-to 322.7 ps at the slow corner. That skew costs setup only, and the core
-keeps +69.8 ps of setup slack there.
+The unit medians agree within 4.0 ps at the fast corner after three timing
+runs (5 and 3 cells, then 4 and 2, then 3 and 2 for the input and output
+units, at 14.7 ps to 16.3 ps per cell). The balance cells slow down more
+than the unit trees at the slow corner, so there the medians spread from
+230.5 ps to 275.5 ps.
 
-| Core at 16 lanes | WC setup | WC hold | BC setup | BC hold | BC hold between units |
+| Core at 16 lanes | WC setup | WC hold | BC setup | BC hold | Least hold between units, less clock lead |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_core`, 149,329 cells and 24 macros | +69.8 ps | +46.6 ps | +678.0 ps | +15.4 ps | +29.8 ps |
+| `nrv_dec_core`, 152,919 cells and 24 macros | +352.6 ps | +1.1 ps | +665.0 ps | -1.3 ps | +16.3 ps (BC, scheduler to datapath), +128.0 ps (WC, scheduler to output unit) |
 
-The worst hold path of the core at the fast corner lies inside the output
-unit (+15.4 ps, between two registers of its rotator), and the worst one
-between units runs from the scheduler's issue position register to a
-lane-group register of the datapath through two cells (+29.8 ps, and +46.6 ps
-at the slow corner, from the scheduler to the input unit). The worst setup
-path of the core runs from the input unit's parameter register through the
-glue's ready select to the `s_load_ready` port (19 logic levels), and it has
-less slack than in release 1.1 (+159.3 ps), because the input unit's clock
-arrives later by its five balance cells and its own path to that port is
-longer with the wider code-block parameters.
+Every path between two units keeps at least 16.3 ps of hold after the lead
+is taken off (scheduler Q-buffer slot register to the datapath's Q-buffer
+macro address, +18.6 ps less a 2.3 ps lead). The core misses hold on two of
+its own input ports, which the summary reports: `s_load_half` into the
+output unit's load-order FIFO at the fast corner (-1.3 ps, 3 logic levels)
+and `rst_n` into the output unit's busy register at the slow corner
+(+1.1 ps, under the 10 ps). A core port keeps one reference pin, the clock
+of the first macro or register it reaches in name order, which lies in
+another unit than the capturing register, so these two checks see the skew
+between units that the pair check takes off. The miss is listed in the
+known issues. The worst setup path runs from the `s_load_params` port into
+the input unit's beat register (18 logic levels).
 
 Each unit's parasitics are read under its instance path. A net that reaches
 a unit port then loses the wire between the port and the unit's first cell,
@@ -465,6 +460,6 @@ leaves between the units. The data nets between units still lose their port
 wires, which makes their data arrive early. That is pessimistic for hold, and
 for setup the lost wire is small against the slack.
 
-`make gate` on the four routed netlists of release 1.3 (`6_final.v`) passes both runs, the netlist core from X and the 16-lane RTL, with the same four tests as in release 1.1, in 415 s for both runs.
-all four tests with every macro word and flip-flop starting at X, and on the
-16-lane RTL: 13 code blocks bit-exact with the model in 9,166 cycles (`blocks` 6 in 4,850 cycles, `joins` 4 with joins at stream iterations 3 and 2, `stream_changes` 3 with two stream changes that waited), each control output known from the end of reset, in 184 s for both runs.
+`make gate` on the four routed netlists of these runs (`6_final.v`) passes
+both runs, the netlist core from X and the 16-lane RTL, with the four tests
+above, in 532 s.
