@@ -240,30 +240,30 @@ The tables below give the figures of the last runs. Slack is in ps at the WC
 corner before placement, and the worst path is the one with the least setup
 slack.
 
-The runs below come from one `make synth` of a clean copy of the release 1.3
-tree with nothing kept from earlier runs (40 minutes with three runs at a time
-on five cores of an eight-core machine, beside a layout run and CI on the other
-cores). Each row is one run, and its report is
+The runs below come from one `make synth` of a clean copy of the present
+tree and constraints with nothing kept from earlier runs (three runs at a
+time on an eight-core machine, beside layout runs; the lane half's timing
+report was run again after a fix to the report script). Each row is one run, and its report is
 `build/syn/synth/<run>_384_synth.rpt`. The total negative slack of every run
 is 0, and no endpoint of any run is untimed.
 
 | Run at 384 lanes | Cells | Macros | Area (um2) | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_cnu` (one lane) | 1,047 | 0 | 135 | 196 | input `w_fin_sel` to output `w_changed`, 15 levels, against the 840 ps unit budget |
-| `nrv_dec_half` (lanes as 384 instances of the lane run) | 257,944 | 191 | 111,187 | 694 | `u_input.lane_pos_reg` to output `s_load_ready`, 14 levels |
-| `nrv_dec_core` (scheduler and output stage, both halves as instances of the half run) | 98,527 | 14 | 16,406 | 548 | `abort_ring` to `done_converged`, 9 levels |
-| `nrv_rx_front` (with the HARQ expander and compressor) | 202,216 | 48 | 38,975 | 300 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
-| `nrv_dispatch` | 28,651 | 0 | 3,838 | 449 | `abort_ring` to `pool_job_valid`, 11 levels |
-| `nrv_iter_pool` | 6,659 | 0 | 758 | 178 | `pool_req_tag` to `pool_req_ready`, 16 levels |
-| `nrv_reassembly` | 11,291 | 0 | 1,494 | 381 | `s_order_data` to `s_order_ready`, 12 levels |
-| `nrv_enc_path` | 142,901 | 14 | 21,362 | 370 | `abort_ring` to `u_encoder.in_buf_reg`, 27 levels |
-| `nrv_dma` | 239,934 | 72 | 46,078 | 622 | `rd_req_len` to a read command FIFO entry, 15 levels |
-| `nrv_job_queue` | 42,212 | 8 | 7,405 | 200 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 19 levels |
-| `nrv_regfile` | 15,096 | 0 | 1,906 | 986 | `stat_job_valid` to `stat_errors_reg`, 9 levels |
-| `nrv_regfile_inline` | 19,203 | 0 | 2,408 | 1,013 | `stat_job_valid` to `stat_jobs_reg`, 9 levels |
-| `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 815 | `push` to `drop`, 2 levels |
-| `nrv_inline_in` | 2,045 | 0 | 199 | 346 | `s_cmd_data` to `s_cmd_ready`, 12 levels |
-| `nrv_inline_out` | 5,220 | 0 | 723 | 507 | `s_cpl_record` to `m_axis_tuser`, 9 levels |
+| `nrv_dec_cnu` (one lane) | 1,047 | 0 | 135 | 180 | `w_fin_sel` to `w_changed`, 15 levels, against the 840 ps unit budget |
+| `nrv_dec_half` (lanes as 384 instances of the lane run) | 257,944 | 191 | 111,187 | 686 | `u_input.lane_pos_reg` to `s_load_ready`, 14 levels |
+| `nrv_dec_core` (scheduler and output stage, both halves as instances of the half run) | 98,527 | 14 | 16,406 | 535 | `abort_ring` to `done_converged`, 9 levels |
+| `nrv_rx_front` (with the HARQ expander and compressor) | 202,216 | 48 | 38,975 | 294 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
+| `nrv_dispatch` | 28,651 | 0 | 3,838 | 436 | `abort_ring` to `pool_job_valid`, 11 levels |
+| `nrv_iter_pool` | 6,659 | 0 | 758 | 154 | `pool_req_tag` to `pool_req_ready`, 15 levels |
+| `nrv_reassembly` | 11,291 | 0 | 1,494 | 349 | `s_order_data` to `s_order_ready`, 12 levels |
+| `nrv_enc_path` | 142,901 | 14 | 21,362 | 350 | `abort_ring` to `u_encoder.in_buf_reg`, 27 levels |
+| `nrv_dma` | 239,934 | 72 | 46,078 | 611 | `rd_req_len` to `g_rd.u_chan.u_cmd.mem_reg`, 15 levels |
+| `nrv_job_queue` | 42,212 | 8 | 7,405 | 190 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 19 levels |
+| `nrv_regfile` | 14,700 | 0 | 1,883 | 979 | `stat_job_valid` to `stat_errors_reg`, 9 levels |
+| `nrv_regfile_inline` | 19,631 | 0 | 2,426 | 1,012 | `stat_job_valid` to `stat_errors_reg`, 9 levels |
+| `nrv_cmd_fifo` | 10,917 | 12 | 2,491 | 784 | `push` to `drop`, 2 levels |
+| `nrv_inline_in` | 2,040 | 0 | 199 | 318 | `s_axis_tuser` to `s_cmd_ready`, 12 levels |
+| `nrv_inline_out` | 5,133 | 0 | 702 | 505 | `s_cpl_record` to `m_axis_tuser`, 7 levels |
 
 The levels above the units were timed with the synthesized model of every
 unit below them, and no port budget model. A path that crosses a level is
@@ -273,12 +273,12 @@ that the path passes no cell of the level itself.
 
 | Level at 384 lanes | Cells | Unit instances | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_path` | 620 | 6 | 472 | `u_dispatch` into the statistics outputs (`stat_cb_iters`), 8 levels |
-| `nrv_sys_shell` (both builds) | 24 | 3 | 537 | `abort_ring` through `u_dec_path` to `soft_skip`, 2 levels |
-| `nrv_ldpc_lookaside_top` | 1 | 3 | 686 | `u_enc_path` into `u_job_queue` (`s_enc_cpl_valid`), 0 levels |
-| `nrv_ldpc_inline_top` | 7 | 4 | 433 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
+| `nrv_dec_path` | 620 | 6 | 447 | `u_dispatch` into the statistics outputs (`stat_cb_iters`), 8 levels |
+| `nrv_sys_shell` (both builds) | 24 | 3 | 444 | `abort_valid` through `u_dec_path` to `soft_skip`, 2 levels |
+| `nrv_ldpc_lookaside_top` | 1 | 3 | 677 | `u_enc_path` into `u_job_queue` (`s_enc_cpl_valid`), 0 levels |
+| `nrv_ldpc_inline_top` | 7 | 4 | 331 | input `s_axis_soft_tuser` through `u_inline_in` to output `s_axis_soft_tready`, 3 levels |
 
-The worst path of both shells runs from the abort ring input through the
+The worst path of both shells runs from the abort input through the
 dispatcher to its `soft_skip` output, and that of `nrv_dec_path` from the
 dispatcher into the statistics outputs, which now include the per-half queues
 of skip counts. The shell holds the port gating register and its gates, and
@@ -295,13 +295,16 @@ of 16 lanes, and the parity and changed-sign reductions are registered per
 group. The enable, write enable and address of the posterior, Q-buffer,
 minimum-memory, input-buffer and sign macros come from registered copies,
 each driving its own group of macros. The check-node lane on its own shows
-196 ps, because its changed-sign output is a combinational path that meets
+180 ps, because its changed-sign output is a combinational path that meets
 the 840 ps budget between unit ports. Inside the lane half that path is timed
-end to end, and the half's worst path (+693.5 ps) ends at its `s_load_ready`
+end to end, and the half's worst path (+686.1 ps) ends at its `s_load_ready`
 output.
 
-No cell of the core exceeds a slew or capacitance limit before placement.
-Without copies, the read and write addresses of the sign memory each drove
+No cell inside the core exceeds a slew or capacitance limit before
+placement. The lane half's inputs that drive 9 to 15 macro pins directly
+(188 of them, such as `qbuf_rd_en`) exceed the slew limit from the `BUFx2`
+that drives every input in the constraints. In the core each of them is a
+register copy, and layout buffers it. Without copies, the read and write addresses of the sign memory each drove
 18 macro pins and exceeded the 320 ps slew limit by up to 7.8 ps. In
 `nrv_rx_front` the write-port address and enable of each soft-buffer bank
 drove 24 macro pins from one register and exceeded the slew limit by up to
@@ -314,7 +317,7 @@ levels have none.
 The HARQ expander and compressor add about 39,500 cells to `nrv_rx_front`
 (162,362 in release 1.1), mostly their 512-bit beat and group registers and
 the 64 entry lookups and level searches. The unit's worst path stays in the
-rate-recovery setup (+364 ps), none of its slew or capacitance violators is
+rate-recovery setup (+294 ps), none of its slew or capacitance violators is
 in the two units, and none of their nets has more than 256 loads.
 
 The transmit path has no data net with more than 256 loads at 384 lanes. In
