@@ -84,38 +84,46 @@ data corruption or hang.
        example the write-back and Q-buffer read controls) are merged by
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
-   * - Hold margin between core units
-     - The core assembled from the routed units keeps +29.8 ps of hold
-       slack between units at the fast corner (release 1.0: +0.5 ps), because
-       ``make pnr`` gives every unit's clock one latency target through
-       balance cells ahead of its clock pin in the assembled core. Those
-       cells stand for the balancing that the core's own clock tree must do
-       when the units are placed together. They are not placed, their wires
-       are ideal, and they are sized at the fast corner, so at the slow
-       corner the units' median latencies spread from 232.9 ps to 322.7 ps,
-       which costs setup slack only. The report finds the worst path between
-       units among the four worst paths of every endpoint. The units' own
-       runs still time their register inputs with the fixed minimum input
-       delay, so only the assembled core checks hold between units.
+   * - Hold on two input ports of the assembled core
+     - ``make pnr`` fails its summary on two input ports of the core
+       assembled from the routed units: ``s_load_half`` into the output
+       unit's load-order FIFO misses hold by 1.3 ps at the fast corner, and
+       ``rst_n`` into the output unit's busy register keeps +1.1 ps at the
+       slow corner, under the 10 ps that the core keeps. A port is timed from
+       the clock of the first macro or register it reaches in name order,
+       and for these two ports that lies in another unit than the capturing
+       register, so the check sees the skew that the balance cells leave
+       between the units. Every path between two units keeps at least
+       16.3 ps once the launching unit's clock lead is taken off, and every
+       unit meets hold on its own. This is the best figure after two
+       attempts: balance chains sized at a nominal cell delay gave -5.5 ps
+       and -21.9 ps, and chains sized from the latencies the core measured
+       give the figures above. The balance cells are sized at the fast
+       corner and their wires are ideal, so at the slow corner the unit
+       medians still spread from 230.5 ps to 275.5 ps.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may
        use up to 70 % of the period on each side. The core assembled from
-       the routed units has +69.8 ps of setup slack at the slow corner and
-       +678.0 ps at the fast one, so no such path is long. ``make synth``
+       the routed units has +352.6 ps of setup slack at the slow corner and
+       +665.0 ps at the fast one, so no such path is long. ``make synth``
        times every unit boundary end to end in the level above it.
-   * - Hold buffers in the datapath
-     - After clock-tree synthesis the 16-lane datapath needs 2,648 hold
-       buffers with its 20 ps margin (2,061 with 10 ps), the input unit
-       1,158 with its 40 ps margin, the scheduler 484 with its 20 ps margin
-       and the output unit 1. In an earlier datapath
-       run the macro clock pins sat about 94 ps earlier on the clock tree
-       than the flip-flops, which is the likely cause. No clock-tree setting
-       was tried. The macro-input rule assumes that the driving register
-       launches as the macro's clock arrives, with no clock-to-output delay,
-       which is earlier than the routed units launch in the assembled core,
-       and it also holds the registers that share an input with a macro, so
-       it adds more delay than the core needs.
+   * - Hold buffers in the core units
+     - After clock-tree synthesis the 16-lane datapath needs 2,880 hold
+       buffers with its 20 ps margin, the scheduler 2,422 with 20 ps, the
+       input unit 1,635 with 40 ps and the output unit 124 with 10 ps. Each
+       port is timed from the clock of the register or macro behind it with
+       no clock-to-output delay of the driving register, which asks for
+       more delay than the routed units give in the assembled core. In an
+       earlier datapath run the macro clock pins sat about 94 ps earlier on
+       the clock tree than the flip-flops. No clock-tree setting was tried.
+   * - Inline abort behind a long TB
+     - A command aborted while the soft-bit adapter drops the extra beats of
+       an earlier TB waits for that TB's TLAST before it ends, and so do the
+       commands cancelled behind it. The specification allows this, because
+       the TLAST beat of the long TB's own command waits for that TLAST as
+       well, but the soft-bit stream then decides when those aborts finish.
+       Found by reading the RTL, not by a test.
    * - Netlist checks
      - ``make gate`` builds the core and both lane halves from their own RTL
        glue with every unit replaced by its routed netlist, and passes on the

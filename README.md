@@ -200,13 +200,13 @@ bits of a BG1 code block.
 | FER loss at 1e-2 of layer skipping in the reference model, `skip_thr` 4 on both graphs, early termination on, Zc 64, QPSK (95 % interval) | 0.000 dB (0.000 to 0.000) on all four codes, every gap to sum-product unchanged | at most 0.05 dB, and no code newly past 0.3 dB | `make fer` skipping case, run as `python3 dv/fer.py --skip-only --workers 2` (1,301 processor seconds beside layout runs) |
 | Edges skipped by the reference model at the core's skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, 1 dB above the FER 1e-2 point) | 12.19 % at `skip_thr` 4, 12.50 % at 1 (BG2 R 1/5: 12.18 %); with early termination on, skipping adds 5.09 % to the edges processed | at least 20 % fewer core cycles (missed, see known issues) | `python3 dv/fer.py --skip-budget`, with and without `--skip-thr 1` |
 | Core cycles per code block at the skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, back to back in both halves), `skip_thr` 4 against 0 | 1,342.5 against 1,344.0, 0.11 % fewer (5.08 % counting the last block, which runs alone), model 12.36 % of the edges skipped on the same frames; BG2 R 1/5: 916.0 against 916.0 (model 11.50 %) | at least 20 % fewer (missed, see known issues) | `dec_core` test_dec_core_skip_budget_lanes384, skip_budget_bg1 and skip_cycles_bg2 |
-| Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +693.5 ps (257,944 cells, 191 macros, check-node lanes as timing models; release 1.2: +734.4 ps, 256,534 cells), core glue with the scheduler and output stage +547.7 ps (98,527 cells, 14 macros, both halves as timing models; release 1.2: +561.4 ps, 78,106 cells), total negative slack 0, no slew or capacitance violation; check-node lane `nrv_dec_cnu` +195.9 ps against the unit port budget (1,047 cells; release 1.2: +157.5 ps, 1,040 cells) | 2,222 ps | `make synth` |
-| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +177.6 ps, `nrv_reassembly` +381.4 ps, `nrv_dispatch` +448.8 ps (28,651 cells; release 1.2: +385.9 ps, 28,545 cells), `nrv_rx_front` with the HARQ expander and compressor +299.8 ps (202,216 cells; release 1.2: +364.3 ps, 201,843 cells), `nrv_dec_path` +471.5 ps (release 1.2: +385.9 ps), total negative slack 0 | 2,222 ps | `make synth` |
-| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +199.7 ps (`nrv_job_queue`) to +1,012.6 ps (`nrv_regfile` of the inline build), total negative slack 0; `nrv_regfile` with the skip counters +985.9 ps (15,096 cells; release 1.2: 14,669), its inline build 19,203 cells (release 1.2: 18,517), both shells +536.5 ps (release 1.2: +386 ps), lookaside top +686.2 ps, inline top +432.5 ps | 2,222 ps | `make synth` (40 minutes from a clean copy with three runs at a time on five cores, beside other runs) |
+| Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +686.1 ps (257,944 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +534.6 ps (98,527 cells, 14 macros, both halves as timing models), total negative slack 0; check-node lane `nrv_dec_cnu` +180.1 ps against the unit port budget (1,047 cells); 188 half inputs that drive 9 to 15 macro pins exceed the slew limit from the driving cell of the constraints | 2,222 ps | `make synth` |
+| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +154.1 ps, `nrv_reassembly` +349.0 ps, `nrv_dispatch` +436.4 ps (28,651 cells), `nrv_rx_front` with the HARQ expander and compressor +294.0 ps (202,216 cells), `nrv_dec_path` +447.3 ps, total negative slack 0 | 2,222 ps | `make synth` |
+| Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +189.8 ps (`nrv_job_queue`) to +1,012.1 ps (`nrv_regfile` of the inline build), total negative slack 0; `nrv_regfile` +979.0 ps (14,700 cells), inline build 19,631 cells, `nrv_inline_in` +318.2 ps, `nrv_inline_out` +504.8 ps, both shells +444.0 ps, lookaside top +676.6 ps, inline top +331.0 ps | 2,222 ps | `make synth` (34 minutes with three runs at a time beside layout runs) |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros, on an earlier version's RTL (before the min1 correction) | 2,222 ps | `make synth` flow with `LANES=64` |
-| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output), release 1.3 | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +158.6 ps, WC hold +29.1 ps, BC setup +677.5 ps, BC hold +13.4 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
-| Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), unit clocks balanced to one latency | WC setup +69.8 ps, WC hold +46.6 ps, BC setup +678.0 ps, BC hold +15.4 ps; hold between units +29.8 ps at the fast corner | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
-| Core tests on the four routed netlists of the two-half core from X | passed, netlist core from X and 16-lane RTL, in 415 s for both runs | pass | `make gate` |
+| Decoder core units at 16 lanes after layout (input, scheduler, datapath, output), ports timed from the clock of the register or macro behind them | all routed with 0 DRC violations and every net routed; worst unit slack WC setup +254.6 ps, WC hold +34.9 ps, BC setup +672.4 ps, BC hold +6.2 ps | 2,222 ps, hold met | `make pnr` unit runs, reported by `make -C syn pnr-report` |
+| Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), balance chains sized from the measured latencies, unit medians within 4.0 ps at the fast corner | WC setup +352.6 ps, BC setup +665.0 ps; hold between every pair of units at least +16.3 ps after the launching unit's clock lead; core input ports WC hold +1.1 ps and BC hold -1.3 ps (missed, see known issues) | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
+| Core tests on the four routed netlists of the two-half core from X | passed, netlist core from X and 16-lane RTL, in 532 s for both runs | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases, lookaside 384-lane HARQ formats and throughput with 5- and 4-bit buffers) | 7 passed in 1,868 s of wall time on two workers beside other runs, on the release 1.3 tree | pass | `make test-long`, run as `pytest -m long -n 2` |
 | CI on two cores | not measured on an idle machine for release 1.3. Pinned to two cores beside layout, synthesis and the long tests, `make ci` passed in 5,514 s (91.9 minutes, 10,730 s of processor time, the test step alone 6,165 s against 3,281 s on the idle machine before): lint 152 s, elab 278 s, test 3,202 s, coverage 8 s, mutants 1,135 s, proofs 1,839 s of processor time beside them (`scoreboard` 759 s, `scoreboard_stream` 638 s, `scoreboard_cover` 273 s). The last idle figure, before the proof engines were changed, is 64.0 minutes (7,271 s of processor time, proofs 1,862 s) | at most an hour on two cores (not shown, see known issues) | `make ci` run as `taskset -c 0,1 bash .ci/run` |
 | CI on eight cores | 27.5 minutes for `make ci` (1,650 s of wall time, 8,114 s of processor time) before the three eqy proofs were cut down: lint 63 s, elab 189 s, test 808 s, coverage 4 s, mutants 584 s, proofs 700 s beside them | | `make ci` run as `bash .ci/run` |
