@@ -118,9 +118,10 @@ data corruption or hang.
        earlier datapath run the macro clock pins sat about 94 ps earlier on
        the clock tree than the flip-flops. No clock-tree setting was tried.
    * - Inline abort behind a long TB
-     - A command aborted while the soft-bit adapter drops the extra beats of
-       an earlier TB waits for that TB's TLAST before it ends, and so do the
-       commands cancelled behind it. The specification allows this, because
+     - While the soft-bit adapter drops the beats of a TB past its
+       command's count, including the rest of a TB whose command was
+       aborted, the commands that a later CMD_CTRL write cancels wait for
+       that TB's TLAST before they end. The specification allows this, because
        the TLAST beat of the long TB's own command waits for that TLAST as
        well, but the soft-bit stream then decides when those aborts finish.
        Found by reading the RTL, not by a test.

@@ -70,8 +70,8 @@ module nrv_inline_in (
   wire at_head = (state_reg == ST_HEAD) && s_axis_tvalid && s_cmd_valid && !s_cmd_cancel;
 
   // End a command that a CMD_CTRL write covered, without looking at the stream. This also
-  // goes on while the rest of an older or aborted TB is dropped, but not while the extra beats
-  // of a long TB are dropped, which ends only at that TB's TLAST.
+  // goes on while the rest of a TB with an older tag is dropped, but not while the beats past a
+  // command's count are dropped, which ends only at that TB's TLAST.
   wire cancel = ((state_reg == ST_HEAD) || (state_reg == ST_DROP_OLD)) && s_cmd_valid && s_cmd_cancel;
 
   // Hand a matching command to the dispatcher, or fail it when its TB was skipped
