@@ -87,7 +87,10 @@ test-long:
 	$(PYTHON) -m pytest -p no:cacheprovider -rfE -m long dv/tests
 
 # Yosys reads each build and rejects latches, loops, undriven and multiply driven nets, builds side by side.
-# Each run holds about 8 GB, so no more runs start than there are cores.
+# The builds are read at 128 lanes, which takes about a seventh of the processor time of 384 lanes. Every
+# generate branch that 384 lanes selects is also built at 128, and above 64 lanes a decoder column spans
+# more than one input beat, as at 384.
+LANES_ELAB ?= 128
 ELAB_JOBS := $(shell echo $$(( $(CORES) < 2 ? 1 : 2 )))
 
 elab:
@@ -98,7 +101,7 @@ elab-%:
 	@mkdir -p build/elab
 	@echo "elab: $*"
 	@TIMEFORMAT="elab: $* took %0R s of wall time, %0U s user and %0S s system processor time"; \
-	  time yosys -q -l build/elab/$*.log -p "read_slang -Irtl/common -f rtl/$*.f --top $(TOP_$*); \
+	  time yosys -q -l build/elab/$*.log -p "read_slang -DNRV_LANES=$(LANES_ELAB) -Irtl/common -f rtl/$*.f --top $(TOP_$*); \
 	  hierarchy -check -top $(TOP_$*); proc; flatten; opt_clean; check -assert -nolatches"
 
 # Frame error rate of the fixed-point model against the floating-point peer

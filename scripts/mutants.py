@@ -39,10 +39,11 @@ OPERATORS = [
 ]
 MAX_WAIVERS = 2
 
-# Mutant builds count no coverage and compile at -O0, one make job each, because the runs go side by side
-# and a unit build costs more than its run. NRV_MUTANT_WHOLE=1 runs the whole test module of every row.
+# Mutant builds count no coverage and build with one make job each, because the rows run side by side. They
+# compile at -O1 like the test builds: ccache leaves only the mutated files to compile, and the catching tests
+# ran about three times longer at -O0. NRV_MUTANT_WHOLE=1 runs the whole test module of every row.
 BUILD_JOBS = 1
-CXX_OPT = "-O0"
+CXX_OPT = "-O1"
 WHOLE_TESTS = os.environ.get("NRV_MUTANT_WHOLE", "0") == "1"
 TIMEOUT = 3600
 SLOW_TESTS = ("dec_core", "enc_path", "encoder", "rx_front", "dispatch")
@@ -223,8 +224,9 @@ def run_one(row, slot=0):
               flush=True)
     node, case = test_of(row)
     shutil.rmtree(work / "sim", ignore_errors=True)
+    # Stop the simulation at the first failing cocotb test, because one failure kills the row
     env = dict(os.environ, NRV_RTL_ROOT=str(work), NRV_BUILD_ROOT=str(work / "sim"), NRV_COVERAGE="0",
-               NRV_BUILD_JOBS=str(BUILD_JOBS), NRV_CXX_OPT=CXX_OPT, **CCACHE_ENV)
+               NRV_BUILD_JOBS=str(BUILD_JOBS), NRV_CXX_OPT=CXX_OPT, COCOTB_MAX_FAILURES="1", **CCACHE_ENV)
     env.pop("NRV_TESTCASE", None)
     if case and not WHOLE_TESTS:
         env["NRV_TESTCASE"] = case
@@ -278,7 +280,12 @@ def failed_cases(sim):
         except ElementTree.ParseError:
             continue
         for case in tree.iter("testcase"):
-            if case.find("failure") is not None or case.find("error") is not None:
+            failure = case.find("failure")
+            if failure is None:
+                failure = case.find("error")
+
+            # Skip the tests that cocotb marks failed only because the first failure ended the run
+            if failure is not None and "RegressionTerminated" not in ElementTree.tostring(failure, encoding="unicode"):
                 names.append(f"{case.get('name')} ({float(case.get('time', 0)):.0f} s)")
     return names
 

@@ -143,8 +143,21 @@ The 384-lane lookaside build still counts cover points, because the DMA write
 clients reach 16 bursts in flight only at lifting sizes above 64. The core
 build keeps its line coverage because the decoder input takes a column wider
 than one 64-LLR beat only above 64 lanes. Mutants are built without
-coverage at `-O0`, one make job each, and run side by side, each against the
-test named in its row of `dv/mutants/mutants.tsv`.
+coverage at `-O1`, one make job each, and run side by side, each against the
+test named in its row of `dv/mutants/mutants.tsv`. ccache leaves only the
+files that a mutated line changes to compile, and the simulation of a mutant
+stops at the first cocotb test that fails, because that failure already
+kills it.
+
+`make elab` reads both builds at 128 lanes (`LANES_ELAB`). Every generate
+branch that the 384-lane build selects is also built there, and a decoder
+column spans more than one input beat, as at 384 lanes. Each build takes about
+65 processor seconds at 128 lanes, against 320 to 460 at 384 lanes on the same
+loaded machine. Four broken copies of the RTL each failed the 128-lane run: a
+latch in the lane-count-dependent shift branch of `nrv_cyclic_shift`, a loop
+from the shell's reset input through `port_enable` back into the lookaside
+top, an undriven net in the per-lane loop of the datapath and a second driver
+in the decode path.
 
 The CI figures under Results come from `bash .ci/run` in a clean clone with an
 empty `HOME` and compiler cache on an eight-core machine that ran nothing else,
@@ -160,7 +173,7 @@ which took those three proofs from about 1,450 to 72 processor seconds.
 | `make ci` | lint, test, coverage, elab, formal and mutants |
 | `make test` | every unit and top-level cocotb test and the model checks, on fixed seeds, writing coverage data |
 | `make test-long` | the 16-bit ring index wrap (about a million cycles), the inline top's multi-block cases, which need their own 384-lane build, and the lookaside 384-lane HARQ format module and throughput cases with 5- and 4-bit buffers, left out of `make test` to shorten CI on two cores |
-| `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys reads each build at 128 lanes and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs, side by side |
 | `make mutants` | one-line RTL mutants (deliberate test bugs on copies) against the tests that should catch them |
 | `make coverage` | line, branch and cover-point coverage from the data that `make test` wrote |
