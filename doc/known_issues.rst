@@ -172,22 +172,20 @@ data corruption or hang.
        384-lane ``top`` cases AbortOnBothCores and AbortMultiBlockBesideRing, and for the inline top
        only by ``abort_multi_block`` in ``make test-long``.
    * - CI time
-     - The hour set for CI on a two-core machine is not shown for release
-       1.3. The last run on an otherwise idle machine, before the proof
-       engines were changed, passed in 64.0 minutes (7,271 s of processor
-       time) pinned to two cores. The release 1.3 tree passed ``.ci/run`` in
-       a clean clone with an empty ``HOME`` pinned to two cores in 91.9
-       minutes, but beside layout, synthesis and the long tests on the
-       other six cores, which took the test step from 3,281 s to 6,165 s of
-       processor time, so that run measures nothing about an idle machine.
-       The proofs took 1,839 s of processor time beside it against 1,862 s
-       before on an idle machine, although the three long proofs had cut
-       834 s of their time when measured side by side on one loaded machine.
-       This is the second attempt at the hour (the first was release 1.2's
-       test split), and the best figure is 64.0 minutes. The ways still open
-       are named in the README's earlier figures: sharing compiled objects
-       between mutant builds and a 384-lane core build without line
-       coverage.
+     - The hour set for CI on a two-core machine is not shown. The present
+       tree passed ``.ci/run`` in a clean clone with an empty ``HOME``
+       pinned to two cores in 114.0 minutes (13,630 s of processor time)
+       while other runs used the other six cores, and its test step took
+       7,790 s of processor time against 3,281 s on the idle machine of the
+       last idle figure (64.0 minutes, on an earlier tree), so that run
+       says little about an idle two-core machine but is past the 90
+       minutes allowed. Elaborating at 128 lanes cut elab from about 430 to
+       164 processor seconds, and mutants now compile at ``-O1`` and stop
+       at their first failing test. This is the third attempt at the hour
+       (after release 1.2's test split and release 1.3's proof engines).
+       Sharing the lane half's code between both halves of a model and a
+       clause limit in the stream proof were measured but are not in this
+       tree, because they had no full CI run.
    * - Coverage
      - Five per-client DMA cover points (a client at 16 bursts in flight)
        are waived in ``dv/coverage_exclusions.tsv``, because the design caps

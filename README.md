@@ -206,7 +206,7 @@ bits of a BG1 code block.
 | DMA engine | 16 reads and 16 writes in flight, 0.97 read and 0.96 write beats a cycle | 16 and 16 | `dma` |
 | DMA at the lookaside top, 64 lanes | 16 reads and 16 writes in flight over all clients | 16 and 16 | `top` top_cover_tests, ClientLatency |
 | DMA write clients at the lookaside top, 384 lanes, write responses held | 16 bursts in flight for the HARQ write-back, decoded-TB and coded-bit clients | 16 | `top` test_top_lanes384, ClientWrites |
-| Coverage of `make test` | 98.6 % of lines, 99.1 % of branches, 89 of 94 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
+| Coverage of `make test` | 98.6 % of lines, 99.2 % of branches, 89 of 94 cover points hit and 5 per-client DMA points waived as capped by the design | 90 %, 90 %, every point | `make coverage` |
 | Fixed-point FER gap at 1e-2 to layered sum-product, Zc 64, QPSK, recommended shift, offset and adjustment tables, min1 correction on (95 % interval) | BG1 R 1/3: 0.222 dB (0.209 to 0.236), BG1 R 2/3: 0.117 dB (0.101 to 0.135), BG2 R 1/5: 0.284 dB (0.261 to 0.304) and 0.295 dB (0.286 to 0.304) with 400 frame errors, BG2 R 1/2: 0.132 dB (0.112 to 0.158) | at most 0.3 dB, missed by the upper end of the BG2 R 1/5 interval | `make fer` run as `python3 dv/fer.py --workers 4` (17 minutes on four workers on a loaded machine), BG2 R 1/5 again with `--codes "BG2 R=1/5" --errors 400 --max-frames 100000` |
 | Fixed-point FER gap to py3gpp's decoder (plain min-sum) | the model is 0.74 to 1.40 dB better on all four codes | | `make fer` |
 | FER loss at 1e-2 of 5- and 4-bit HARQ buffers against 8-bit ones, three transmissions (rv 0, 2, 3), BG1 R 2/3 and BG2 R 1/2 per transmission, Zc 64, QPSK (95 % interval) | 5 bits: at most 0.014 dB (upper ends at most 0.024 dB); 4 bits: at most 0.051 dB (upper ends at most 0.063 dB), after the second and the third transmission | at most 0.1 dB (5 bits) and 0.3 dB (4 bits) | `make fer` HARQ case, run as `python3 dv/fer.py --harq-only --workers 3` (2,330 processor seconds) |
@@ -221,7 +221,7 @@ bits of a BG1 code block.
 | Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), balance chains sized from the measured latencies, unit medians within 4.0 ps at the fast corner | WC setup +352.6 ps, BC setup +665.0 ps; hold between every pair of units at least +16.3 ps after the launching unit's clock lead; core input ports WC hold +1.1 ps and BC hold -1.3 ps (missed, see known issues) | 2,222 ps, at least 10 ps of hold | `make pnr` summary, run as `make -C syn pnr-report` over the four unit runs |
 | Core tests on the four routed netlists of the two-half core from X | passed, netlist core from X and 16-lane RTL, in 532 s for both runs | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases, lookaside 384-lane HARQ formats and throughput with 5- and 4-bit buffers) | 7 passed in 1,868 s of wall time on two workers beside other runs, on the release 1.3 tree | pass | `make test-long`, run as `pytest -m long -n 2` |
-| CI on two cores | not measured on an idle machine for release 1.3. Pinned to two cores beside layout, synthesis and the long tests, `make ci` passed in 5,514 s (91.9 minutes, 10,730 s of processor time, the test step alone 6,165 s against 3,281 s on the idle machine before): lint 152 s, elab 278 s, test 3,202 s, coverage 8 s, mutants 1,135 s, proofs 1,839 s of processor time beside them (`scoreboard` 759 s, `scoreboard_stream` 638 s, `scoreboard_cover` 273 s). The last idle figure, before the proof engines were changed, is 64.0 minutes (7,271 s of processor time, proofs 1,862 s) | at most an hour on two cores (not shown, see known issues) | `make ci` run as `taskset -c 0,1 bash .ci/run` |
+| CI on two cores | not shown on an idle machine. The present tree passed `bash .ci/run` in a clean clone with an empty `HOME`, pinned to two cores, in 6,839 s (114.0 minutes, 13,630 s of processor time) while other runs used the other cores: lint 212 s, elab 88 s (164 s of processor time, at 128 lanes), test 4,112 s (7,790 s of processor time, against 3,281 s on the idle machine of the last idle figure), coverage 10 s, mutants 1,185 s, proofs 2,988 s of processor time beside them. The last idle figure, on an earlier tree, is 64.0 minutes | at most an hour on two cores (missed, see known issues) | `make ci` run as `taskset -c 2,3 bash .ci/run` |
 | CI on eight cores | 27.5 minutes for `make ci` (1,650 s of wall time, 8,114 s of processor time) before the three eqy proofs were cut down: lint 63 s, elab 189 s, test 808 s, coverage 4 s, mutants 584 s, proofs 700 s beside them | | `make ci` run as `bash .ci/run` |
 
 `make pnr` lays out the decoder core unit by unit at 16 lanes
