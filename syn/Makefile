@@ -169,7 +169,7 @@ pnr:
 
 $(PNR_WORK)/%_$(LANES)_final.rpt: FORCE
 	@echo "pnr: $* at $(LANES) lanes"
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk PROJECT=$(PROJECT) \
+	$(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk PROJECT=$(PROJECT) \
 	  NRV_ROOT=$(NRV_ROOT) NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK) TOP=$* LANES=$(LANES) finish
 	@$(call unit_report,$*,final)
 

@@ -80,3 +80,10 @@ endif
 ifeq ($(TOP),nrv_dec_datapath)
 export HOLD_SLACK_MARGIN = 20
 endif
+
+# The output unit captures core input ports that are timed from the clock of
+# a register in another unit, so it repairs hold with room for the skew that
+# balancing leaves between units
+ifeq ($(TOP),nrv_dec_output)
+export HOLD_SLACK_MARGIN = 30
+endif
