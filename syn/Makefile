@@ -65,7 +65,7 @@ sta_report = NRV_STAGE=$(1) NRV_RESULTS=$(2)/results/asap7/$(3)_$(4)/base NRV_TO
   WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" \
   sta -no_splash -exit sta_report.tcl
 
-.PHONY: synth pnr pnr-report gate FORCE
+.PHONY: synth pnr pnr-core pnr-report gate FORCE
 
 # Synthesize every unit and glue level at 384 lanes, time each at the slow
 # corner and collect the figures in one summary
@@ -110,18 +110,33 @@ $(SYNTH_WORK)/%_384_synth.rpt: FORCE
 
 FORCE:
 
-# Units of the decoder core, each laid out on its own from the same
-# configuration and constraints. The whole core at 16 lanes (about 67,000
-# cells) runs out of memory in detailed routing.
-PNR_UNITS ?= nrv_dec_input nrv_layer_sched nrv_dec_datapath nrv_dec_output
+# Layout runs, each a unit of the architecture at the reduced lane count and
+# from the same configuration and constraints. The decoder core is laid out
+# as its four units, because the whole 16-lane core (about 67,000 cells) runs
+# out of memory in detailed routing. The DMA engine is laid out as its read
+# and write channels, of which it holds four each. Every other unit is laid
+# out whole, also the job queue and the HARQ combiner a little past 40,000
+# cells.
+PNR_CORE_UNITS := nrv_dec_input nrv_layer_sched nrv_dec_datapath nrv_dec_output
+PNR_BLOCKS := nrv_iter_pool nrv_dispatch nrv_reassembly nrv_harq_combine nrv_harq_expand \
+  nrv_harq_compress nrv_tb_params nrv_seg_tx nrv_ldpc_encoder nrv_rate_match nrv_dma_rd_chan nrv_dma_wr_chan \
+  nrv_job_queue nrv_regfile nrv_regfile_inline nrv_cmd_fifo nrv_inline_in nrv_inline_out nrv_rate_recover
+PNR_UNITS ?= $(PNR_CORE_UNITS) $(PNR_BLOCKS)
+
+# Runs whose detailed router needs most of a 24 GB machine, laid out one at
+# a time with every core before the others
+PNR_ALONE := nrv_layer_sched nrv_job_queue nrv_harq_combine nrv_rate_recover
 PNR_WORK = $(WORK)/pnr
 PNR_JOBS ?= 2
-PNR_CORES ?= 2
+PNR_CORES ?= 4
+PNR_ALONE_CORES ?= $(shell nproc)
 pnr_results = $(PNR_WORK)/results/asap7/$(1)_$(LANES)/base
-pnr_reports = $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/$(unit)_$(LANES)_final.rpt)
+pnr_report = $(PNR_WORK)/$(1)_$(LANES)_final.rpt
+pnr_reports = $(foreach unit,$(PNR_UNITS),$(call pnr_report,$(unit)))
+core_reports = $(foreach unit,$(PNR_CORE_UNITS),$(call pnr_report,$(unit)))
 
 # Report one unit at a stage, with its routed net count after layout
-unit_report = $(if $(filter final,$(2)),NRV_STAGE=nets NRV_RESULTS=$(call pnr_results,$(1)) NRV_TOP=$(1) \
+unit_report = $(if $(filter final,$(2)),NRV_STAGE=nets NRV_RESULTS=$(call pnr_results,$(1)) NRV_TOP=$(call module,$(1)) \
   NRV_REPORT=$(PNR_WORK)/$(1)_$(LANES)_nets.txt openroad -no_splash -exit sta_report.tcl && ) \
   NRV_NETS=$(PNR_WORK)/$(1)_$(LANES)_nets.txt $(call sta_report,$(2),$(PNR_WORK),$(1),$(LANES))
 
@@ -135,19 +150,19 @@ unit_report = $(if $(filter final,$(2)),NRV_STAGE=nets NRV_RESULTS=$(call pnr_re
 PNR_GLUE = $(PNR_WORK)/nrv_dec_core_$(LANES)_glue.v
 PNR_CORE = $(PNR_WORK)/nrv_dec_core_$(LANES)_core.rpt
 core_sta = NRV_STAGE=core NRV_TOP=nrv_dec_core NRV_GLUE=$(PNR_GLUE) NRV_SDC=constraint.sdc NRV_REPORT=$(PNR_CORE) \
-  NRV_RESULTS="$(foreach unit,$(PNR_UNITS),$(call pnr_results,$(unit)))" \
+  NRV_RESULTS="$(foreach unit,$(PNR_CORE_UNITS),$(call pnr_results,$(unit)))" \
   WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" sta -no_splash -exit sta_report.tcl
 define core_report
 rm -rf $(PNR_WORK)/*/asap7/nrv_dec_core_$(LANES)
 $(ORFS) WORK_HOME=$(PNR_WORK) TOP=nrv_dec_core NICKNAME=nrv_dec_core FILELIST=rtl/core.f \
-  BLACKBOXES="$(PNR_UNITS)" LANES=$(LANES) $(call pnr_results,nrv_dec_core)/1_2_yosys.v
+  BLACKBOXES="$(PNR_CORE_UNITS)" LANES=$(LANES) $(call pnr_results,nrv_dec_core)/1_2_yosys.v
 awk '/^  [A-Za-z0-9_$$]+ #\($$/ {name = $$1; skip = 1; next} \
   skip && /^  \) / {sub(/^  \) /, "  " name " "); skip = 0} !skip {print}' \
   $(call pnr_results,nrv_dec_core)/1_2_yosys.v > $(PNR_GLUE).flat
-python3 core_clock.py glue $(PNR_GLUE).flat $(PNR_GLUE) $(pnr_reports)
+python3 core_clock.py glue $(PNR_GLUE).flat $(PNR_GLUE) $(core_reports)
 $(core_sta)
 for pass in 2 3; do \
-  python3 core_clock.py glue $(PNR_GLUE).flat $(PNR_GLUE) --core $(PNR_CORE) $(pnr_reports) > $(PNR_GLUE).log \
+  python3 core_clock.py glue $(PNR_GLUE).flat $(PNR_GLUE) --core $(PNR_CORE) $(core_reports) > $(PNR_GLUE).log \
     || { cat $(PNR_GLUE).log; exit 1; }; \
   cat $(PNR_GLUE).log; \
   grep -q "balance unchanged" $(PNR_GLUE).log && break; \
@@ -161,31 +176,42 @@ pnr_summary = NRV_STAGE=pnr-summary NRV_REPORT=$(PNR_WORK)/summary_$(LANES).rpt 
   NRV_REPORTS="$(pnr_reports) $(PNR_CORE)" sta -no_splash -exit sta_report.tcl; status=$$?; \
   cat $(PNR_WORK)/summary_$(LANES).rpt 2>/dev/null; exit $$status
 
-# Lay out every unit, two at a time, then check the summary
+# Lay out the large runs one at a time, then the others two at a time, and
+# check the summary. A failed run leaves its report missing, so the summary
+# lists it beside every other miss.
 pnr:
-	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(pnr_reports)
-	$(core_report)
+	@for unit in $(filter $(PNR_ALONE),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory $(PNR_WORK)/$${unit}_$(LANES)_final.rpt PNR_CORES=$(PNR_ALONE_CORES); done; true
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach unit,$(filter-out $(PNR_ALONE),$(PNR_UNITS)),$(call pnr_report,$(unit)))
+	-@$(MAKE) --no-print-directory pnr-core
 	@$(pnr_summary)
 
+# Time the assembled core from the finished runs of its units
+pnr-core:
+	$(core_report)
+
+# Lay out one unit. The flow runs serially, because under a parallel make it
+# finds no rule for a floorplan file that one of its steps writes.
 $(PNR_WORK)/%_$(LANES)_final.rpt: FORCE
 	@echo "pnr: $* at $(LANES) lanes"
 	$(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk PROJECT=$(PROJECT) \
-	  NRV_ROOT=$(NRV_ROOT) NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK) TOP=$* LANES=$(LANES) finish
+	  NRV_ROOT=$(NRV_ROOT) NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK) TOP=$(call module,$*) NICKNAME=$* \
+	  FILELIST=$(call filelist,$*) TOP_PARAMS="$(params_$*)" LANES=$(LANES) finish
 	@$(call unit_report,$*,final)
 
 # Report the layout runs again after any stage (synth or final)
 STAGE ?= final
 pnr-report:
-	@$(foreach unit,$(PNR_UNITS),$(call unit_report,$(unit),$(STAGE)) && ) true
+	-@status=0; $(foreach unit,$(PNR_UNITS),$(call unit_report,$(unit),$(STAGE)) || status=1; ) exit $$status
 ifeq ($(STAGE),final)
-	$(core_report)
+	-@$(MAKE) --no-print-directory pnr-core
 	@$(pnr_summary)
 endif
 
 # Run the core tests on the core glue with every unit replaced by its routed
 # netlist, and on the RTL at the same lane count
 PYTHON ?= python3
-GATE_NETLISTS ?= $(foreach unit,$(PNR_UNITS),$(call pnr_results,$(unit))/6_final.v)
+GATE_NETLISTS ?= $(foreach unit,$(PNR_CORE_UNITS),$(call pnr_results,$(unit))/6_final.v)
 gate:
 	@for netlist in $(GATE_NETLISTS); do \
 	  test -f $$netlist || { echo "gate: no netlist at $$netlist, run make pnr first"; exit 1; }; done
