@@ -12,6 +12,7 @@ rtl/rx/nrv_seg_rx.v
 rtl/sys/nrv_cmd_fifo.v
 rtl/sys/nrv_dec_path.v
 rtl/sys/nrv_dma.v
+rtl/sys/nrv_dma_arbiter.v
 rtl/sys/nrv_dma_burst.v
 rtl/sys/nrv_dma_rd_chan.v
 rtl/sys/nrv_dma_wr_chan.v

@@ -11,6 +11,7 @@ rtl/rx/nrv_rx_front.v
 rtl/rx/nrv_seg_rx.v
 rtl/sys/nrv_dec_path.v
 rtl/sys/nrv_dma.v
+rtl/sys/nrv_dma_arbiter.v
 rtl/sys/nrv_dma_burst.v
 rtl/sys/nrv_dma_rd_chan.v
 rtl/sys/nrv_dma_wr_chan.v

@@ -279,8 +279,8 @@ async def dma_reset_mid_traffic(dut):
 
 DMA_SOURCES = ["rtl/common/nrv_fifo.v", "rtl/common/nrv_ram_1r1w.v", "rtl/common/nrv_fifo_ram.v",
                "rtl/sys/nrv_dma_burst.v", "rtl/sys/nrv_dma_rd_chan.v", "rtl/sys/nrv_dma_wr_chan.v",
-               "rtl/sys/nrv_dma.v", "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv",
-               "rtl/sva/nrv_dma_sva.sv", "rtl/sva/nrv_dma_rd_chan_sva.sv",
+               "rtl/sys/nrv_dma_arbiter.v", "rtl/sys/nrv_dma.v", "rtl/sva/nrv_hs_checker.sv",
+               "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_dma_sva.sv", "rtl/sva/nrv_dma_rd_chan_sva.sv",
                "rtl/sva/nrv_dma_wr_chan_sva.sv", "rtl/sva/nrv_cover_dma.sv", "rtl/sva/nrv_cover_dma_burst.sv"]
 
 
