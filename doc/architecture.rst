@@ -17,7 +17,7 @@ Unit                      Modules                                     Job
 ========================  ==========================================  ===================================================
 Register file and queues  ``nrv_regfile``, ``nrv_job_queue``,         AXI4-Lite registers, eight rings, completion
                           ``nrv_job_queue_record``                    rings, abort, flush, interrupt, statistics
-DMA engine                ``nrv_dma``                                 512-bit AXI4 manager, byte streams for clients
+DMA engine                ``nrv_dma``, ``nrv_dma_arbiter``            512-bit AXI4 manager, byte streams for clients
 Parameters and CRC        ``nrv_tb_params``, ``nrv_crc``,             code-block parameters, TB and code-block CRCs,
                           ``nrv_seg_tx``, ``nrv_seg_rx``              segmentation in both directions
 Encoder                   ``nrv_ldpc_encoder``                        quasi-cyclic encoding, one circulant per cycle
@@ -746,12 +746,13 @@ Compressor stages       3 x 512      packed group, held words, output beat
 DMA engine
 ~~~~~~~~~~
 
-``nrv_dma`` has one read channel and one write channel per client, a
-round-robin address stage for each direction and a write order FIFO. The AXI
-ID of a burst is its client number. ``nrv_dma_burst`` splits a request into
-bursts of up to 16 beats that end on 16-beat (1 KB) boundaries, which keeps
-them inside 4 KB pages. Two counters limit the bursts in flight to 16
-reads and 16 writes.
+``nrv_dma`` has one read channel and one write channel per client, and its
+arbiter (``nrv_dma_arbiter``) holds a round-robin address stage for each
+direction, the write order FIFO and the W register, so that the engine can be
+laid out unit by unit. The AXI ID of a burst is its client number.
+``nrv_dma_burst`` splits a request into bursts of up to 16 beats that end on
+16-beat (1 KB) boundaries, which keeps them inside 4 KB pages. Two counters
+limit the bursts in flight to 16 reads and 16 writes.
 
 A read burst is offered to the AR stage only when its beats fit into the free
 part of its client's 64-beat landing buffer, and that space is reserved when
