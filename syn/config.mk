@@ -54,6 +54,11 @@ export PLACE_DENSITY ?= 0.50
 ifeq ($(TOP),nrv_layer_sched)
 export PLACE_DENSITY = 0.38
 endif
+# The soft-bit adapter has 2,218 ports and about 2,000 cells, so its die is
+# sized for the pins on its edge (213 um of perimeter) rather than its cells
+ifeq ($(TOP),nrv_inline_in)
+export CORE_UTILIZATION = 7
+endif
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
