@@ -5,7 +5,10 @@ rtl/rx/nrv_harq_compress.v
 rtl/rx/nrv_harq_expand.v
 rtl/rx/nrv_iter_pool.v
 rtl/rx/nrv_rate_recover.v
+rtl/rx/nrv_rate_recover_drain.v
+rtl/rx/nrv_rate_recover_gather.v
 rtl/rx/nrv_rate_recover_setup.v
+rtl/rx/nrv_rate_recover_update.v
 rtl/rx/nrv_reassembly.v
 rtl/rx/nrv_rx_front.v
 rtl/rx/nrv_seg_rx.v

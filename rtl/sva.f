@@ -19,6 +19,9 @@ rtl/sva/nrv_job_queue_record_sva.sv
 rtl/sva/nrv_ldpc_encoder_sva.sv
 rtl/sva/nrv_rate_match_sva.sv
 rtl/sva/nrv_rate_recover_sva.sv
+rtl/sva/nrv_rate_recover_gather_sva.sv
+rtl/sva/nrv_rate_recover_update_sva.sv
+rtl/sva/nrv_rate_recover_drain_sva.sv
 rtl/sva/nrv_reassembly_sva.sv
 rtl/sva/nrv_seg_tx_sva.sv
 rtl/sva/nrv_tb_params_sva.sv

@@ -14,6 +14,9 @@ rtl/sva/nrv_harq_expand_sva.sv
 rtl/sva/nrv_hs_checker.sv
 rtl/sva/nrv_iter_pool_sva.sv
 rtl/sva/nrv_rate_recover_sva.sv
+rtl/sva/nrv_rate_recover_gather_sva.sv
+rtl/sva/nrv_rate_recover_update_sva.sv
+rtl/sva/nrv_rate_recover_drain_sva.sv
 rtl/sva/nrv_reassembly_sva.sv
 rtl/sva/nrv_tb_params_sva.sv
 rtl/sva/nrv_cmd_fifo_sva.sv

@@ -66,12 +66,12 @@ bind nrv_rate_recover nrv_cover_rate_recover u_cover_rate_recover (
     .s_cmd_drop       (s_cmd_drop),
     .qm               (s_cmd_tbp[`NRV_TBP_QM]),
     .rv               (s_cmd_tbp[`NRV_TBP_RV]),
-    .walk_go          (walk_go),
-    .segment_to_gap   (segment_to_gap),
-    .segment_hit      (segment_hit),
-    .segment_last     (segment_last),
-    .access_valid0_reg(access_valid0_reg),
-    .access_valid1_reg(access_valid1_reg),
-    .forward_hit0     (forward_hit0),
-    .forward_hit1     (forward_hit1)
+    .walk_go          (u_update.walk_go),
+    .segment_to_gap   (u_update.segment_to_gap),
+    .segment_hit      (u_update.segment_hit),
+    .segment_last     (u_update.segment_last),
+    .access_valid0_reg(u_update.access_valid0_reg),
+    .access_valid1_reg(u_update.access_valid1_reg),
+    .forward_hit0     (u_update.forward_hit0),
+    .forward_hit1     (u_update.forward_hit1)
 );

@@ -241,8 +241,8 @@ async def abort_and_drop(dut):
     header_state = 2
     waiting_tag = env.blocks[2].tag
     while not (env.accepted.get(waiting_tag) is not None and
-               int(dut.u_rate_recover.state_reg.value) == header_state and
-               int(dut.u_rate_recover.block_cbp_reg.value) == env.blocks[2].cbp):
+               int(dut.u_rate_recover.u_drain.state_reg.value) == header_state and
+               int(dut.u_rate_recover.u_drain.block_cbp_reg.value) == env.blocks[2].cbp):
         await env.step()
     abort_cycle = env.cycle
     env.abort_at[abort_cycle] = ring
@@ -635,9 +635,12 @@ async def throughput_bg1_zc384(dut):
 def test_rx_front():
     run("rx_front", "nrv_rx_front", "test_rx_front",
         sources=["rtl/common/nrv_fifo.v", "rtl/common/nrv_ram_1r1w.v", "rtl/rx/nrv_rate_recover_setup.v",
-                 "rtl/rx/nrv_rate_recover.v", "rtl/rx/nrv_harq_combine.v", "rtl/rx/nrv_harq_expand.v",
-                 "rtl/rx/nrv_harq_compress.v", "rtl/rx/nrv_rx_front.v", "rtl/sva/nrv_hs_checker.sv",
-                 "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_rate_recover_sva.sv", "rtl/sva/nrv_harq_combine_sva.sv",
+                 "rtl/rx/nrv_rate_recover_gather.v", "rtl/rx/nrv_rate_recover_update.v",
+                 "rtl/rx/nrv_rate_recover_drain.v", "rtl/rx/nrv_rate_recover.v", "rtl/rx/nrv_harq_combine.v",
+                 "rtl/rx/nrv_harq_expand.v", "rtl/rx/nrv_harq_compress.v", "rtl/rx/nrv_rx_front.v",
+                 "rtl/sva/nrv_hs_checker.sv", "rtl/sva/nrv_fifo_sva.sv", "rtl/sva/nrv_rate_recover_sva.sv",
+                 "rtl/sva/nrv_rate_recover_gather_sva.sv", "rtl/sva/nrv_rate_recover_update_sva.sv",
+                 "rtl/sva/nrv_rate_recover_drain_sva.sv", "rtl/sva/nrv_harq_combine_sva.sv",
                  "rtl/sva/nrv_harq_expand_sva.sv", "rtl/sva/nrv_harq_compress_sva.sv",
                  "rtl/sva/nrv_cover_rate_recover.sv", "rtl/sva/nrv_cover_harq_fmt.sv"],
         test_dir=Path(__file__).parent, split=True)
