@@ -23,7 +23,8 @@ Parameters and CRC        ``nrv_tb_params``, ``nrv_crc``,             code-block
 Encoder                   ``nrv_ldpc_encoder``                        quasi-cyclic encoding, one circulant per cycle
 Rate matcher              ``nrv_rate_match``                          bit selection and interleaving
 Encode controller         ``nrv_enc_path``                            sequences encode jobs and writes their records
-Rate recovery             ``nrv_rate_recover``                        de-interleave and de-select into the soft buffer
+Rate recovery             ``nrv_rate_recover`` and its setup,         de-interleave and de-select into the soft buffer
+                          gather, update and drain modules
 HARQ combiner             ``nrv_harq_combine``                        HARQ fetch, add, write-back, stream into a core
 Cyclic shift network      ``nrv_cyclic_shift``                        rotation modulo Zc inside ``NRV_LANES`` lanes
 Decoder core              ``nrv_dec_core``, ``nrv_dec_half``,         layered offset min-sum decoding of two code
@@ -552,6 +553,19 @@ Update    Issue, RAM read and add, then write. The sum is kept one more cycle
           and forwarded to a following update of the same word, because the
           RAM read of that update was issued before the write landed.
 ========  ===================================================================
+
+``nrv_rate_recover`` only connects the four modules below.
+
+===========================  ================================================
+Module                       Contents
+===========================  ================================================
+``nrv_rate_recover_setup``   the setup stage
+``nrv_rate_recover_gather``  input FIFO, window, gather and pending registers
+``nrv_rate_recover_update``  walker, update pipeline, both banks of S and
+                             their written flags
+``nrv_rate_recover_drain``   code-block state, header, drain FIFO and the
+                             soft-buffer stream
+===========================  ================================================
 
 S is cleared lazily. A written flag per word is cleared when a code block is
 taken, and a word whose flag is clear reads as zero. An input of -128 is read
