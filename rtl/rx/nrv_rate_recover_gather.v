@@ -257,6 +257,7 @@ module nrv_rate_recover_gather (
     if (group_take && group_flush) pending_count_reg <= run_fill_reg + row_take;
   end
 
+  // Hand the selected run to the walker
   assign block_qm = block_qm_reg;
   assign gather_idle = (block_left_reg == {E_W{1'b0}}) && !group_valid_reg && !pending_valid_reg;
   assign pending_valid = pending_valid_reg;
