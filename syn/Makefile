@@ -113,19 +113,21 @@ FORCE:
 # Layout runs, each a unit of the architecture at the reduced lane count and
 # from the same configuration and constraints. The decoder core is laid out
 # as its four units, because the whole 16-lane core (about 67,000 cells) runs
-# out of memory in detailed routing. The DMA engine is laid out as its read
-# and write channels, of which it holds four each. Every other unit is laid
-# out whole, also the job queue and the HARQ combiner a little past 40,000
-# cells.
+# out of memory in detailed routing. The DMA engine is laid out as its
+# arbiter and its read and write channels, of which it holds four each, and
+# rate recovery as its setup, gather, update and drain modules. Every other
+# unit is laid out whole, also the job queue and the HARQ combiner a little
+# past 40,000 cells.
 PNR_CORE_UNITS := nrv_dec_input nrv_layer_sched nrv_dec_datapath nrv_dec_output
 PNR_BLOCKS := nrv_iter_pool nrv_dispatch nrv_reassembly nrv_harq_combine nrv_harq_expand \
-  nrv_harq_compress nrv_tb_params nrv_seg_tx nrv_ldpc_encoder nrv_rate_match nrv_dma_rd_chan nrv_dma_wr_chan \
-  nrv_job_queue nrv_regfile nrv_regfile_inline nrv_cmd_fifo nrv_inline_in nrv_inline_out nrv_rate_recover
+  nrv_harq_compress nrv_tb_params nrv_seg_tx nrv_ldpc_encoder nrv_rate_match nrv_dma_arbiter nrv_dma_rd_chan nrv_dma_wr_chan \
+  nrv_job_queue nrv_regfile nrv_regfile_inline nrv_cmd_fifo nrv_inline_in nrv_inline_out nrv_rate_recover_setup nrv_rate_recover_update \
+  nrv_rate_recover_drain nrv_rate_recover_gather
 PNR_UNITS ?= $(PNR_CORE_UNITS) $(PNR_BLOCKS)
 
 # Runs whose detailed router needs most of a 24 GB machine, laid out one at
 # a time with every core before the others
-PNR_ALONE := nrv_layer_sched nrv_job_queue nrv_harq_combine nrv_rate_recover
+PNR_ALONE := nrv_layer_sched nrv_job_queue nrv_harq_combine nrv_rate_recover_gather
 PNR_WORK = $(WORK)/pnr
 PNR_JOBS ?= 2
 PNR_CORES ?= 4

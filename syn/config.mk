@@ -54,10 +54,24 @@ export PLACE_DENSITY ?= 0.50
 ifeq ($(TOP),nrv_layer_sched)
 export PLACE_DENSITY = 0.38
 endif
-# The soft-bit adapter has 2,218 ports and about 2,000 cells, so its die is
-# sized for the pins on its edge (213 um of perimeter) rather than its cells
+# Units with many ports for their cells get the die that their pins need on
+# its edge: the soft-bit adapter has 2,218 ports and about 2,000 cells (213 um
+# of perimeter), the DMA arbiter 3,663 ports and 7,500 cells (352 um)
 ifeq ($(TOP),nrv_inline_in)
 export CORE_UTILIZATION = 7
+endif
+ifeq ($(TOP),nrv_dma_arbiter)
+export CORE_UTILIZATION = 11
+endif
+
+# The soft-bit adapter passes 512 bits of read data from its inputs straight
+# to its outputs, and each needs hold buffers against the port delays, more
+# than the flow's limit of 20 % of the instances. Clock-tree synthesis and
+# global routing each repair up to 100 %.
+ifeq ($(TOP),nrv_inline_in)
+export NRV_HOLD_BUFFER_PERCENT = 100
+export PRE_CTS_TCL = $(PROJECT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT)/syn/hold_repair.tcl
 endif
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
