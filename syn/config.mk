@@ -54,6 +54,7 @@ export PLACE_DENSITY ?= 0.50
 ifeq ($(TOP),nrv_layer_sched)
 export PLACE_DENSITY = 0.38
 endif
+
 # Units with many ports for their cells get the die that their pins need on
 # its edge: the soft-bit adapter has 2,218 ports and about 2,000 cells (213 um
 # of perimeter), the DMA arbiter 3,663 ports and 7,500 cells (352 um)
@@ -64,15 +65,14 @@ ifeq ($(TOP),nrv_dma_arbiter)
 export CORE_UTILIZATION = 11
 endif
 
-# The soft-bit adapter passes 512 bits of read data from its inputs straight
-# to its outputs, and each needs hold buffers against the port delays, more
-# than the flow's limit of 20 % of the instances. Clock-tree synthesis and
-# global routing each repair up to 100 %.
-ifeq ($(TOP),nrv_inline_in)
+# Hold buffers may take up to as many instances as the unit had before each
+# repair, not the flow's 20 %, because ports that pass straight through a unit
+# (512 bits of read data in the soft-bit adapter) or reach macro data pins
+# directly (the command FIFO) need several delay buffers a bit
 export NRV_HOLD_BUFFER_PERCENT = 100
 export PRE_CTS_TCL = $(PROJECT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT)/syn/hold_repair.tcl
-endif
+
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
