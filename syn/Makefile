@@ -125,9 +125,11 @@ PNR_BLOCKS := nrv_iter_pool nrv_dispatch nrv_reassembly nrv_harq_combine nrv_har
   nrv_rate_recover_drain nrv_rate_recover_gather
 PNR_UNITS ?= $(PNR_CORE_UNITS) $(PNR_BLOCKS)
 
-# Runs whose detailed router needs most of a 24 GB machine, laid out one at
-# a time with every core before the others
-PNR_ALONE := nrv_layer_sched nrv_job_queue nrv_harq_combine nrv_rate_recover_gather
+# Runs whose detailed router needs half or more of a 24 GB machine (about
+# 28,000 cells and up), laid out one at a time with every core before the
+# others
+PNR_ALONE := nrv_layer_sched nrv_dispatch nrv_dma_rd_chan nrv_dma_wr_chan nrv_job_queue nrv_harq_combine \
+  nrv_rate_recover_gather
 PNR_WORK = $(WORK)/pnr
 PNR_JOBS ?= 2
 PNR_CORES ?= 4
