@@ -554,7 +554,8 @@ Update    Issue, RAM read and add, then write. The sum is kept one more cycle
           RAM read of that update was issued before the write landed.
 ========  ===================================================================
 
-``nrv_rate_recover`` only connects the four modules below.
+``nrv_rate_recover`` only connects the four modules below, and nothing at its
+ports depends on the split.
 
 ===========================  ================================================
 Module                       Contents
@@ -763,7 +764,10 @@ DMA engine
 ``nrv_dma`` has one read channel and one write channel per client, and its
 arbiter (``nrv_dma_arbiter``) holds a round-robin address stage for each
 direction, the write order FIFO and the W register, so that the engine can be
-laid out unit by unit. The AXI ID of a burst is its client number.
+laid out unit by unit. Nothing at the ports of ``nrv_dma`` depends on that
+split. Channel grants, the W-ready pop and the R and B routing by ID pass
+through the arbiter without a register, as paths from its inputs to its
+outputs. The AXI ID of a burst is its client number.
 ``nrv_dma_burst`` splits a request into bursts of up to 16 beats that end on
 16-beat (1 KB) boundaries, which keeps them inside 4 KB pages. Two counters
 limit the bursts in flight to 16 reads and 16 writes.

@@ -18,8 +18,9 @@ constraints of the decoder core units and the timing report of the core
 assembled from them (rows 34 to 38), from the requirements, the constraint
 file and the routed units. An eighth reading covered two circulants per cycle
 in each decoder core (rows 39 to 42, in their own section below), and a ninth
-HARQ buffer compression (rows 43 to 46), and a tenth layer skipping (rows 47
-to 50, in the last section). Each row
+HARQ buffer compression (rows 43 to 46), a tenth layer skipping (rows 47
+to 58), and an eleventh the split of the DMA engine and of rate recovery into
+modules for layout (rows 59 to 63, in the last section). Each row
 gives the failing case, its severity, the fix made in the plan and the test or
 run that covers it.
 
@@ -697,3 +698,67 @@ written.
        termination on.
      - ``make fer`` (skipping case): no loss at the recommended threshold on
        any code.
+
+Modules for layout
+------------------
+
+One reviewer who had no part in the change read the requirements and the
+changed plan, in which the DMA engine's own logic moved into
+``nrv_dma_arbiter`` and rate recovery was split into setup, gather, update and
+drain modules, so that both can be laid out unit by unit. The reviewer's
+budget argument assumed that a path from an input of a unit to one of its
+outputs has no time left. The unit budgets leave it 40 % of the period
+(840 ps) after the 30 % on either side, so rows 59 to 61 needed no change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 59
+     - Two read clients offer a burst in the same cycle with the AR stage
+       free. Each channel's grant depends on the other's offer, so the grant
+       runs from one channel through the arbiter into another in one cycle.
+       The AW grant has the same shape.
+     - high
+     - Not changed. The grant is a path from the arbiter's inputs to its
+       outputs, timed against 840 ps.
+     - ``make pnr`` run of ``nrv_dma_arbiter`` (+361.1 ps at the slow
+       corner on ``wr_burst_valid`` to ``wr_burst_grant``, 9 levels) and
+       ``make synth`` of ``nrv_dma`` whole (+595.2 ps); the DMA unit tests
+       and the 64-lane top tests passed on the split.
+   * - 60
+     - The order FIFO names client 3, the W register is full and WREADY
+       rises. The W register reloads in that cycle, so WREADY reaches the
+       client's buffer pop through the arbiter.
+     - high
+     - Not changed, as row 59.
+     - As row 59.
+   * - 61
+     - A beat arrives with RID 2 and must reach channel 2 in the same cycle,
+       through the arbiter's routing by ID. BID routing has the same shape.
+     - high
+     - Not changed, as row 59.
+     - As row 59.
+   * - 62
+     - Code block B waits in setup while the last soft-buffer word of A is
+       read. Taking B acts on all four rate-recovery modules in one cycle,
+       and an abort of B's ring in exactly that cycle meets the take.
+     - medium
+     - Not changed. The split added and removed no register, so the take
+       stays one cycle in every module, as a path between modules.
+     - ``make synth`` of ``nrv_rx_front`` whole (+326.7 ps), and the
+       rx_front unit tests and 64-lane top tests, which passed on the split.
+       No test aims an abort at exactly the take cycle (known issues).
+   * - 63
+     - ``nrv_rate_recover_gather`` still has about 72,000 cells at 16 lanes,
+       past 40,000, and its size does not shrink with the lane count.
+     - medium
+     - Not changed yet. It must be split again by rows before it can be laid
+       out.
+     - Known issues, "Rate-recovery gather too large to lay out".
+

@@ -84,23 +84,35 @@ data corruption or hang.
        example the write-back and Q-buffer read controls) are merged by
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
-   * - Hold on two input ports of the assembled core
-     - ``make pnr`` fails its summary on two input ports of the core
-       assembled from the routed units: ``s_load_half`` into the output
-       unit's load-order FIFO misses hold by 1.3 ps at the fast corner, and
-       ``rst_n`` into the output unit's busy register keeps +1.1 ps at the
-       slow corner, under the 10 ps that the core keeps. A port is timed from
-       the clock of the first macro or register it reaches in name order,
-       and for these two ports that lies in another unit than the capturing
-       register, so the check sees the skew that the balance cells leave
-       between the units. Every path between two units keeps at least
-       16.3 ps once the launching unit's clock lead is taken off, and every
-       unit meets hold on its own. This is the best figure after two
-       attempts: balance chains sized at a nominal cell delay gave -5.5 ps
-       and -21.9 ps, and chains sized from the latencies the core measured
-       give the figures above. The balance cells are sized at the fast
-       corner and their wires are ideal, so at the slow corner the unit
-       medians still spread from 230.5 ps to 275.5 ps.
+   * - Layout runs not made
+     - ``make pnr`` fails, because {NNOT} of its 27 unit runs were not made
+       for this version for lack of time on the machine: {NOTRUN}. Each of
+       the {NRUN} runs that were made routed every net with no DRC violation
+       and meets setup and hold at both corners, and the core assembled from
+       its four routed units passes the summary. Every run was made on the
+       present RTL of its unit. The runs made before every run was allowed
+       more hold buffers than the flow's 20 % of the instances had stayed
+       under that limit, so the allowance does not change them.
+   * - Rate-recovery gather too large to lay out
+     - ``nrv_rate_recover_gather`` (input realignment and the eight
+       de-interleaving row registers with their pending registers) has
+       72,359 cells after synthesis, past what the detailed router takes in
+       24 GB (about 0.4 GB per thousand cells). It must be split again, by
+       rows, before ``make pnr`` can lay it out. Its run was not made.
+   * - Abort at the rate-recovery take
+     - No test aims an abort of a ring at exactly the cycle in which rate
+       recovery takes the next code block from its setup stage, an event that
+       since the split into four modules acts on all four in one cycle. The
+       split added and removed no register, and the rx_front unit tests and
+       the 64-lane top tests pass on it, but that cycle is not shown. Found
+       by the design review of the split (row 62).
+   * - Levels above the units not laid out
+     - ``make pnr`` lays out the units only. The encode path's own job
+       hand-off and client control in ``nrv_enc_path`` (about 5,400 cells
+       at 16 lanes), the glue of ``nrv_rx_front`` (about 500) and of
+       ``nrv_dec_path`` (about 600), the shells and the tops are timed in
+       ``make synth`` with their units' timing models and never placed. Of
+       them only the decoder core's glue is timed with routed units.
    * - Unit port budgets
      - Each unit is timed with 30 % of the period for its input and its
        output delay, so a path that leaves one unit and enters another may
@@ -108,10 +120,14 @@ data corruption or hang.
        the routed units has +352.6 ps of setup slack at the slow corner and
        +665.0 ps at the fast one, so no such path is long. ``make synth``
        times every unit boundary end to end in the level above it.
-   * - Hold buffers in the core units
+   * - Hold buffers in the layouts
      - After clock-tree synthesis the 16-lane datapath needs 2,880 hold
        buffers with its 20 ps margin, the scheduler 2,422 with 20 ps, the
-       input unit 1,635 with 40 ps and the output unit 124 with 10 ps. Each
+       input unit 1,635 with 40 ps and the output unit 507 with 30 ps. The
+       soft-bit adapter needs 3,290 for its 512 bits of read data that pass
+       straight through it, and the command FIFO 2,896 for inputs that reach
+       its macro data pins directly, so every run may add as many hold
+       buffers as it has instances. Each
        port is timed from the clock of the register or macro behind it with
        no clock-to-output delay of the driving register, which asks for
        more delay than the routed units give in the assembled core. In an

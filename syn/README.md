@@ -17,9 +17,11 @@ not installed in `/opt/orfs/flow`.
 | --- | --- | --- |
 | `make synth` | every unit and every level above the units of both tops at 384 lanes, synthesized and timed at the slow corner | `synth/summary.rpt`, `synth/<run>_384_synth.rpt` |
 | `make synth UNITS="nrv_job_queue" GLUE=` | one unit again | `synth/nrv_job_queue_384_synth.rpt` |
-| `make pnr` | the four units of the decoder core at 16 lanes through the full flow, each timed at both corners | `pnr/summary_16.rpt`, `pnr/<unit>_16_final.rpt` |
+| `make pnr` | every unit of both tops at 16 lanes through the full flow, each timed at both corners, and the decoder core assembled from its routed units | `pnr/summary_16.rpt`, `pnr/<unit>_16_final.rpt`, `pnr/nrv_dec_core_16_core.rpt` |
 | `make pnr LANES_PNR=32` | the same units at 32 lanes | `pnr/summary_32.rpt` |
-| `make -C syn pnr-report` | the unit reports and the summary again, from the finished runs | `pnr/summary_16.rpt` |
+| `make -C syn pnr/<unit>_16_final.rpt` with the path under `build/syn/`, for example `make -C syn $PWD/build/syn/pnr/nrv_iter_pool_16_final.rpt` | one unit | `pnr/nrv_iter_pool_16_final.rpt` |
+| `make -C syn pnr-core` | the assembled core again, from the finished runs of its units | `pnr/nrv_dec_core_16_core.rpt` |
+| `make -C syn pnr-report` | the unit reports, the assembled core and the summary again, from the finished runs | `pnr/summary_16.rpt` |
 | `make -C syn pnr-report STAGE=synth` | the timing reports of the unit netlists before placement | `pnr/<unit>_16_synth.rpt` |
 | `make gate` | the core tests on the core with its routed units in Icarus, and the same tests on the 16-lane RTL | `gate/dec_core_16`, `sim/dec_core_tb_16` |
 
@@ -49,12 +51,12 @@ at either corner, or hold slack under 10 ps in the assembled core or between
 two of its units (see "The assembled core"). `make -C syn pnr-report` reads
 the finished runs again without running the flow.
 
-A unit layout takes 35 to 125 minutes with two to seven threads. The
-scheduler's detailed router grows to about 18 GB and the datapath's to about
-11 GB, so the scheduler must route alone on a 24 GB machine. `make pnr` runs
-two units at once (`PNR_JOBS`) with two threads each (`PNR_CORES`), and the
-flow continues a run from its last finished stage. You should start it on
-its own copy of the tree and pass the copy with `NRV_ROOT`, for example
+A unit layout takes 27 to 105 minutes with one to four threads (see "Running
+the layouts" for the order and the memory). The flow continues a run from its
+last finished stage, and it does not notice a change of `config.mk`, so you
+must delete a run's folders under `pnr/` before you lay it out again with
+other settings. You should start `make pnr` on its own copy of the tree and
+pass the copy with `NRV_ROOT`, for example
 `make -C syn pnr NRV_ROOT=$PWD/build/syn/snapshot`.
 
 ## Netlist checks
@@ -206,33 +208,97 @@ Yosys infers the two-column assembly register of `nrv_dec_input` as a memory
 of 2 x 2304 bits at 384 lanes. It maps to flip-flops, and `config.mk` raises
 the flow's memory limit to 4,608 bits to accept it.
 
-## Reduced-size layout
+## Layout
 
-The decoder core is laid out at 16 lanes and unit by unit, from the same
-configuration and constraint file. The 384-lane core of two halves (about
-1.4 million cells with its 768 check-node lanes, and 396 macros) cannot be
-routed on these machines. The whole
-one-stream core of release 1.0 at 16 lanes (about 67,000 cells and 12 macros)
-did not route either: the detailed router of that run grew to 18.3 GB at 20 %
-of its first pass, with two threads, and was stopped by the kernel. `make pnr`
-therefore lays out the four units of the core separately, the scheduler at
-about 50,000 cells after synthesis and the others under 25,000 (as `make -C syn pnr-report STAGE=synth` counts them),
-and the two-half core uses the input unit and the datapath once per half.
+`make pnr` takes every unit of both tops through the OpenROAD flow at 16
+lanes (`LANES_PNR`), from the same configuration and constraint file as
+`make synth`. The units that have a lane parameter (those of the decoder
+core, the encoder, the parameter derivation, the register file and two of
+rate recovery) are built at 16 lanes. Every other unit has nothing that
+depends on the lanes and is laid out at its full size. A block past 40,000 cells is
+laid out unit by unit:
+
+| Block | Cells at 16 lanes | Laid out as |
+| --- | --- | --- |
+| Decoder core | about 111,000 in two halves | `nrv_dec_input` and `nrv_dec_datapath` (once for both halves), `nrv_layer_sched`, `nrv_dec_output`, then timed as a whole (see "The assembled core") |
+| DMA engine | about 239,600 | `nrv_dma_arbiter`, `nrv_dma_rd_chan` and `nrv_dma_wr_chan` (once for their four instances each) |
+| Rate recovery | about 123,000 | `nrv_rate_recover_setup`, `nrv_rate_recover_gather`, `nrv_rate_recover_update` and `nrv_rate_recover_drain` |
+
+The job queue (42,212 cells) and the HARQ combiner (43,057) are a little
+past 40,000 and are laid out whole, as is every other unit. The 384-lane core
+of two halves (about 1.4 million cells and 396 macros) cannot be routed on
+these machines. The whole one-stream core of release 1.0 at 16 lanes (about
+67,000 cells and 12 macros) did not route either: its detailed router grew to
+18.3 GB at 20 % of its first pass with two threads and was stopped by the
+kernel.
+
+The levels above the units hold little logic of their own and are not laid
+out. They are the job hand-off and client control of the encode path
+(`nrv_enc_path`, about 5,400 cells besides its units), the glue of
+`nrv_rx_front` (about 500), the job counter and statistics of `nrv_dec_path`
+(about 600), the shells and the tops. `make synth` times each of them with
+the timing models of its units, and the core's glue is timed with its routed
+units. Each unit boundary is timed against the port delays of
+`constraint.sdc`, the same budget that every unit has in `make synth`, and
+no unit is optimized across its boundary.
 
 | Unit | Contents | Lanes | Cells after synthesis | Macros |
 | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | input buffer RAM and column assembly of one half | 16 | 16,520 | 2 |
-| `nrv_layer_sched` | layer scheduler with its ROMs, scoreboard and one code-block control per half | none (built at 16) | 49,750 | 0 |
+| `nrv_dec_input` | input buffer RAM and column assembly of one core half | 16 | 16,520 | 2 |
+| `nrv_layer_sched` | layer scheduler with its ROMs, scoreboard and one code-block control per half | 16 | 49,750 | 0 |
 | `nrv_dec_datapath` | posterior, minimum, sign and Q memories, check nodes and shift network of one half | 16 | 21,147 | 10 |
 | `nrv_dec_output` | hard-decision slots of both halves, load-order FIFO and 1-bit rotator | 16 | 22,452 | 0 |
+| `nrv_dispatch` | decode-job dispatcher with its parameter derivation | none | 28,617 | 0 |
+| `nrv_iter_pool` | iteration pool | none | 6,659 | 0 |
+| `nrv_reassembly` | code-block retirement, receive CRC and decode completion | none | 11,291 | 0 |
+| `nrv_rate_recover_setup` | rate-recovery command setup | none | 3,773 | 0 |
+| `nrv_rate_recover_gather` | input realignment and de-interleaving row gather | none | 72,359 | 0 |
+| `nrv_rate_recover_update` | run walker and soft-buffer read-modify-write | 16 | 26,102 | 0 |
+| `nrv_rate_recover_drain` | code-block control and drain in circular-buffer order | 16 | 20,591 | 0 |
+| `nrv_harq_combine` | HARQ fetch, combine, write-back and core load stream | none | 43,057 | 0 |
+| `nrv_harq_expand` | HARQ buffer expander | none | 19,559 | 0 |
+| `nrv_harq_compress` | HARQ buffer compressor | none | 18,522 | 0 |
+| `nrv_tb_params` | transport-block parameter derivation | 16 | 8,025 | 0 |
+| `nrv_seg_tx` | transmit segmentation and CRC attachment | none | 11,308 | 0 |
+| `nrv_ldpc_encoder` | LDPC encoder with its shift network | 16 | 20,223 | 8 |
+| `nrv_rate_match` | rate matcher | none | 22,941 | 0 |
+| `nrv_dma_arbiter` | DMA address arbitration, write-data order and AXI4 channels | none | 7,524 | 0 |
+| `nrv_dma_rd_chan` | one DMA read channel with its landing buffer | none | 29,697 | 9 |
+| `nrv_dma_wr_chan` | one DMA write channel with its beat buffer | none | 28,325 | 9 |
+| `nrv_job_queue` | descriptor rings and completion records | none | 42,212 | 8 |
+| `nrv_regfile` | register file of the lookaside build | 16 | 14,996 | 0 |
+| `nrv_regfile_inline` | register file of the inline build (`ENCODER` 0, `INLINE` 1) | 16 | 19,370 | 0 |
+| `nrv_cmd_fifo` | inline command FIFO | none | 10,917 | 12 |
+| `nrv_inline_in` | inline soft-bit stream adapter | none | 2,040 | 0 |
+| `nrv_inline_out` | inline decoded-block stream adapter | none | 5,133 | 0 |
 
 The core holds the same pipeline at any lane count, so the logic depth of
 every path is unchanged, and the fanout of the lane-wide control signals grows
-with the lane count. A 16-lane build accepts every lifting size up to 16. Each
-unit boundary is timed against the port delays of `constraint.sdc`, the same
-budget that every unit has in `make synth`. Between its units the core holds
-only the load routing by half and the registers of its stream outputs. No
-unit is optimized across its boundary.
+with the lane count. A 16-lane build accepts every lifting size up to 16.
+
+### Running the layouts
+
+The detailed router takes most of the memory, roughly 0.35 GB to 0.45 GB per
+thousand cells. `make pnr` therefore lays out the runs of about 28,000 cells
+and more (`PNR_ALONE`: the scheduler, the dispatcher, both DMA channels, the
+job queue, the HARQ combiner and the rate-recovery gather) one at a time with
+every core, then the others two at a time (`PNR_JOBS`) with four threads each
+(`PNR_CORES`). A run that fails leaves its report missing, and the summary
+then fails and names it. Each run's flow goes serially, because under a
+parallel make the flow finds no rule for a floorplan file that one of its
+steps writes. The flow continues a run from its last finished stage.
+
+Three settings of `config.mk` depend on the unit. The soft-bit adapter
+(2,218 ports) and the DMA arbiter (3,663 ports) get the die that their pins
+need on its edge (`CORE_UTILIZATION` 7 and 11). The layer scheduler is placed
+at a density of 0.38 instead of 0.50 to spread its ROM and scoreboard logic.
+Hold is repaired with a margin of 10 ps, and of 20 ps to 40 ps in the core
+units (see "The assembled core"). In every run the hold repair may add as
+many buffers as the unit had instances (`hold_repair.tcl`), instead of the
+flow's 20 %. The soft-bit adapter passes 512 bits of read data from its
+inputs straight to its outputs, and the command FIFO's inputs reach the data
+pins of its RAM macros directly. Each such bit needs 40 ps to 55 ps of delay
+against the port delays, which took 3,290 and 2,896 hold buffers.
 
 ## Results
 
@@ -243,7 +309,10 @@ slack.
 The runs below come from one `make synth` of a clean copy of the present
 tree and constraints with nothing kept from earlier runs (three runs at a
 time on an eight-core machine, beside layout runs; the lane half's timing
-report was run again after a fix to the report script). Each row is one run, and its report is
+report was run again after a fix to the report script). `nrv_rx_front` and
+`nrv_dma` were synthesized again on their own after rate recovery and the
+DMA engine were split into modules, and the levels above them were not run
+again after that. Each row is one run, and its report is
 `build/syn/synth/<run>_384_synth.rpt`. The total negative slack of every run
 is 0, and no endpoint of any run is untimed.
 
@@ -252,12 +321,12 @@ is 0, and no endpoint of any run is untimed.
 | `nrv_dec_cnu` (one lane) | 1,047 | 0 | 135 | 180 | `w_fin_sel` to `w_changed`, 15 levels, against the 840 ps unit budget |
 | `nrv_dec_half` (lanes as 384 instances of the lane run) | 257,944 | 191 | 111,187 | 686 | `u_input.lane_pos_reg` to `s_load_ready`, 14 levels |
 | `nrv_dec_core` (scheduler and output stage, both halves as instances of the half run) | 98,527 | 14 | 16,406 | 535 | `abort_ring` to `done_converged`, 9 levels |
-| `nrv_rx_front` (with the HARQ expander and compressor) | 202,216 | 48 | 38,975 | 294 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
+| `nrv_rx_front` (with the HARQ expander and compressor) | 202,450 | 48 | 39,068 | 327 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
 | `nrv_dispatch` | 28,651 | 0 | 3,838 | 436 | `abort_ring` to `pool_job_valid`, 11 levels |
 | `nrv_iter_pool` | 6,659 | 0 | 758 | 154 | `pool_req_tag` to `pool_req_ready`, 15 levels |
 | `nrv_reassembly` | 11,291 | 0 | 1,494 | 349 | `s_order_data` to `s_order_ready`, 12 levels |
 | `nrv_enc_path` | 142,901 | 14 | 21,362 | 350 | `abort_ring` to `u_encoder.in_buf_reg`, 27 levels |
-| `nrv_dma` | 239,934 | 72 | 46,078 | 611 | `rd_req_len` to `g_rd.u_chan.u_cmd.mem_reg`, 15 levels |
+| `nrv_dma` | 239,901 | 72 | 46,307 | 595 | `wr_valid` to `g_wr[2].u_chan.aligned_cnt_reg`, 14 levels |
 | `nrv_job_queue` | 42,212 | 8 | 7,405 | 190 | `s_enc_cpl_valid` to `u_record.rec_err_reg`, 19 levels |
 | `nrv_regfile` | 14,700 | 0 | 1,883 | 979 | `stat_job_valid` to `stat_errors_reg`, 9 levels |
 | `nrv_regfile_inline` | 19,631 | 0 | 2,426 | 1,012 | `stat_job_valid` to `stat_errors_reg`, 9 levels |
@@ -317,7 +386,7 @@ levels have none.
 The HARQ expander and compressor add about 39,500 cells to `nrv_rx_front`
 (162,362 in release 1.1), mostly their 512-bit beat and group registers and
 the 64 entry lookups and level searches. The unit's worst path stays in the
-rate-recovery setup (+294 ps), none of its slew or capacitance violators is
+rate-recovery setup (+327 ps), none of its slew or capacitance violators is
 in the two units, and none of their nets has more than 256 loads.
 
 The transmit path has no data net with more than 256 loads at 384 lanes. In
@@ -329,68 +398,52 @@ The job queue registers its per-ring eligibility from the next ring state and
 its record order check from the next ring index, which took its worst path
 from 34 logic levels and -196 ps to 18 levels and +199 ps.
 
-### Layout of the decoder core units
+### Layout of the units
 
-The whole core at 16 lanes (68,155 cells and 12 macros after synthesis,
-14,101 um2 after CTS with 5,919 hold buffers) passed global routing with no
-overflow, 650,762 um of wire and +49.6 ps setup slack, and was stopped by the
-kernel at 20 % of the first detailed routing pass. The router had grown from
-7.6 GB at 10 % to 15.9 GB at 20 % with two threads. That was the one-stream
-core of release 1.0, and the two-half core at 16 lanes holds about twice its
-lane logic.
-
-Most of those hold buffers came from the clock uncertainty. With 50 ps for
-hold as well as for setup, about 2,100 of the 2,300 endpoints of the output
-unit missed hold after CTS by up to 21 ps, and the hold repair stopped at its
-buffer limit (20 % of the instances). Cycle jitter does not apply to a hold
-check, which launches and captures on one edge, so `constraint.sdc` keeps
-20 ps of uncertainty for hold and 50 ps for setup, and `config.mk` repairs
-hold with a margin of 10 ps. The layer scheduler is placed at a density of
-0.38 instead of 0.50, to spread its ROM and scoreboard logic.
+Most hold buffers come from the clock uncertainty. With 50 ps for hold as
+well as for setup, about 2,100 of the 2,300 endpoints of the output unit
+missed hold after CTS by up to 21 ps in an earlier run. Cycle jitter does not
+apply to a hold check, which launches and captures on one edge, so
+`constraint.sdc` keeps 20 ps of uncertainty for hold and 50 ps for setup.
+Timing every port from the clock of the register behind it, with no
+clock-to-output delay of the driving register, adds more.
 
 The runs below are the unit runs of `make pnr` on the present RTL and
-constraints, on an eight-core machine. The datapath (four threads) and the
-input unit (three) ran together, the output unit (two) joined them, and the
-scheduler (six) started as those three finished routing, beside synthesis
-and single simulations, so their run times are longer than on an idle
-machine. Memory is the peak of the flow's largest step, and run time is the
-sum of its steps.
+constraints, on an eight-core machine with 24 GB. They were started one by
+one as memory allowed, with one to four threads each, beside simulations, so
+their run times are longer than on an idle machine. Memory is the peak of the
+flow's largest step, and run time is the sum of its steps. Hold buffers are
+those that the repairs after CTS and after global routing added. Slack is in
+ps.
 
-| Unit at 16 lanes | Cells after layout | Hold buffers after CTS | Detailed routing violations by pass | Peak memory | Run time |
-| --- | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | 17,964 (2 macros) | 1,635 | 5,163, 564, 306, 3, 0; 18,663 of 18,663 nets, 84,722 um | 5.9 GB | 103.3 min |
-| `nrv_layer_sched` | 46,285 | 2,422 | 12,631, 1,780, 1,317, 12, 0; 46,393 of 46,393 nets, 287,062 um | 17.5 GB | 98.9 min |
-| `nrv_dec_datapath` | 24,518 (10 macros) | 2,880 | 5,831, 710, 364, 6, 0; 25,188 of 25,188 nets, 171,566 um | 10.3 GB | 125.0 min |
-| `nrv_dec_output` | 21,608 | 124 | 4,608, 364, 118, 0; 21,548 of 21,548 nets, 84,792 um | 6.9 GB | 98.1 min |
+| Unit at 16 lanes | Cells after layout | Hold buffers | WC setup | WC hold | BC setup | BC hold | DRC violations, routed nets | Peak memory | Run time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+{RESULTS}
 
-| Unit at 16 lanes | WC setup | WC hold | BC setup | BC hold | Clock latency, BC median |
-| --- | --- | --- | --- | --- | --- |
-| `nrv_dec_input` | +361.6 ps | +92.7 ps | +941.2 ps | +33.5 ps | 101.3 ps |
-| `nrv_layer_sched` | +254.6 ps | +52.0 ps | +672.4 ps | +15.1 ps | 152.9 ps |
-| `nrv_dec_datapath` | +695.5 ps | +34.9 ps | +1,239.6 ps | +12.4 ps | 150.6 ps |
-| `nrv_dec_output` | +647.2 ps | +42.4 ps | +1,077.4 ps | +6.2 ps | 117.1 ps |
-
-Timing every port from the clock of the register behind it, rather than
-from a fixed 555.5 ps, took the hold buffers after CTS from 1,158 to 1,635
-in the input unit, 484 to 2,422 in the scheduler, 2,648 to 2,880 in the
-datapath and 1 to 124 in the output unit. The flow repairs hold with a
-margin of 40 ps in the input unit, 20 ps in the scheduler and the datapath
-and 10 ps in the output unit (`config.mk`).
+Every run that was made routed every net with no DRC violation and meets
+setup and hold at both corners. The runs marked "not run" were not made for
+this version, for lack of time on the machine, and `make pnr` fails until
+they have been made. The rate-recovery gather (72,359 cells after synthesis)
+is past what the detailed router can take in 24 GB and cannot be laid out as
+it is. Both are listed in the known issues.
 
 The scheduler holds most of its cells in the frame tables of layer skipping
 (68 shifts of 9 bits per half), the settled history and pending counts of
 every row per half and slot, and the layer-position table of the prefetch.
-Its detailed router peaked at 17.5 GB, so it must route alone on a 24 GB
-machine. It is placed at density 0.38 and has one register copy of every
-memory port control per half. The issue stage holds its column's
-frame-table entry in a register that follows the table, so the `r0_shift`
-output path starts at a register.
+Its detailed router peaked at 16.7 GB with four threads, so it must route
+alone on a 24 GB machine. It is placed at density 0.38 and has one register
+copy of every memory port control per half. The issue stage holds its
+column's frame-table entry in a register that follows the table, so the
+`r0_shift` output path starts at a register.
 
-The input unit repairs hold with 40 ps, because its macro write-data pins
+The core units repair hold with a wider margin than the 10 ps of the other
+units. The input unit repairs with 40 ps, because its macro write-data pins
 lose about 19 ps between the estimate after CTS and the routed result. The
 scheduler and the datapath repair with 20 ps, because registers of both came
 out of routing short of the 10 ps that the assembled core keeps when they
-repaired with 10 ps.
+repaired with 10 ps. The output unit repairs with 30 ps, because it captures
+core input ports (`s_load_half`, `rst_n`) that the assembled core times from
+a register in another unit (see "The assembled core").
 
 #### The assembled core
 
@@ -427,7 +480,7 @@ brings every unit to one latency would take it away.
 | `half0_u_input`, `half1_u_input` | 3 | 151.8 ps (145.6 to 163.7) | 274.2 ps (270.0 to 279.8) |
 | `u_sched` | 0 | 152.9 ps (142.3 to 167.2) | 236.0 ps (223.6 to 248.4) |
 | `half0_u_datapath`, `half1_u_datapath` | 0 | 150.6 ps (100.5 to 183.7) | 230.5 ps (134.4 to 244.0) |
-| `u_output` | 2 | 154.6 ps (146.4 to 162.6) | 275.5 ps (266.9 to 280.7) |
+| `u_output` | 2 | 154.6 ps (146.3 to 164.2) | 275.5 ps (266.9 to 282.0) |
 
 The unit medians agree within 4.0 ps at the fast corner after three timing
 runs (5 and 3 cells, then 4 and 2, then 3 and 2 for the input and output
@@ -437,20 +490,19 @@ than the unit trees at the slow corner, so there the medians spread from
 
 | Core at 16 lanes | WC setup | WC hold | BC setup | BC hold | Least hold between units, less clock lead |
 | --- | --- | --- | --- | --- | --- |
-| `nrv_dec_core`, 152,919 cells and 24 macros | +352.6 ps | +1.1 ps | +665.0 ps | -1.3 ps | +16.3 ps (BC, scheduler to datapath), +128.0 ps (WC, scheduler to output unit) |
+| `nrv_dec_core`, 153,308 cells and 24 macros | +352.6 ps | +51.8 ps | +665.2 ps | +11.3 ps | +16.3 ps (BC, scheduler to datapath), +152.2 ps (WC, datapath to output unit) |
 
 Every path between two units keeps at least 16.3 ps of hold after the lead
 is taken off (scheduler Q-buffer slot register to the datapath's Q-buffer
-macro address, +18.6 ps less a 2.3 ps lead). The core misses hold on two of
-its own input ports, which the summary reports: `s_load_half` into the
-output unit's load-order FIFO at the fast corner (-1.3 ps, 3 logic levels)
-and `rst_n` into the output unit's busy register at the slow corner
-(+1.1 ps, under the 10 ps). A core port keeps one reference pin, the clock
-of the first macro or register it reaches in name order, which lies in
-another unit than the capturing register, so these two checks see the skew
-between units that the pair check takes off. The miss is listed in the
-known issues. The worst setup path runs from the `s_load_params` port into
-the input unit's beat register (18 logic levels).
+macro address, +18.6 ps less a 2.3 ps lead). A core port keeps one
+reference pin, the clock of the first macro or register it reaches in name
+order, which can lie in another unit than the capturing register, so a port
+path also sees the skew between units. The core's least hold slack is
++11.3 ps at the fast corner, from `s_load_half` through the output unit to
+`s_load_ready` (4 logic levels), and +51.8 ps at the slow corner, from
+`rst_n` into the output unit's busy register. The worst setup path runs from
+the `s_load_params` port into the input unit's beat register (18 logic
+levels).
 
 Each unit's parasitics are read under its instance path. A net that reaches
 a unit port then loses the wire between the port and the unit's first cell,
@@ -465,4 +517,4 @@ for setup the lost wire is small against the slack.
 
 `make gate` on the four routed netlists of these runs (`6_final.v`) passes
 both runs, the netlist core from X and the 16-lane RTL, with the four tests
-above, in 532 s.
+above, in 591 s.
