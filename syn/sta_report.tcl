@@ -115,11 +115,12 @@ if {$stage == "pnr-summary"} {
   set rows {}
   set violations {}
   foreach path $::env(NRV_REPORTS) {
+    set run [regsub {_(final|core)\.rpt$} [file tail $path] {}]
     if {![file exists $path]} {
-      fail "missing layout report $path"
+      lappend violations "$run: no layout report ($path)"
+      continue
     }
     set in [open $path r]
-    set run [regsub {_(final|core)\.rpt$} [file tail $path] {}]
 
     # The assembled core has timing lines only
     set core [string match *_core.rpt $path]
