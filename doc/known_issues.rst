@@ -85,14 +85,20 @@ data corruption or hang.
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
    * - Layout runs not made
-     - ``make pnr`` fails, because {NNOT} of its 27 unit runs were not made
-       for this version for lack of time on the machine: {NOTRUN}. Each of
-       the {NRUN} runs that were made routed every net with no DRC violation
-       and meets setup and hold at both corners, and the core assembled from
-       its four routed units passes the summary. Every run was made on the
-       present RTL of its unit. The runs made before every run was allowed
-       more hold buffers than the flow's 20 % of the instances had stayed
-       under that limit, so the allowance does not change them.
+     - ``make pnr`` fails, because 12 of its 27 unit runs were not made for
+       this version: ``nrv_dispatch``, ``nrv_harq_combine``,
+       ``nrv_ldpc_encoder``, ``nrv_rate_match``, ``nrv_dma_rd_chan``,
+       ``nrv_dma_wr_chan``, ``nrv_job_queue``, ``nrv_regfile``,
+       ``nrv_regfile_inline``, ``nrv_rate_recover_update``,
+       ``nrv_rate_recover_drain``, ``nrv_rate_recover_gather``. The gather
+       cannot be laid out as it is (next entry), and the others were not made
+       for lack of time on the machine. Each of the 15 runs that were made
+       routed every net with no DRC violation and meets setup and hold at both
+       corners, and the core assembled from its four routed units passes the
+       summary. Every run was made on the present RTL of its unit. The runs
+       made before every run was allowed more hold buffers than the flow's 20 %
+       of the instances had stayed under that limit, so the allowance does not
+       change them.
    * - Rate-recovery gather too large to lay out
      - ``nrv_rate_recover_gather`` (input realignment and the eight
        de-interleaving row registers with their pending registers) has

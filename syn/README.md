@@ -418,7 +418,33 @@ ps.
 
 | Unit at 16 lanes | Cells after layout | Hold buffers | WC setup | WC hold | BC setup | BC hold | DRC violations, routed nets | Peak memory | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-{RESULTS}
+| `nrv_dec_input` | 17,964 (2 macros) | 1,693 | +361.6 | +92.7 | +941.2 | +33.5 | 0, 18,663 of 18,663 nets | 5.8 GB | 70 min |
+| `nrv_layer_sched` | 46,285 | 2,444 | +254.6 | +52.0 | +672.4 | +15.1 | 0, 46,393 of 46,393 nets | 16.7 GB | 104 min |
+| `nrv_dec_datapath` | 24,518 (10 macros) | 3,052 | +695.5 | +34.9 | +1,239.6 | +12.4 | 0, 25,188 of 25,188 nets | 10.4 GB | 85 min |
+| `nrv_dec_output` | 21,997 | 515 | +644.3 | +75.5 | +1,074.1 | +23.0 | 0, 21,937 of 21,937 nets | 7.2 GB | 80 min |
+| `nrv_iter_pool` | 6,288 | 17 | +148.3 | +48.9 | +527.7 | +10.8 | 0, 6,404 of 6,404 nets | 2.4 GB | 49 min |
+| `nrv_dispatch` | not run | | | | | | | | |
+| `nrv_reassembly` | 12,115 | 380 | +333.9 | +42.8 | +599.9 | +8.2 | 0, 12,447 of 12,447 nets | 4.1 GB | 70 min |
+| `nrv_harq_combine` | not run | | | | | | | | |
+| `nrv_harq_expand` | 20,507 | 1,196 | +386.2 | +30.5 | +784.7 | +3.2 | 0, 21,028 of 21,028 nets | 7.5 GB | 67 min |
+| `nrv_harq_compress` | 18,325 | 446 | +557.7 | +43.8 | +709.6 | +9.7 | 0, 18,868 of 18,868 nets | 6.8 GB | 53 min |
+| `nrv_tb_params` | 8,049 | 109 | +822.4 | +46.2 | +1,248.9 | +10.3 | 0, 8,122 of 8,122 nets | 5.6 GB | 53 min |
+| `nrv_seg_tx` | 11,831 | 637 | +813.0 | +40.8 | +1,178.4 | +7.3 | 0, 12,350 of 12,350 nets | 3.9 GB | 74 min |
+| `nrv_ldpc_encoder` | not run | | | | | | | | |
+| `nrv_rate_match` | not run | | | | | | | | |
+| `nrv_dma_arbiter` | 10,745 | 114 | +361.1 | +59.9 | +595.9 | +10.1 | 0, 13,575 of 13,575 nets | 5.4 GB | 87 min |
+| `nrv_dma_rd_chan` | not run | | | | | | | | |
+| `nrv_dma_wr_chan` | not run | | | | | | | | |
+| `nrv_job_queue` | not run | | | | | | | | |
+| `nrv_regfile` | not run | | | | | | | | |
+| `nrv_regfile_inline` | not run | | | | | | | | |
+| `nrv_cmd_fifo` | 15,069 (12 macros) | 2,896 | +667.0 | +43.9 | +776.5 | +10.9 | 0, 15,975 of 15,975 nets | 5.1 GB | 86 min |
+| `nrv_inline_in` | 6,006 | 3,296 | +226.2 | +33.0 | +563.7 | +0.6 | 0, 7,149 of 7,149 nets | 2.8 GB | 27 min |
+| `nrv_inline_out` | 6,717 | 905 | +294.9 | +35.2 | +586.7 | +5.7 | 0, 7,304 of 7,304 nets | 2.2 GB | 40 min |
+| `nrv_rate_recover_setup` | 4,986 | 389 | +235.9 | +36.2 | +933.2 | +7.1 | 0, 5,366 of 5,366 nets | 1.9 GB | 27 min |
+| `nrv_rate_recover_update` | not run | | | | | | | | |
+| `nrv_rate_recover_drain` | not run | | | | | | | | |
+| `nrv_rate_recover_gather` | not run | | | | | | | | |
 
 Every run that was made routed every net with no DRC violation and meets
 setup and hold at both corners. The runs marked "not run" were not made for
