@@ -282,7 +282,13 @@ s_cmd_harq_addr   64         HARQ buffer address of this code block
 s_cmd_new_data    1          new transmission, no fetch
 s_cmd_harq_en     1          fetch and write back
 s_cmd_drop        1          consume the soft bits and produce nothing
+s_cmd_aborted     1          the ring was aborted while the command waited
 ================  =========  ===================================================
+
+Every field but ``s_cmd_aborted`` stays stable while the command waits.
+``s_cmd_aborted`` rises when an abort of the command's ring arrives in or
+after the cycle in which the dispatcher loads the command, and rate recovery
+treats it as the drop bit when it takes the command.
 
 The command travels with the code block from rate recovery into the combiner.
 The combiner returns one status per command, in command order, after the
@@ -577,8 +583,8 @@ drain FIFO. Both passes use the one copy of S, so the gather of the next code
 block starts only after the last word has been read. At the end of the last
 code block of a TB the rest of the final soft-bit beat is dropped.
 
-A command with ``s_cmd_drop`` set, or one whose ring is aborted before its
-header is taken, still consumes its E_r soft bits but updates nothing, and
+A command with ``s_cmd_drop`` or ``s_cmd_aborted`` set, or one whose ring is
+aborted before its header is taken, still consumes its E_r soft bits but updates nothing, and
 only a header with the drop flag is sent. An abort can still set the flag
 while the header waits, so the combiner samples it only when it takes the
 header.
@@ -1634,7 +1640,8 @@ status is aborted when the ring was aborted, and otherwise the error of the
 job (parameter error, soft-bit read error or a combiner error). A soft-bit read
 error replaces a combiner error reported earlier for the same job, so the
 record follows the order of the specification whatever the memory latency. Commands issued
-after the job has been aborted or has failed carry the drop flag.
+after the job has been aborted or has failed carry the drop flag, and a command that waits at
+the output while its ring is aborted raises ``s_cmd_aborted``.
 
 The order FIFO (16 entries) and the job-information FIFO (8 entries) carry
 the dispatch order to reassembly. A job-information entry is written when the

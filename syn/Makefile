@@ -157,7 +157,7 @@ core_sta = NRV_STAGE=core NRV_TOP=nrv_dec_core NRV_GLUE=$(PNR_GLUE) NRV_SDC=cons
   NRV_RESULTS="$(foreach unit,$(PNR_CORE_UNITS),$(call pnr_results,$(unit)))" \
   WC_LIB_FILES="$(call corner_libs,WC)" BC_LIB_FILES="$(call corner_libs,BC)" sta -no_splash -exit sta_report.tcl
 define core_report
-rm -rf $(PNR_WORK)/*/asap7/nrv_dec_core_$(LANES)
+rm -rf $(PNR_WORK)/*/asap7/nrv_dec_core_$(LANES) $(PNR_CORE)
 $(ORFS) WORK_HOME=$(PNR_WORK) TOP=nrv_dec_core NICKNAME=nrv_dec_core FILELIST=rtl/core.f \
   BLACKBOXES="$(PNR_CORE_UNITS)" LANES=$(LANES) $(call pnr_results,nrv_dec_core)/1_2_yosys.v
 awk '/^  [A-Za-z0-9_$$]+ #\($$/ {name = $$1; skip = 1; next} \
@@ -181,8 +181,9 @@ pnr_summary = NRV_STAGE=pnr-summary NRV_REPORT=$(PNR_WORK)/summary_$(LANES).rpt 
   cat $(PNR_WORK)/summary_$(LANES).rpt 2>/dev/null; exit $$status
 
 # Lay out the large runs one at a time, then the others two at a time, and
-# check the summary. A failed run leaves its report missing, so the summary
-# lists it beside every other miss.
+# check the summary. Each run and the core timing remove their old report
+# before they start, so a failed run leaves its report missing and the
+# summary lists it beside every other miss.
 pnr:
 	@for unit in $(filter $(PNR_ALONE),$(PNR_UNITS)); do \
 	  $(MAKE) --no-print-directory $(PNR_WORK)/$${unit}_$(LANES)_final.rpt PNR_CORES=$(PNR_ALONE_CORES); done; true
@@ -195,9 +196,11 @@ pnr-core:
 	$(core_report)
 
 # Lay out one unit. The flow runs serially, because under a parallel make it
-# finds no rule for a floorplan file that one of its steps writes.
+# finds no rule for a floorplan file that one of its steps writes. The old
+# report goes first, so that a run that stops leaves none.
 $(PNR_WORK)/%_$(LANES)_final.rpt: FORCE
 	@echo "pnr: $* at $(LANES) lanes"
+	rm -f $@ $(PNR_WORK)/$*_$(LANES)_nets.txt
 	$(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk PROJECT=$(PROJECT) \
 	  NRV_ROOT=$(NRV_ROOT) NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK) TOP=$(call module,$*) NICKNAME=$* \
 	  FILELIST=$(call filelist,$*) TOP_PARAMS="$(params_$*)" LANES=$(LANES) finish

@@ -39,6 +39,7 @@ module nrv_dispatch #(
     output wire                         m_cmd_new_data,
     output wire                         m_cmd_harq_en,
     output wire                         m_cmd_drop,
+    output wire                         m_cmd_aborted,
     // Combiner statuses
     input  wire                         s_status_valid,
     output wire                         s_status_ready,
@@ -298,6 +299,7 @@ module nrv_dispatch #(
   reg cmd_new_data_reg;
   reg cmd_harq_en_reg;
   reg cmd_drop_reg;
+  reg cmd_aborted_reg;
 
   wire info_s_ready;
   wire rdq_m_valid;
@@ -320,6 +322,12 @@ module nrv_dispatch #(
   wire [C_W-1:0] iss_c = iss_tbp_reg[`NRV_TBP_C];
   wire iss_last_cb = ({1'b0, iss_cb_reg} == iss_c - 1'b1);
   wire iss_drop = tab_aborted_reg[iss_idx_reg] || (tab_status_reg[iss_idx_reg] != `NRV_ST_OK);
+
+  // Mark a waiting command whose ring is aborted. The drop bit is payload and must stay stable, so this
+  // flag rises beside it and the receiver samples it at the handshake.
+  wire [TAG_W-1:0] abort_tag_ring = {{(TAG_W - RING_W) {1'b0}}, abort_ring};
+  wire iss_abort_hit = abort_valid && ((iss_cbp_reg[`NRV_CBP_TAG] >> (TAG_W - RING_W)) == abort_tag_ring);
+  wire cmd_abort_hit = abort_valid && ((cmd_cbp_reg[`NRV_CBP_TAG] >> (TAG_W - RING_W)) == abort_tag_ring);
   wire [`NRV_E_W-1:0] iss_e = ({1'b0, iss_cb_reg} < iss_tbp_reg[`NRV_TBP_C_SPLIT]) ?
                               iss_tbp_reg[`NRV_TBP_E_LO] : iss_tbp_reg[`NRV_TBP_E_HI];
 
@@ -336,6 +344,7 @@ module nrv_dispatch #(
   assign m_cmd_new_data = cmd_new_data_reg;
   assign m_cmd_harq_en = cmd_harq_en_reg;
   assign m_cmd_drop = cmd_drop_reg;
+  assign m_cmd_aborted = cmd_aborted_reg;
 
   // Step the HARQ address by whole beats of the job's format
   wire [`NRV_HARQ_BEATS_W-1:0] harq_beats = tbp[`NRV_TBP_HARQ_BEATS];
@@ -385,6 +394,7 @@ module nrv_dispatch #(
       cmd_new_data_reg    <= 1'b0;
       cmd_harq_en_reg     <= 1'b0;
       cmd_drop_reg        <= 1'b0;
+      cmd_aborted_reg     <= 1'b0;
     end else begin
       // Start a job
       if (start_run) begin
@@ -404,6 +414,7 @@ module nrv_dispatch #(
 
       // Load the next command
       if (cmd_take) cmd_valid_reg <= 1'b0;
+      if (cmd_valid_reg && cmd_abort_hit) cmd_aborted_reg <= 1'b1;
       if (cmd_load) begin
         cmd_valid_reg <= 1'b1;
         cmd_tbp_reg <= iss_tbp_reg;
@@ -414,6 +425,7 @@ module nrv_dispatch #(
         cmd_new_data_reg <= iss_new_data_reg;
         cmd_harq_en_reg <= iss_harq_en_reg;
         cmd_drop_reg <= iss_drop;
+        cmd_aborted_reg <= iss_abort_hit;
         iss_cb_reg <= iss_cb_reg + 1'b1;
         iss_harq_addr_reg <= iss_harq_addr_reg + iss_harq_stride_reg;
         if (iss_last_cb) iss_state_reg <= ISS_IDLE;

@@ -15,6 +15,7 @@ module nrv_rate_recover_setup (
     input  wire                       s_cmd_new_data,
     input  wire                       s_cmd_harq_en,
     input  wire                       s_cmd_drop,
+    input  wire                       s_cmd_aborted,
     input  wire                       abort_valid,
     input  wire [    `NRV_RING_W-1:0] abort_ring,
     output wire                       m_valid,
@@ -155,7 +156,7 @@ module nrv_rate_recover_setup (
       case (setup_state_reg)
         ST_IDLE: begin
           if (cmd_accept) begin
-            setup_drop_reg <= s_cmd_drop ||
+            setup_drop_reg <= s_cmd_drop || s_cmd_aborted ||
                 (abort_valid && (s_cmd_cbp[`NRV_CBP_TAG] >> 13) == {13'd0, abort_ring});
             setup_step_reg <= cmd_qm6 ? 5'd0 : 5'd4;
             setup_row_reg <= 3'd0;

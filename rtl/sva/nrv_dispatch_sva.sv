@@ -18,6 +18,9 @@ module nrv_dispatch_sva #(
     input logic [     `NRV_CBP_W-1:0] m_cmd_cbp,
     input logic [       `NRV_E_W-1:0] m_cmd_e,
     input logic                       m_cmd_drop,
+    input logic                       m_cmd_aborted,
+    input logic                       abort_valid,
+    input logic [    `NRV_RING_W-1:0] abort_ring,
     input logic                       m_cmd_last_cb,
     input logic [        BEATS_W-1:0] m_cmd_harq_beats,
     input logic [`NRV_AXI_ADDR_W-1:0] m_cmd_harq_addr,
@@ -236,6 +239,16 @@ module nrv_dispatch_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cmd_valid && m_cmd_harq_en && cmd_cb != 6'd0 |-> m_cmd_harq_addr == next_harq_addr_reg);
 
+  // A waiting command follows every abort of its ring until it is taken
+  wire cmd_wait = m_cmd_valid && !m_cmd_ready;
+  wire cmd_ring_hit = (m_cmd_cbp[`NRV_CBP_TAG] >> (`NRV_TAG_W - `NRV_RING_W)) == `NRV_TAG_W'(abort_ring);
+
+  a_cmd_aborted_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_wait && m_cmd_aborted |=> m_cmd_aborted);
+  a_cmd_aborted_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_wait && abort_valid && cmd_ring_hit |=> m_cmd_aborted);
+
   // Job information is taken only at job boundaries
   a_info_pop :
   assert property (@(posedge clk) disable iff (!rst_n) m_info_ready |-> m_info_valid);
@@ -257,6 +270,9 @@ bind nrv_dispatch nrv_dispatch_sva #(
     .m_cmd_cbp          (m_cmd_cbp),
     .m_cmd_e            (m_cmd_e),
     .m_cmd_drop         (m_cmd_drop),
+    .m_cmd_aborted      (m_cmd_aborted),
+    .abort_valid        (abort_valid),
+    .abort_ring         (abort_ring),
     .m_cmd_last_cb      (m_cmd_last_cb),
     .m_cmd_harq_beats   (m_cmd_tbp[`NRV_TBP_HARQ_BEATS]),
     .m_cmd_harq_addr    (m_cmd_harq_addr),

@@ -87,6 +87,7 @@ module nrv_dec_path #(
   wire                          cmd_new_data;
   wire                          cmd_harq_en;
   wire                          cmd_drop;
+  wire                          cmd_aborted;
   wire                          status_valid;
   wire                          status_ready;
   wire [        `NRV_TAG_W-1:0] status_tag;
@@ -250,6 +251,7 @@ module nrv_dec_path #(
       .m_cmd_new_data     (cmd_new_data),
       .m_cmd_harq_en      (cmd_harq_en),
       .m_cmd_drop         (cmd_drop),
+      .m_cmd_aborted      (cmd_aborted),
       .s_status_valid     (status_valid),
       .s_status_ready     (status_ready),
       .s_status_tag       (status_tag),
@@ -317,6 +319,7 @@ module nrv_dec_path #(
       .s_cmd_new_data      (cmd_new_data),
       .s_cmd_harq_en       (cmd_harq_en),
       .s_cmd_drop          (cmd_drop),
+      .s_cmd_aborted       (cmd_aborted),
       .s_soft_valid        (s_soft_valid),
       .s_soft_ready        (s_soft_ready),
       .s_soft_data         (s_soft_data),

@@ -297,7 +297,7 @@ class Env:
                 cmd = {"cbp": int(dut.m_cmd_cbp.value), "tag": cbp["TAG"], "ring": ring, "seq": seq, "cb": cb,
                        "e": int(dut.m_cmd_e.value), "last": int(dut.m_cmd_last_cb.value),
                        "harq_addr": int(dut.m_cmd_harq_addr.value), "new_data": int(dut.m_cmd_new_data.value),
-                       "harq_en": int(dut.m_cmd_harq_en.value), "drop": int(dut.m_cmd_drop.value),
+                       "harq_en": int(dut.m_cmd_harq_en.value), "drop": int(dut.m_cmd_drop.value) | int(dut.m_cmd_aborted.value),
                        "tbp": int(dut.m_cmd_tbp.value), "cycle": self.cycle}
                 self.commands.append(dict(cmd))
                 self.cmd_queue.append(cmd)

@@ -216,7 +216,7 @@ class RxFrontEnv:
         dut.m_load_ready.value = 0
         dut.m_status_ready.value = 0
         for name in ("s_cmd_tbp", "s_cmd_cbp", "s_cmd_e", "s_cmd_last_cb", "s_cmd_harq_addr", "s_cmd_new_data",
-                     "s_cmd_harq_en", "s_cmd_drop", "s_soft_data", "m_harq_rd_data"):
+                     "s_cmd_harq_en", "s_cmd_drop", "s_cmd_aborted", "s_soft_data", "m_harq_rd_data"):
             getattr(dut, name).value = 0
 
     def _go(self):

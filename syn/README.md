@@ -283,8 +283,9 @@ thousand cells. `make pnr` therefore lays out the runs of about 28,000 cells
 and more (`PNR_ALONE`: the scheduler, the dispatcher, both DMA channels, the
 job queue, the HARQ combiner and the rate-recovery gather) one at a time with
 every core, then the others two at a time (`PNR_JOBS`) with four threads each
-(`PNR_CORES`). A run that fails leaves its report missing, and the summary
-then fails and names it. Each run's flow goes serially, because under a
+(`PNR_CORES`). Each run, and the timing of the assembled core, removes its
+old report before it starts, so a run that fails leaves its report missing,
+and the summary then fails and names it. Each run's flow goes serially, because under a
 parallel make the flow finds no rule for a floorplan file that one of its
 steps writes. The flow continues a run from its last finished stage.
 
