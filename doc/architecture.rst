@@ -286,9 +286,11 @@ s_cmd_aborted     1          the ring was aborted while the command waited
 ================  =========  ===================================================
 
 Every field but ``s_cmd_aborted`` stays stable while the command waits.
-``s_cmd_aborted`` rises when an abort of the command's ring arrives in or
-after the cycle in which the dispatcher loads the command, and rate recovery
-treats it as the drop bit when it takes the command.
+``s_cmd_aborted`` rises in the cycle after an abort of the command's ring
+that arrives in or after the cycle in which the dispatcher loads the command,
+and never falls before the command is taken. Rate recovery drops a command
+that it takes with ``s_cmd_drop`` or ``s_cmd_aborted`` set, or in the cycle
+of an abort of the ring in its tag.
 
 The command travels with the code block from rate recovery into the combiner.
 The combiner returns one status per command, in command order, after the
@@ -583,8 +585,7 @@ drain FIFO. Both passes use the one copy of S, so the gather of the next code
 block starts only after the last word has been read. At the end of the last
 code block of a TB the rest of the final soft-bit beat is dropped.
 
-A command with ``s_cmd_drop`` or ``s_cmd_aborted`` set, or one whose ring is
-aborted before its header is taken, still consumes its E_r soft bits but updates nothing, and
+A dropped command, or one whose ring is aborted before its header is taken, still consumes its E_r soft bits but updates nothing, and
 only a header with the drop flag is sent. An abort can still set the flag
 while the header waits, so the combiner samples it only when it takes the
 header.
@@ -1640,8 +1641,8 @@ status is aborted when the ring was aborted, and otherwise the error of the
 job (parameter error, soft-bit read error or a combiner error). A soft-bit read
 error replaces a combiner error reported earlier for the same job, so the
 record follows the order of the specification whatever the memory latency. Commands issued
-after the job has been aborted or has failed carry the drop flag, and a command that waits at
-the output while its ring is aborted raises ``s_cmd_aborted``.
+after the job has been aborted or has failed carry the drop flag, and a waiting command
+follows later aborts with ``s_cmd_aborted``.
 
 The order FIFO (16 entries) and the job-information FIFO (8 entries) carry
 the dispatch order to reassembly. A job-information entry is written when the

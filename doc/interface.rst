@@ -744,7 +744,7 @@ Memory ordering
 A decode job starts its code blocks in code-block order, and some time after
 a failure or an abort of its ring it starts no more. Every code block it has started runs to its end:
 its HARQ fetch and its whole write-back where the job has them, also after a
-failed fetch, and its decoding. For some m from 0 to C, code blocks 0 to m - 1
+failed fetch, and its decoding unless an abort of its ring ends it first. For some m from 0 to C, code blocks 0 to m - 1
 therefore run, and code blocks m to C - 1 are neither fetched, written back
 nor decoded. The soft-bit read covers the whole TB whatever m is. The value of
 m is free within these bounds:
