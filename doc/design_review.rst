@@ -762,3 +762,68 @@ outputs has no time left. The unit budgets leave it 40 % of the period
        out.
      - Known issues, "Rate-recovery gather too large to lay out".
 
+
+Abort of a waiting command
+--------------------------
+
+One reviewer who had no part in the change read the requirements and the
+changed plan, in which the dispatcher's command to rate recovery gained the
+flag ``s_cmd_aborted``, the one field that may rise while a command waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64
+     - Code block 1 of a job on ring 1 waits in rate recovery, code block 2
+       at the dispatcher's output. Rate recovery takes code block 2 in the
+       cycle of an abort of ring 1, and the flag rises only in the next
+       cycle, so the plan as written lets code block 2 run.
+     - high
+     - The plan now states once, at the command table, that rate recovery
+       drops a command taken with the drop bit, with the flag or in the
+       cycle of an abort of the ring in its tag. Rate recovery already did
+       so in that cycle.
+     - ``a_cmd_drop_taken`` in the rate-recovery checker, in every
+       simulation, and ``top_wide_abort_tests.AbortFourBlockSweep`` and
+       ``AbortTwoBlockPairSweep``. No test aims the abort at exactly the
+       take cycle (known issues).
+   * - 65
+     - A job of two code blocks, both at iteration 3 of 8, is aborted. The
+       interface specification said that every started code block runs its
+       decoding to its end, while the cores end both at the next layer
+       boundary.
+     - medium
+     - The specification now says that an abort of the ring can end the
+       decoding of a started code block.
+     - ``top_queue_abort_tests.AbortPhases`` and the 384-lane case
+       AbortOnBothCores.
+   * - 66
+     - The section Rings calls the HARQ buffers of an aborted job undefined,
+       while the code-block rule of section Memory ordering now also holds
+       after an abort, so a model written from Rings alone checks nothing.
+     - medium
+     - Not changed. Both statements hold, and the code-block rule bounds
+       which buffers an aborted job can write. The tests check that rule.
+     - ``top_wide_abort_tests`` (lookaside, 384 lanes) and
+       ``inline_abort_held`` (inline, ``make test-long``).
+   * - 67
+     - The handshake rule of the specification's conventions says that the
+       payload is held while valid waits, which ``s_cmd_aborted`` breaks.
+     - low
+     - Not changed. The conventions govern the ports of the block, and
+       ``s_cmd_aborted`` is inside it. The plan states its exception where
+       the command is defined.
+     - ``a_cmd_aborted_held`` and ``a_cmd_aborted_set`` in the dispatcher's
+       checker, and the data-stable check of every other field.
+   * - 68
+     - The timing of the flag was written in three places of the plan with
+       different words.
+     - low
+     - The timing is now given only at the command table.
+     - None, a change to the documents alone.

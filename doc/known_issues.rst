@@ -85,14 +85,14 @@ data corruption or hang.
        synthesis into one kept copy, which then carries their logic loads as
        well as its macros.
    * - Layout runs not made
-     - ``make pnr`` fails, because 12 of its 27 unit runs were not made for
-       this version: ``nrv_dispatch``, ``nrv_harq_combine``,
+     - ``make pnr`` fails, because 11 of its 27 unit runs were not made for
+       this version: ``nrv_harq_combine``,
        ``nrv_ldpc_encoder``, ``nrv_rate_match``, ``nrv_dma_rd_chan``,
        ``nrv_dma_wr_chan``, ``nrv_job_queue``, ``nrv_regfile``,
        ``nrv_regfile_inline``, ``nrv_rate_recover_update``,
        ``nrv_rate_recover_drain``, ``nrv_rate_recover_gather``. The gather
        cannot be laid out as it is (next entry), and the others were not made
-       for lack of time on the machine. Each of the 15 runs that were made
+       for lack of time on the machine. Each of the 16 runs that were made
        routed every net with no DRC violation and meets setup and hold at both
        corners, and the core assembled from its four routed units passes the
        summary. Every run was made on the present RTL of its unit. The runs
@@ -108,10 +108,14 @@ data corruption or hang.
    * - Abort at the rate-recovery take
      - No test aims an abort of a ring at exactly the cycle in which rate
        recovery takes the next code block from its setup stage, an event that
-       since the split into four modules acts on all four in one cycle. The
-       split added and removed no register, and the rx_front unit tests and
-       the 64-lane top tests pass on it, but that cycle is not shown. Found
-       by the design review of the split (row 62).
+       since the split into four modules acts on all four in one cycle, or
+       takes a command from the dispatcher. The split added and removed no
+       register, and the rx_front unit tests and the 64-lane top tests pass
+       on it, but that cycle is not shown. The abort sweeps of
+       ``top_wide_abort_tests`` step 100 cycles at a time, and the checker
+       ``a_cmd_drop_taken`` checks a take from the dispatcher only in the runs
+       where an abort happens to meet one. Found by the design reviews of
+       the split and of the abort flag (rows 62 and 64).
    * - Levels above the units not laid out
      - ``make pnr`` lays out the units only. The encode path's own job
        hand-off and client control in ``nrv_enc_path`` (about 5,400 cells

@@ -15,6 +15,7 @@ BUILDS = {
     "dec_core/test_dec_core.py::test_dec_core_lanes64": "dec_core_64",
     "top/test_top.py::test_top_lanes384": "top384",
     "top/test_top.py::test_top_halves_lanes384": "top384",
+    "top/test_top.py::test_top_abort_held_lanes384": "top384",
     "top/test_top.py::test_top_harq_fmt_lanes384": "top384",
     "top/test_top.py::test_top_throughput_formats_lanes384": "top384",
     "top/test_top.py": "top64",
@@ -22,18 +23,19 @@ BUILDS = {
     "inline/test_inline.py::test_inline_harq_wait_multi_block": "inline_lanes384",
     "inline/test_inline.py::test_inline_halves_multi_block": "inline_lanes384",
     "inline/test_inline.py::test_inline_harq_fmt_multi_block": "inline_lanes384",
+    "inline/test_inline.py::test_inline_abort_held_multi_block": "inline_lanes384",
     "inline/test_inline.py": "inline",
 }
 
 # Processor minutes of build and runs of each shared build, measured with make test, so that the longest start first.
 # make test keeps this order (--no-loadscope-reorder), because xdist otherwise starts the groups with most tests.
 MINUTES = {
-    "top64": 11,
-    "top384": 10,
-    "dec_core_384": 9,
+    "dec_core_384": 16,
+    "top64": 12,
+    "inline": 9,
+    "top384": 9,
     "inline_lanes384": 8,
-    "inline": 7,
-    "dec_core_64": 4,
+    "dec_core_64": 8,
 }
 DEFAULT_MINUTES = 2
 

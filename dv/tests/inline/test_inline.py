@@ -106,6 +106,12 @@ def test_inline_harq_fmt_multi_block():
     run_inline("inline_harq_fmt", lanes=384, testcase="four_transmissions,mixed_formats")
 
 
+# The abort of code blocks waiting ahead of rate recovery needs TBs of two and four code blocks, as above
+@pytest.mark.long
+def test_inline_abort_held_multi_block():
+    run_inline("inline_abort_held", lanes=384)
+
+
 def test_inline_caps():
     run_inline("inline_caps")
 

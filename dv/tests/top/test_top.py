@@ -14,17 +14,16 @@ TOP = "nrv_ldpc_lookaside_top"
 
 # The 384-lane build counts cover points but no lines, because the 64-lane builds and the 384-lane core count
 # the same RTL and line instrumentation more than doubles its compile time. Its cover points are needed for the
-# DMA clients that reach 16 writes in flight only above 64 lanes. Its C++ is compiled at -O0, which saves more
-# build time than its short run loses.
+# DMA clients that reach 16 writes in flight only above 64 lanes.
 def build(name, lanes, module, testcase=None):
     wide = lanes > 64
     run(name, TOP, module, filelists=FILELISTS, parameters={"LANES": lanes}, defines={"NRV_LANES": lanes},
-        test_dir=HERE, public_depth=1, build_args=["--no-coverage-line"] if wide else [],
-        cxx_opt="-O0" if wide else None, testcase=testcase, split=True)
+        test_dir=HERE, public_depth=1, build_args=["--no-coverage-line"] if wide else [], testcase=testcase,
+        split=True)
 
 
-# The 5- and 4-bit throughput cases and the 384-lane HARQ format module add about 14 processor minutes to the
-# 384-lane build's share of make test, so make test-long runs them to shorten CI on two cores
+# make test-long runs the 5- and 4-bit throughput cases and the 384-lane HARQ format module, to shorten CI on
+# two cores
 WIDE_CASES = ("EncodeThenDecodeZc384,BackToBackMultiBlock,Throughput,ThroughputDdr,SingleBlockStream,ClientWrites,"
               "AbortOnBothCores,FailedMultiBlockHarq")
 WIDE_FORMAT_CASES = "Throughput5Bit,Throughput4Bit,ThroughputDdr5Bit,ThroughputDdr4Bit"
@@ -53,6 +52,12 @@ def test_top_halves_lanes64():
 
 def test_top_halves_lanes384():
     build("top384", 384, "top_wide_halves_tests")
+
+
+# Jobs of several code blocks need Zc above 64, so the abort of code blocks waiting ahead of rate recovery runs on
+# the 384-lane build
+def test_top_abort_held_lanes384():
+    build("top384", 384, "top_wide_abort_tests")
 
 
 @pytest.mark.long

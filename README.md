@@ -87,7 +87,7 @@ results, measured on the release 1.3 tree:
 | Lint, tests, coverage, elaboration, proofs and mutants | passed in 34.1 minutes on eight cores, beside layout runs: lint, test (162 passed, the budget case as its known miss), coverage (98.6 % lines, 99.3 % branches, 89 of 94 cover points, 5 waived), elab, mutants (52 rows: 43 killed, M03 and M05 waived, 7 proved by eqy) and the proofs | `make ci`, run as `bash .ci/run` in a clean clone with an empty `HOME` |
 | Long tests | 7 passed on two workers in 1,868 s beside other runs | `make test-long` |
 | Synthesis of both tops at 384 lanes, slow corner | every run with positive slack and total negative slack 0 (figures under Results) | `make synth` |
-| Layout of every unit of both tops at 16 lanes and the assembled decoder core | failed: 15 of the 27 unit runs made, each routed with 0 DRC violations and every net routed, with no negative slack at either corner, and the assembled core +11.3 ps of hold at the fast corner and +16.3 ps between units; the other runs were not made and the rate-recovery gather does not fit the machine (see known issues) | `make pnr` |
+| Layout of every unit of both tops at 16 lanes and the assembled decoder core | failed: 16 of the 27 unit runs made, each routed with 0 DRC violations and every net routed, with no negative slack at either corner, and the assembled core +11.3 ps of hold at the fast corner and +16.3 ps between units; the other runs were not made and the rate-recovery gather does not fit the machine (see known issues) | `make pnr` |
 | Core tests on the routed netlists from X | passed on the four routed netlists and on the 16-lane RTL | `make gate` |
 | Frame-error-rate loss of layer skipping at `skip_thr` 4 | 0.000 dB on all four codes, every gap to sum-product unchanged | `make fer`, skipping case |
 | Fixed-point FER gap to sum-product and the HARQ format case | not run again, because the model's decoder with skipping off is unchanged since release 1.0 and its HARQ formats since release 1.2 | `make fer` |
@@ -214,10 +214,10 @@ bits of a BG1 code block.
 | Edges skipped by the reference model at the core's skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, 1 dB above the FER 1e-2 point) | 12.19 % at `skip_thr` 4, 12.50 % at 1 (BG2 R 1/5: 12.18 %); with early termination on, skipping adds 5.09 % to the edges processed | at least 20 % fewer core cycles (missed, see known issues) | `python3 dv/fer.py --skip-budget`, with and without `--skip-thr 1` |
 | Core cycles per code block at the skipping budget point (BG1 R 1/3, Zc 384, 8 iterations, early termination off, back to back in both halves), `skip_thr` 4 against 0 | 1,342.5 against 1,344.0, 0.11 % fewer (5.08 % counting the last block, which runs alone), model 12.36 % of the edges skipped on the same frames; BG2 R 1/5: 916.0 against 916.0 (model 11.50 %) | at least 20 % fewer (missed, see known issues) | `dec_core` test_dec_core_skip_budget_lanes384, skip_budget_bg1 and skip_cycles_bg2 |
 | Decoder core of two halves at 384 lanes before placement, slow corner | lane half `nrv_dec_half` +686.1 ps (257,944 cells, 191 macros, check-node lanes as timing models), core glue with the scheduler and output stage +534.6 ps (98,527 cells, 14 macros, both halves as timing models), total negative slack 0; check-node lane `nrv_dec_cnu` +180.1 ps against the unit port budget (1,047 cells); 188 half inputs that drive 9 to 15 macro pins exceed the slew limit from the driving cell of the constraints | 2,222 ps | `make synth` |
-| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +154.1 ps, `nrv_reassembly` +349.0 ps, `nrv_dispatch` +436.4 ps (28,651 cells), `nrv_rx_front` with the HARQ expander and compressor +326.7 ps (202,450 cells), `nrv_dec_path` +447.3 ps, total negative slack 0 | 2,222 ps | `make synth` |
+| Decode-path units and the decode-path glue at 384 lanes, before placement, slow corner | `nrv_iter_pool` +154.1 ps, `nrv_reassembly` +349.0 ps, `nrv_dispatch` +538.5 ps (28,182 cells), `nrv_rx_front` with the HARQ expander and compressor +367.3 ps (203,102 cells), `nrv_dec_path` +447.3 ps (not run again after the abort flag was added), total negative slack 0 | 2,222 ps | `make synth` (`nrv_dispatch` and `nrv_rx_front` as `make synth UNITS="nrv_dispatch nrv_rx_front" GLUE=`) |
 | Every other unit at 384 lanes, and both shells and both tops with every unit's own timing model, before placement, slow corner | positive slack, +189.8 ps (`nrv_job_queue`) to +1,012.1 ps (`nrv_regfile` of the inline build), total negative slack 0; `nrv_regfile` +979.0 ps (14,700 cells), inline build 19,631 cells, `nrv_inline_in` +318.2 ps, `nrv_inline_out` +504.8 ps, both shells +444.0 ps, lookaside top +676.6 ps, inline top +331.0 ps | 2,222 ps | `make synth` (34 minutes with three runs at a time beside layout runs) |
 | Decoder core at 64 lanes before placement, slow corner | +503.9 ps slack, 131,748 cells and 34 macros, on an earlier version's RTL (before the min1 correction) | 2,222 ps | `make synth` flow with `LANES=64` |
-| Units at 16 lanes after layout, ports timed from the clock of the register or macro behind them | 15 of 27 unit runs made (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath`, `nrv_dec_output`, `nrv_iter_pool`, `nrv_reassembly`, `nrv_harq_expand`, `nrv_harq_compress`, `nrv_tb_params`, `nrv_seg_tx`, `nrv_dma_arbiter`, `nrv_cmd_fifo`, `nrv_inline_in`, `nrv_inline_out`, `nrv_rate_recover_setup`), each routed with 0 DRC violations and every net routed; worst slack over them WC setup +148.3 ps (`nrv_iter_pool`), WC hold +30.5 ps (`nrv_harq_expand`), BC setup +527.7 ps (`nrv_iter_pool`), BC hold +0.6 ps (`nrv_inline_in`); the other runs not made (see known issues) | 2,222 ps, hold met, every unit laid out | `make pnr` unit runs, reported by `make -C syn pnr-report` |
+| Units at 16 lanes after layout, ports timed from the clock of the register or macro behind them | 16 of 27 unit runs made (`nrv_dec_input`, `nrv_layer_sched`, `nrv_dec_datapath`, `nrv_dec_output`, `nrv_iter_pool`, `nrv_dispatch`, `nrv_reassembly`, `nrv_harq_expand`, `nrv_harq_compress`, `nrv_tb_params`, `nrv_seg_tx`, `nrv_dma_arbiter`, `nrv_cmd_fifo`, `nrv_inline_in`, `nrv_inline_out`, `nrv_rate_recover_setup`), each routed with 0 DRC violations and every net routed; worst slack over them WC setup +148.3 ps (`nrv_iter_pool`), WC hold +30.5 ps (`nrv_harq_expand`), BC setup +527.7 ps (`nrv_iter_pool`), BC hold +0.6 ps (`nrv_inline_in`); the other runs not made (see known issues) | 2,222 ps, hold met, every unit laid out | `make pnr` unit runs, reported by `make -C syn pnr-report` |
 | Two-half decoder core at 16 lanes assembled from its routed units (one scheduler, one output unit, an input unit and a datapath per half), balance chains sized from the measured latencies, unit medians within 4.0 ps at the fast corner | WC setup +352.6 ps, WC hold +51.8 ps, BC setup +665.2 ps, BC hold +11.3 ps; hold between every pair of units at least +16.3 ps after the launching unit's clock lead | 2,222 ps, at least 10 ps of hold | `make -C syn pnr-core` over the four unit runs, checked by the `make pnr` summary |
 | Core tests on the four routed netlists of the two-half core from X | passed, netlist core from X and 16-lane RTL, in 591 s for both runs | pass | `make gate` |
 | Long tests (16-bit ring index wrap, inline 384-lane multi-block cases, lookaside 384-lane HARQ formats and throughput with 5- and 4-bit buffers) | 7 passed in 1,868 s of wall time on two workers beside other runs, on the release 1.3 tree | pass | `make test-long`, run as `pytest -m long -n 2` |

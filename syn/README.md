@@ -310,10 +310,13 @@ slack.
 The runs below come from one `make synth` of a clean copy of the present
 tree and constraints with nothing kept from earlier runs (three runs at a
 time on an eight-core machine, beside layout runs; the lane half's timing
-report was run again after a fix to the report script). `nrv_rx_front` and
-`nrv_dma` were synthesized again on their own after rate recovery and the
-DMA engine were split into modules, and the levels above them were not run
-again after that. Each row is one run, and its report is
+report was run again after a fix to the report script). `nrv_dma` was
+synthesized again on its own after the DMA engine was split into modules,
+and `nrv_rx_front` and `nrv_dispatch` after the abort flag of a waiting
+command was added (`make synth UNITS="nrv_dispatch nrv_rx_front" GLUE=` in
+a clean copy, whose summary then stops at the first report that the copy
+lacks). The levels above them were not run again after that, and they
+differ only by the wire of that flag. Each row is one run, and its report is
 `build/syn/synth/<run>_384_synth.rpt`. The total negative slack of every run
 is 0, and no endpoint of any run is untimed.
 
@@ -322,8 +325,8 @@ is 0, and no endpoint of any run is untimed.
 | `nrv_dec_cnu` (one lane) | 1,047 | 0 | 135 | 180 | `w_fin_sel` to `w_changed`, 15 levels, against the 840 ps unit budget |
 | `nrv_dec_half` (lanes as 384 instances of the lane run) | 257,944 | 191 | 111,187 | 686 | `u_input.lane_pos_reg` to `s_load_ready`, 14 levels |
 | `nrv_dec_core` (scheduler and output stage, both halves as instances of the half run) | 98,527 | 14 | 16,406 | 535 | `abort_ring` to `done_converged`, 9 levels |
-| `nrv_rx_front` (with the HARQ expander and compressor) | 202,450 | 48 | 39,068 | 327 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 24 levels |
-| `nrv_dispatch` | 28,651 | 0 | 3,838 | 436 | `abort_ring` to `pool_job_valid`, 11 levels |
+| `nrv_rx_front` (with the HARQ expander and compressor) | 203,102 | 48 | 39,105 | 367 | `s_cmd_tbp` to `u_rate_recover.u_setup.setup_index_reg`, 22 levels |
+| `nrv_dispatch` | 28,182 | 0 | 3,801 | 539 | `abort_ring` to `pool_job_valid`, 10 levels |
 | `nrv_iter_pool` | 6,659 | 0 | 758 | 154 | `pool_req_tag` to `pool_req_ready`, 15 levels |
 | `nrv_reassembly` | 11,291 | 0 | 1,494 | 349 | `s_order_data` to `s_order_ready`, 12 levels |
 | `nrv_enc_path` | 142,901 | 14 | 21,362 | 350 | `abort_ring` to `u_encoder.in_buf_reg`, 27 levels |
@@ -412,7 +415,11 @@ clock-to-output delay of the driving register, adds more.
 The runs below are the unit runs of `make pnr` on the present RTL and
 constraints, on an eight-core machine with 24 GB. They were started one by
 one as memory allowed, with one to four threads each, beside simulations, so
-their run times are longer than on an idle machine. Memory is the peak of the
+their run times are longer than on an idle machine. `nrv_dispatch` (five
+threads) and `nrv_rate_recover_setup` (two threads) were laid out after the
+abort flag of a waiting command was added, beside each other and beside the
+synthesis of `nrv_rx_front`. The other units' RTL has not changed since their
+runs. Memory is the peak of the
 flow's largest step, and run time is the sum of its steps. Hold buffers are
 those that the repairs after CTS and after global routing added. Slack is in
 ps.
@@ -424,7 +431,7 @@ ps.
 | `nrv_dec_datapath` | 24,518 (10 macros) | 3,052 | +695.5 | +34.9 | +1,239.6 | +12.4 | 0, 25,188 of 25,188 nets | 10.4 GB | 85 min |
 | `nrv_dec_output` | 21,997 | 515 | +644.3 | +75.5 | +1,074.1 | +23.0 | 0, 21,937 of 21,937 nets | 7.2 GB | 80 min |
 | `nrv_iter_pool` | 6,288 | 17 | +148.3 | +48.9 | +527.7 | +10.8 | 0, 6,404 of 6,404 nets | 2.4 GB | 49 min |
-| `nrv_dispatch` | not run | | | | | | | | |
+| `nrv_dispatch` | 29,396 | 2,184 | +222.4 | +37.1 | +547.7 | +2.6 | 0, 30,284 of 30,284 nets | 10.4 GB | 43 min |
 | `nrv_reassembly` | 12,115 | 380 | +333.9 | +42.8 | +599.9 | +8.2 | 0, 12,447 of 12,447 nets | 4.1 GB | 70 min |
 | `nrv_harq_combine` | not run | | | | | | | | |
 | `nrv_harq_expand` | 20,507 | 1,196 | +386.2 | +30.5 | +784.7 | +3.2 | 0, 21,028 of 21,028 nets | 7.5 GB | 67 min |
@@ -442,7 +449,7 @@ ps.
 | `nrv_cmd_fifo` | 15,069 (12 macros) | 2,896 | +667.0 | +43.9 | +776.5 | +10.9 | 0, 15,975 of 15,975 nets | 5.1 GB | 86 min |
 | `nrv_inline_in` | 6,006 | 3,296 | +226.2 | +33.0 | +563.7 | +0.6 | 0, 7,149 of 7,149 nets | 2.8 GB | 27 min |
 | `nrv_inline_out` | 6,717 | 905 | +294.9 | +35.2 | +586.7 | +5.7 | 0, 7,304 of 7,304 nets | 2.2 GB | 40 min |
-| `nrv_rate_recover_setup` | 4,986 | 389 | +235.9 | +36.2 | +933.2 | +7.1 | 0, 5,366 of 5,366 nets | 1.9 GB | 27 min |
+| `nrv_rate_recover_setup` | 4,984 | 399 | +267.1 | +35.8 | +944.4 | +6.4 | 0, 5,364 of 5,364 nets | 2.1 GB | 14 min |
 | `nrv_rate_recover_update` | not run | | | | | | | | |
 | `nrv_rate_recover_drain` | not run | | | | | | | | |
 | `nrv_rate_recover_gather` | not run | | | | | | | | |
