@@ -25,9 +25,14 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "covera
 CXX_OPT = "-O1"
 BUILD_JOBS = int(os.environ.get("NRV_BUILD_JOBS", "2"))
 
-# Skip dead-store elimination, which takes about two thirds of the -O1 compile of the large evaluation
-# functions and gains the model almost nothing. At -O0 the flag has no effect.
-CXX_FLAGS = "-fno-tree-dse"
+# Compile the split models with clang, which takes about a third less processor time than GCC on them and
+# gives code of the same speed, and the small models compiled as one file with GCC, which is faster there.
+# NRV_CXX=g++ selects GCC for every build, as the mutant runs do, because ccache reuses GCC's objects of a
+# precompiled header and not clang's. GCC skips dead-store elimination, which takes about two thirds of its
+# -O1 compile of the large evaluation functions and gains the model almost nothing. Verilator's runtime
+# flags name some warnings that only GCC knows.
+CXX_SPLIT = os.environ.get("NRV_CXX", "clang++")
+CXX_FLAGS = {"g++": "-fno-tree-dse", "clang++": "-Wno-unknown-warning-option"}
 
 
 def _rtl(path):
@@ -74,7 +79,8 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
     """Build toplevel into build/sim/<name> once; later calls with the same inputs reuse it.
 
     public_depth limits the signals that the testbench can reach to that many levels of hierarchy. Every
-    signal of a large build made visible costs compile time, so the top-level builds expose their ports only.
+    signal of a large build made visible costs compile time, so the top-level builds expose their ports only,
+    and such builds expose no parameters.
     coverage=False leaves a build uninstrumented, and cxx_opt overrides the C++ level of its evaluation code.
     split=True compiles the model in several files with a precompiled header, which the top-level, core and
     larger unit builds gain from. A small unit build is compiled as one file, because its two precompiled
@@ -82,6 +88,7 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
     """
     coverage = coverage and COVERAGE
     cxx_opt = os.environ.get("NRV_CXX_OPT", cxx_opt or CXX_OPT)
+    cxx = CXX_SPLIT if split else "g++"
     srcs, incs = [], [RTL_ROOT / "rtl" / "common"]
     for filelist in filelists:
         more, inc = read_filelist(filelist)
@@ -94,15 +101,16 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
         "--assert", "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
         "-O2", "--output-split", "5000", "--output-split-cfuncs", "2000",
-        "-j", str(BUILD_JOBS), "-CFLAGS", CXX_FLAGS,
+        "-j", str(BUILD_JOBS), "-CFLAGS", CXX_FLAGS[cxx],
         *(COVERAGE_ARGS if coverage else []),
-        *(["--no-public-flat-rw", "--public-depth", str(public_depth), "--public-params"] if public_depth else []),
+        *(["--no-public-flat-rw", "--public-depth", str(public_depth)] if public_depth else []),
         *build_args,
+        *os.environ.get("NRV_VERILATOR_ARGS", "").split(),
     ]
 
     # Set the make job count, which the runner otherwise fixes at four
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    os.environ["MAKEFLAGS"] = f"OPT_FAST={cxx_opt} OPT_GLOBAL={cxx_opt} OPT_SLOW=-O0" + \
+    os.environ["MAKEFLAGS"] = f"CXX={cxx} LINK={cxx} OPT_FAST={cxx_opt} OPT_GLOBAL={cxx_opt} OPT_SLOW=-O0" + \
         ("" if split else " VM_PARALLEL_BUILDS=0")
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     if "OBJCACHE" not in os.environ and any((Path(p) / "ccache").is_file()
@@ -114,7 +122,7 @@ def build(name, toplevel, filelists=(), sources=(), parameters=None, defines=Non
     with open(BUILD / f"{name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         started, cpu = time.monotonic(), child_cpu()
-        log(f"building {name} ({toplevel}, C++ {cxx_opt}, {'split' if split else 'one file'}, "
+        log(f"building {name} ({toplevel}, {cxx} {cxx_opt}, {'split' if split else 'one file'}, "
             f"coverage {'on' if coverage else 'off'})")
         runner = get_runner("verilator")
         try:

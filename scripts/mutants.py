@@ -52,10 +52,16 @@ CONTROL = re.compile(r"\b(if|case|valid|ready|state|last|en|enable|start|done|bu
                      r"|_valid|_ready|_state|_last|_en\b|_done|_busy|_full|_empty|_stall|_grant|_req")
 
 # Every row of one worker builds in that worker's own slot folder, so that Verilator writes the same source
-# paths into its C++ for every row and ccache can reuse the objects that the mutated line leaves unchanged.
+# paths into its C++ (in assertion messages) for every row and ccache can reuse the objects that the mutated
+# line leaves unchanged.
 # The base folder makes the paths in the compiler commands relative, so the two slots share the objects that
 # hold no source path.
 CCACHE_ENV = {"CCACHE_BASEDIR": str(WORK), "CCACHE_NOHASHDIR": "1"}
+
+# Keep every C++ file of a mutant model a compile unit of its own, and compile with GCC, whose objects ccache
+# reuses. Verilator otherwise concatenates the model into as many files as build jobs, one here, so that a
+# mutated line recompiled the whole model.
+VERILATOR_ENV = {"NRV_VERILATOR_ARGS": "--output-groups 0", "NRV_CXX": "g++"}
 
 
 def read_units(in_ci_only=False):
@@ -226,7 +232,8 @@ def run_one(row, slot=0):
     shutil.rmtree(work / "sim", ignore_errors=True)
     # Stop the simulation at the first failing cocotb test, because one failure kills the row
     env = dict(os.environ, NRV_RTL_ROOT=str(work), NRV_BUILD_ROOT=str(work / "sim"), NRV_COVERAGE="0",
-               NRV_BUILD_JOBS=str(BUILD_JOBS), NRV_CXX_OPT=CXX_OPT, COCOTB_MAX_FAILURES="1", **CCACHE_ENV)
+               NRV_BUILD_JOBS=str(BUILD_JOBS), NRV_CXX_OPT=CXX_OPT, COCOTB_MAX_FAILURES="1", **CCACHE_ENV,
+               **VERILATOR_ENV)
     env.pop("NRV_TESTCASE", None)
     if case and not WHOLE_TESTS:
         env["NRV_TESTCASE"] = case
@@ -301,39 +308,49 @@ def run(jobs, only_units):
     def has_proof(row):
         return listed.get(row["id"], ("", ""))[0].endswith(".eqy")
 
-    # Start the rows that a proof settles, then the rows with the longest builds. A proof joins the queue
-    # ahead of the remaining rows as soon as its row survives, so that both workers finish together.
-    rows.sort(key=lambda row: (not has_proof(row), not any(word in row["test"] for word in SLOW_TESTS), row["id"]))
-    tasks = queue.PriorityQueue()
-    for order, row in enumerate(rows):
-        tasks.put((1, order, "row", row))
+    # Group the rows by test module, because rows of one module share a model build. A worker keeps to one
+    # group while it has rows, so that ccache in its slot folder finds every object that the mutated line
+    # leaves unchanged, and it takes a group of its own before it helps with another. The groups with the
+    # longest builds start first, and in each group the rows that a proof settles start first.
+    def group_of(row):
+        return test_of(row)[0].split("::")[0]
+
+    groups = {}
+    for row in sorted(rows, key=lambda row: (not has_proof(row), row["id"])):
+        groups.setdefault(group_of(row), []).append(row)
+    order = sorted(groups, key=lambda name: (not any(word in name for word in SLOW_TESTS), -len(groups[name]), name))
+    current = {}
     results = queue.Queue()
     lock = threading.Lock()
-    pending = [len(rows)]
+
+    def next_row(slot):
+        mine = current.get(slot)
+        if mine is None or not groups[mine]:
+            taken = {name for other, name in current.items() if other != slot}
+            free = [name for name in order if groups[name] and name not in taken]
+            busy = sorted((name for name in order if groups[name]), key=lambda name: -len(groups[name]))
+            if not free and not busy:
+                return None
+            mine = current[slot] = (free or busy)[0]
+        return groups[mine].pop(0)
 
     def worker(slot):
         while True:
             with lock:
-                if not pending[0]:
-                    return
+                row = next_row(slot)
+            if row is None:
+                return
             try:
-                _, order, kind, row = tasks.get(timeout=1)
-            except queue.Empty:
-                continue
-            try:
-                if kind == "row":
-                    outcome = run_one(row, slot)
-                    if outcome[1].startswith("survived") and has_proof(row):
-                        with lock:
-                            pending[0] += 1
-                        tasks.put((0, order, "proof", row))
-                    results.put(("row", outcome))
-                else:
-                    results.put(("proof", (row, prove(row, jobs=1))))
+                if has_proof(row):
+                    # Prove first, because no test can kill an equivalent mutant, and test only when the proof fails
+                    passed = prove(row, jobs=1)
+                    results.put(("proof", (row, passed)))
+                    if passed:
+                        results.put(("row", (row, "survived, equivalent by its proof, so its test was not run", "")))
+                        continue
+                results.put(("row", run_one(row, slot)))
             except Exception as error:  # a crash of one row must still be reported as a failure
-                results.put((kind, (row, f"script error: {error}", "")) if kind == "row" else (kind, (row, False)))
-            with lock:
-                pending[0] -= 1
+                results.put(("row", (row, f"script error: {error}", "")))
 
     killed = broken = 0
     survivors, proved = [], {}
