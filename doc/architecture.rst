@@ -2360,6 +2360,11 @@ Test                                                  What it checks
                                                       and the job behind it complete aborted, its record addressed
                                                       after the last held B response, and a new-data job and a
                                                       retransmission on the same buffer equal to the model
+``top_wide_abort_tests.AbortFourBlockSweep``         at 384 lanes, an abort swept over the soft-bit read and rate
+                                                      recovery of a four-code-block HARQ job: the job runs a prefix
+                                                      of its code blocks, whole, and no later block is fetched or
+                                                      written back (``AbortTwoBlockPairSweep`` with two jobs of two
+                                                      code blocks, ``inline_abort_held`` at the inline top)
 ``top_queue_abort_tests.StatisticsCounters``          every statistics counter after good, weak, parameter-error,
                                                       DMA-error, aborted, flushed and encode jobs
 ``top_queue_wrap_tests.IndexWrap``                    HEAD, TAIL and CPL_HEAD wrap through 0xFFFF after two flushes
